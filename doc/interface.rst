@@ -1,0 +1,950 @@
+Araucaria-FIB interface specification
+======================================
+
+Araucaria-FIB looks up one key per cycle on each of two lanes. Every key gets
+one result, exactly ``L = 72`` cycles after it was accepted unless the result
+consumer holds the result stream back. Each lane holds its own copy of every
+lookup table. A control CPU writes the tables through a 64-bit update stream
+and makes a batch of writes visible with a commit, which takes effect in each
+lane between two keys. Every result carries the epoch of the table state that
+answered it.
+
+This document specifies what is seen at the ports and in the registers. It is
+the reference for the reference model and the tests. Numbers given here are
+the specification's, and the RTL package ``ar_pkg`` carries the same values.
+
+Ports
+-----
+
+There is one clock (``clk``, 425 MHz) and one synchronous, active-low reset
+(``rst_n``). Lane ports are packed arrays with the lane as the outer index,
+for example ``key_hdr[1]`` is lane 1's header vector.
+
+.. list-table:: Ports of ``ar_top``
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``key_valid[l]``
+     - in
+     - 1
+     - Lane ``l`` offers a key
+   * - ``key_ready[l]``
+     - out
+     - 1
+     - Lane ``l`` accepts the key in this cycle
+   * - ``key_hdr[l]``
+     - in
+     - 320
+     - Parsed header vector
+   * - ``key_port[l]``
+     - in
+     - 8
+     - Ingress port
+   * - ``key_vrf[l]``
+     - in
+     - 12
+     - VRF
+   * - ``key_profile[l]``
+     - in
+     - 4
+     - Profile proposed by the parser
+   * - ``key_tag[l]``
+     - in
+     - 16
+     - Opaque tag returned with the result
+   * - ``res_valid[l]``
+     - out
+     - 1
+     - Lane ``l`` presents a result
+   * - ``res_ready[l]``
+     - in
+     - 1
+     - The consumer takes the result in this cycle
+   * - ``res_tag[l]``
+     - out
+     - 16
+     - Tag of the key
+   * - ``res_epoch[l]``
+     - out
+     - 16
+     - Epoch the key was looked up in
+   * - ``res_status[l]``
+     - out
+     - 2
+     - Status (see Results)
+   * - ``res_reason[l]``
+     - out
+     - 4
+     - Reason code
+   * - ``res_source[l]``
+     - out
+     - 2
+     - Deciding source
+   * - ``res_queue[l]``
+     - out
+     - 4
+     - CPU queue, for status CPU
+   * - ``res_path[l]``
+     - out
+     - 16
+     - Path-list index the FIB walk started from
+   * - ``res_adj_index[l]``
+     - out
+     - 14
+     - Adjacency index
+   * - ``res_adj_data[l]``
+     - out
+     - 64
+     - Adjacency word
+   * - ``res_acl_hit[l]``
+     - out
+     - 1
+     - An ACL rule matched
+   * - ``res_acl_rule[l]``
+     - out
+     - 13
+     - Winning ACL rule
+   * - ``res_acl_action[l]``
+     - out
+     - 2
+     - Action of the winning rule
+   * - ``res_member[l]``
+     - out
+     - 9
+     - ECMP member used (row offset and slot)
+   * - ``res_backup[l]``
+     - out
+     - 1
+     - The backup adjacency of the member was used
+   * - ``upd_tvalid``
+     - in
+     - 1
+     - Update stream beat valid
+   * - ``upd_tready``
+     - out
+     - 1
+     - Update stream beat accepted
+   * - ``upd_tdata``
+     - in
+     - 64
+     - Update stream data
+   * - ``upd_tlast``
+     - in
+     - 1
+     - Last beat of a message
+   * - ``live_valid``
+     - in
+     - 1
+     - Liveness event offered
+   * - ``live_ready``
+     - out
+     - 1
+     - Liveness event accepted
+   * - ``live_index``
+     - in
+     - 12
+     - Liveness bit index
+   * - ``live_state``
+     - in
+     - 1
+     - New state of the bit (1 is up)
+   * - ``s_axil_*``
+     - in/out
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data (AW, W, B, AR and R
+       channels with ``awprot``, ``arprot``, ``wstrb``, ``bresp`` and
+       ``rresp``)
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, high while an enabled interrupt status bit is set
+
+All handshakes follow the AXI rule: a transfer happens in a cycle in which
+valid and ready are both high, a source keeps valid and its data stable until
+the transfer, and no ready depends combinationally on valid. Every output is
+driven from a register.
+
+Keys and results
+----------------
+
+Acceptance and credits
+~~~~~~~~~~~~~~~~~~~~~~
+
+A lane counts its outstanding keys, those accepted and whose result has not
+yet been taken. ``key_ready[l]`` is high in a cycle exactly when the block has
+finished initialisation and fewer than 128 keys of lane ``l`` are outstanding
+at the start of that cycle. A consumer that holds ``res_ready`` low therefore
+stops the key stream after 128 keys, and nothing is lost.
+
+Latency and order
+~~~~~~~~~~~~~~~~~
+
+Results leave a lane in the order their keys were accepted, one per key, and
+never cross lanes. If key ``k`` was accepted in cycle ``a(k)``, its result is
+first presented in cycle ``max(a(k) + 72, t(k-1) + 1)``, where ``t(k-1)`` is
+the cycle in which the previous result of the lane was taken. With
+``res_ready`` held high every result therefore appears exactly 72 cycles after
+its key, whatever the profile, family, key width or table contents.
+
+Epochs
+~~~~~~
+
+Each lane has an epoch counter, zero after reset, that advances by one with
+every commit message (see Updates), wrapping at 2\ :sup:`16`. A key is stamped
+with its lane's epoch when it enters the lookup pipeline, and every table it
+reads answers as committed at that epoch. Epochs within a lane never decrease.
+The lanes apply a commit independently, so at one moment they can differ.
+
+Profile choice
+~~~~~~~~~~~~~~
+
+Each key is looked up under one of 16 profiles. The VRF binding of the key's
+VRF is used when it is valid, otherwise the port binding of its ingress port
+when that is valid, otherwise the key's own ``key_profile``.
+
+Header bytes, keys and hashes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header vector holds 40 bytes. Byte ``i`` is ``key_hdr[319-8i -: 8]``, so
+byte 0 is the most significant. A byte selector value of 40 or more selects a
+zero byte.
+
+The profile builds three keys from the header:
+
+* The LPM address is 4 bytes (IPv4) or 16 bytes (IPv6) starting at header byte
+  ``lpm_offset``, the first byte most significant. Bytes past the end read as
+  zero.
+* The exact-match key has 37 bytes. Key byte ``j`` is header byte
+  ``em_sel[j]`` and sits at key bits ``[295-8j -: 8]``. The key is then ANDed
+  with the 296-bit ``em_mask``.
+* The ACL key is built the same way from ``acl_sel`` and ``acl_mask``.
+
+All hashes are CRC-16 without reflection, with a zero initial value and no
+final XOR, over the message taken most significant bit first. With the message
+bits ``m[n-1] .. m[0]``, processing starts with ``m[n-1]``.
+
+.. list-table:: Hashes
+   :header-rows: 1
+
+   * - Hash
+     - Polynomial
+     - Message
+   * - Exact-match table 0 to 3
+     - 0x8005, 0x1021, 0x3D65, 0x8BB7
+     - Masked exact-match key, 296 bits
+   * - ECMP
+     - 0xC867
+     - Header vector with every byte ``i`` whose ``ecmp_bytes[i]`` is 0 set
+       to zero, 320 bits
+   * - CPU queue
+     - 0x0589
+     - Header vector masked by ``cpu_bytes`` the same way, 320 bits
+
+For example, CRC-16 with polynomial 0x8005 over the 8-bit message 0x01 is
+0x8005.
+
+Longest-prefix match
+~~~~~~~~~~~~~~~~~~~~
+
+When the profile's ``lpm_en`` is set, the LPM address is looked up in the
+key's VRF and the profile's family (``lpm_v6``). The answer is the result of
+the longest configured prefix of that VRF and family that contains the
+address, or a miss when none does. Prefix lengths run from 0 to 32 for IPv4
+and 0 to 128 for IPv6. How prefixes are stored is described under Search
+tables; the answer depends only on the prefixes that the committed tables
+encode.
+
+Exact match and ACL
+~~~~~~~~~~~~~~~~~~~
+
+The exact-match engine and the ACL pipeline are not built in this release.
+Neither source ever decides, and ``res_acl_hit`` is always 0. Their rules are
+specified under Planned units.
+
+Merging the sources
+~~~~~~~~~~~~~~~~~~~
+
+Each source either decides or not. LPM decides when its result is not a miss.
+The exact-match engine decides on a hit whose result is not a miss. The ACL
+decides on a hit whose action is not permit. The profile's three
+``precedence`` entries name sources in order (``precedence[0]`` first, 0 for
+an unused entry), and the first entry whose source decides gives the result.
+A source that is not listed never decides.
+
+An interval or exact-match result is 18 bits, a 2-bit kind above a 16-bit
+value.
+
+.. list-table:: Result kinds
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Outcome
+   * - Miss
+     - 0
+     - The source does not decide
+   * - Path
+     - 1
+     - FIB walk from path-list entry ``value``
+   * - Drop
+     - 2
+     - Status drop, reason route drop (LPM) or exact-match drop
+   * - Receive
+     - 3
+     - Status CPU, queue ``value[3:0]``, reason receive
+
+An ACL decision gives drop with reason ACL deny (action deny), a FIB walk from
+``value`` (redirect), or status CPU with queue ``value[3:0]`` and reason ACL
+CPU (to CPU).
+
+Default unit
+~~~~~~~~~~~~
+
+When no source decides, the default unit answers with source 0 according to
+the lane's result configuration word.
+
+.. list-table:: Default modes
+   :header-rows: 1
+
+   * - Mode
+     - Code
+     - Outcome
+   * - Hash
+     - 0
+     - Status CPU, reason default, queue ``queue_base | (cpu_hash[3:0] & m)``
+   * - Round robin
+     - 1
+     - Status CPU, reason default, queue ``queue_base | (count & m)``, then
+       the lane's 4-bit round-robin count advances by one
+   * - Action
+     - 2
+     - The configured 18-bit action: miss and drop give status drop with
+       reason default, receive gives status CPU with queue ``value[3:0]`` and
+       reason default, path gives a FIB walk
+   * - (reserved)
+     - 3
+     - As drop with reason default
+
+Bit ``i`` of the queue mask ``m`` is set when ``queue_log2`` is greater than
+``i``. The round-robin count is zero after reset and counts only the keys the
+default unit answers in round-robin mode, in lane order.
+
+FIB walk
+~~~~~~~~
+
+A FIB walk starts from a 16-bit path-list index ``p`` and uses the key's ECMP
+hash ``h``:
+
+#. Path-list entry ``p``. If it is not valid the result is drop with reason
+   bad path.
+#. ECMP group ``group`` of the path-list entry. If it is not valid the result
+   is drop with reason bad group.
+#. The member row is ``base_row | (h[6:0] & r)``, where bit ``i`` of ``r`` is
+   set when ``rows_log2`` is greater than ``i``. The first slot is
+   ``h[8:7]``, and the candidates are the slots ``(h[8:7] + k) mod 4`` for
+   ``k`` = 0 to 3, in that order.
+#. The first valid candidate slot is used. If no slot of the row is valid the
+   result is drop with reason bad member.
+#. The slot's protected pair gives the primary adjacency. In this release the
+   primary is always used, so ``res_backup`` is 0.
+#. The adjacency word is returned in ``res_adj_data``.
+
+A successful walk gives status forward, reason none, ``res_path = p``,
+``res_adj_index``, ``res_adj_data`` and ``res_member = {h[6:0] & r, slot}``.
+A failed walk sets ``res_path`` and leaves the adjacency and member fields 0.
+
+Results
+~~~~~~~
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Status
+     - Code
+   * - Forward
+     - 0
+   * - Drop
+     - 1
+   * - CPU
+     - 2
+   * - Error punt
+     - 3
+
+.. list-table:: Reason codes
+   :header-rows: 1
+
+   * - Reason
+     - Code
+   * - None (forward)
+     - 0
+   * - Default unit
+     - 1
+   * - Route drop
+     - 2
+   * - Receive
+     - 3
+   * - ACL deny
+     - 4
+   * - ACL CPU
+     - 5
+   * - Bad path
+     - 6
+   * - Bad group
+     - 7
+   * - Bad member
+     - 8
+   * - Both down
+     - 9
+   * - Uncorrectable table error
+     - 10
+   * - Exact-match drop
+     - 11
+
+Source codes are 0 for the default unit or an error punt, 1 for LPM, 2 for
+exact match and 3 for ACL. A result field that its outcome does not set is
+zero. When any table read made for the key returns an uncorrectable error, the
+result is an error punt (status 3, reason 10) and every field other than the
+tag, epoch, status and reason is zero.
+
+Updates
+-------
+
+The update stream carries messages. Each message starts with a header beat and
+ends with the beat that has ``upd_tlast`` set. Data beats carry a table word
+least significant beat first (beat 0 holds word bits 63:0), and a word shorter
+than its beats is zero-extended.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:60
+     - ``kind``
+     - Message type
+   * - 59:55
+     - ``table``
+     - Table identifier
+   * - 54:52
+     - ``beats_m1``
+     - Data beats per word, minus one
+   * - 51:32
+     - ``addr``
+     - First word address
+   * - 31:16
+     - ``count``
+     - Word count minus one (burst and fill), or in-place writes (commit)
+   * - 15:0
+     - ``aux``
+     - Message-specific, ignored where not used
+
+.. list-table:: Message types
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Body
+   * - Write
+     - 0
+     - One word at ``addr``. ``count`` must be 0. ``beats_m1 + 1`` data
+       beats follow.
+   * - Burst
+     - 1
+     - ``count + 1`` words at consecutive addresses from ``addr``, each in
+       ``beats_m1 + 1`` data beats.
+   * - Fill
+     - 2
+     - ``count + 1`` words at consecutive addresses from ``addr``, all set to
+       the one word in the ``beats_m1 + 1`` data beats that follow.
+   * - Exact-match insert
+     - 3
+     - Table must be 14 and ``beats_m1`` 5. Beats 0 to 4 hold the key (bits
+       295:0 used), beat 5 holds the 18-bit result in bits 17:0, the key class
+       in bits 19:18 and the double-width flag in bit 20.
+   * - Exact-match delete
+     - 4
+     - Table must be 14 and ``beats_m1`` 4. Beats 0 to 4 hold the key.
+   * - Commit
+     - 5
+     - Ends the batch. ``count`` gives the number ``n`` of in-place writes,
+       0 to 16, and ``n`` complete write messages (header and data beats)
+       follow inside the commit. ``table``, ``addr`` and ``beats_m1`` are
+       ignored.
+   * - Exact-match repair
+     - 6
+     - Table must be 14, ``aux[1:0]`` names the exact-match table and
+       ``addr`` the slot. One data beat follows and is ignored.
+
+Until the exact-match insert engine is built, insert, delete and repair
+messages are checked for form, perform nothing, and are counted as
+unsupported in the completion record.
+
+Tables
+~~~~~~
+
+Each table is written to both lane copies. Depths marked scaled shrink to
+``max(full >> TABLE_SHIFT, 16)`` words, where ``TABLE_SHIFT`` is a parameter
+of ``ar_top`` (0 for the full-size design). A search column's depth is four
+banks of its per-bank rows, each scaled the same way.
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 6 16 18 8 8 44
+
+   * - Id
+     - Table
+     - Words (full size)
+     - Bits
+     - Stage
+     - Notes
+   * - 0
+     - VRF binding
+     - 4,096
+     - 5
+     - 0
+     - ``{valid, profile[3:0]}`` per VRF
+   * - 1
+     - Port binding
+     - 256
+     - 5
+     - 0
+     - ``{valid, profile[3:0]}`` per ingress port
+   * - 2
+     - Profile
+     - 64
+     - 512
+     - 2
+     - Address ``{profile[3:0], word[1:0]}``, words 0 to 2. Word 3 is out of
+       range.
+   * - 3
+     - IPv4 root
+     - 4,096
+     - 512
+     - 0
+     - Root node of each VRF's IPv4 tree
+   * - 4
+     - IPv6 root
+     - 4,096
+     - 512
+     - 0
+     - Root node of each VRF's IPv6 tree
+   * - 5 to 12
+     - Search column 1 to 8
+     - 4 x 512, 512, 1K, 1K, 2K, 4K, 16K, 16K (scaled)
+     - 512
+     - 5, 8, 11, 14, 17, 20, 23, 26
+     - Address ``{bank[1:0], row}``
+   * - 13
+     - Carve map
+     - 8
+     - 4
+     - as column
+     - Word ``c`` is column ``c + 1``. Bit ``b`` set gives bank ``b`` to the
+       ACL. Word ``c`` is read at column ``c + 1``'s stage.
+   * - 14 to 18
+     - Exact match, stash, ACL root, ACL rules, ACL counters
+     - 
+     - 
+     - 
+     - Reserved in this release. A write, burst or fill to them is malformed.
+   * - 19
+     - Result configuration
+     - 1
+     - 29
+     - 34
+     - Default unit
+   * - 20
+     - Path list
+     - 65,536 (scaled)
+     - 15
+     - 35
+     - ``{valid, group[13:0]}``
+   * - 21
+     - ECMP group
+     - 16,384 (scaled)
+     - 18
+     - 38
+     - ``{valid, base_row[13:0], rows_log2[2:0]}``
+   * - 22
+     - Member rows
+     - 16,384 (scaled)
+     - 60
+     - 41
+     - Four slots, slot ``s`` in bits ``[15s+14 : 15s]``, each
+       ``{valid, pair[13:0]}``
+   * - 23
+     - Protected pairs
+     - 16,384 (scaled)
+     - 53
+     - 44
+     - ``{backup_adj[13:0], backup_bit[11:0], backup_valid,
+       primary_adj[13:0], primary_bit[11:0]}``
+   * - 24
+     - Adjacency
+     - 16,384 (scaled)
+     - 64
+     - 48
+     - Opaque adjacency word
+   * - 25
+     - Fast-reroute configuration
+     - 1
+     - 2
+     - 47
+     - Both-down policy (0 drop, 1 punt, 2 keep the hashed primary)
+
+The stage is the cycle after a key enters the lookup pipeline in which that
+table is read, and a commit's in-place write to the table lands in the same
+position of the pipeline. A word's ``beats_m1 + 1`` must not exceed
+``ceil(bits / 64)``, and bits above the word width are ignored.
+
+Result configuration word (table 19), from bit 0: ``mode[1:0]``,
+``queue_base[3:0]``, ``queue_log2[2:0]``, two spare bits, then the 18-bit
+default action.
+
+Profile words (table 2), fields from bit 0:
+
+.. list-table:: Profile word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 221:0
+     - ``em_sel[36:0]``, 6 bits each, ``em_sel[j]`` at bits ``6j+5:6j``
+   * - 443:222
+     - ``acl_sel[36:0]``, the same way
+   * - 444
+     - ``lpm_en``
+   * - 445
+     - ``lpm_v6``
+   * - 451:446
+     - ``lpm_offset``
+   * - 452
+     - ``em_en``
+   * - 453
+     - ``em_double``
+   * - 455:454
+     - ``em_class``
+   * - 456
+     - ``acl_en``
+   * - 460:457
+     - ``acl_set``
+   * - 466:461
+     - ``precedence[2:0]``, 2 bits each, ``precedence[0]`` at bits 462:461
+
+Profile word 1 holds ``em_mask`` in bits 295:0, ``ecmp_bytes`` in bits
+335:296 and ``cpu_bytes`` in bits 375:336. Profile word 2 holds ``acl_mask``
+in bits 295:0.
+
+Search tables
+~~~~~~~~~~~~~
+
+This part is needed only to build node images. Each VRF and family has a
+range tree. Its root is the VRF's word in the root table, and its other nodes
+sit in the search columns. A node word is 512 bits:
+
+.. list-table:: Node word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - Kind: 0 empty, 1 internal, 2 leaf
+   * - 4:2
+     - ``count``, the number of boundaries used
+   * - 7:5
+     - ``skip``, columns passed over before the children
+   * - 23:8
+     - ``base``, column address of the child block
+   * - 255:32
+     - IPv4: seven 32-bit boundaries, boundary ``j`` at ``32j+63:32j+32``
+   * - 399:256
+     - IPv4 leaf: eight 18-bit interval results, result ``i`` at
+       ``18i+273:18i+256``
+   * - 415:32
+     - IPv6: three 128-bit boundaries, boundary ``j`` at ``128j+159:128j+32``
+   * - 487:416
+     - IPv6 leaf: four 18-bit interval results from bit 416
+
+A node compares the address with its first ``count`` boundaries (at most 3 for
+IPv6), and the interval index ``i`` is the number of those boundaries that are
+less than or equal to the address. A leaf answers with result ``i``. An
+internal node continues at column address ``base | i`` in the column ``1 +
+skip`` after its own (the root is column 0). An empty node, a carved-away bank
+(which reads as an empty node), an internal node whose next column is past
+column 8, and a disabled LPM all answer miss. A column address selects bank
+``addr[R+1:R]`` and row ``addr[R-1:0]``, where ``R`` is the log2 of the
+column's rows per bank, and higher address bits are ignored.
+
+Batches and commits
+~~~~~~~~~~~~~~~~~~~
+
+A batch is every message after the previous commit, up to and including the
+next commit. Writes, bursts and fills outside a commit are shadow writes: they
+are performed in both lanes at some time after their message is accepted and
+before the batch's commit takes effect in that lane. Software must direct
+them only at words that no key of an epoch still in flight can read, that is
+words unreachable in the current epoch and not freed by a commit whose
+completion record has not yet been read. The time at which a shadow write
+lands is otherwise unspecified.
+
+A commit's in-place writes take effect atomically in each lane: every key
+stamped with the commit's epoch or later reads all of them, and every earlier
+key reads none. Two in-place writes to the same word in one commit are both
+performed, in message order, so the later one wins. Writes to one word in
+shadow are performed in message order.
+
+Every commit message advances each lane's epoch by one, including a commit of
+zero writes and an aborted one, so the epoch of a lane equals the number of
+commit messages it has applied since reset. The commit with ``n`` writes
+delays the keys behind it by at most ``max(n, 1)`` cycles, never past a key's
+72-cycle release.
+
+When the commit has taken effect in both lanes and no key of an older epoch
+can still read a table, the block pushes a completion record into the
+completion FIFO and sets the completion interrupt status bit. The FIFO holds
+16 records. While it is full the update stream is not accepted after the next
+commit header. Records leave in commit order.
+
+.. list-table:: Completion record (64 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Epoch that the commit started
+   * - 19:16
+     - Malformed messages in the batch, saturating at 15
+   * - 23:20
+     - Status: 0 applied, 1 aborted
+   * - 28:24
+     - In-place writes applied
+   * - 31:29
+     - Zero
+   * - 39:32
+     - Inserts that succeeded
+   * - 47:40
+     - Inserts that failed
+   * - 55:48
+     - Deletes performed
+   * - 63:56
+     - Exact-match messages not supported, saturating at 255
+
+Malformed messages
+~~~~~~~~~~~~~~~~~~
+
+A message is malformed when its kind is unknown, its table is unknown or
+reserved for its kind, a word address lies outside the table
+(``addr + count + 1`` above the depth, or a profile word 3), ``beats_m1`` is
+too large for the table or wrong for its kind, ``count`` is not 0 in a write,
+a commit announces more than 16 writes or holds a part that is not a valid
+write message, ``upd_tlast`` arrives before the message's last beat, or the
+last beat lacks ``upd_tlast``. The block then discards beats up to and
+including the next beat with ``upd_tlast``, counts the message, logs its
+header and error code, and sets the update error interrupt status bit. The
+batch is aborted: its commit performs none of its in-place writes and reports
+status aborted. Words of an aborted batch that were written in shadow,
+including those of a burst cut short, have undefined contents.
+
+.. list-table:: Update error codes
+   :header-rows: 1
+
+   * - Code
+     - Error
+   * - 1
+     - Unknown kind
+   * - 2
+     - Unknown or reserved table
+   * - 3
+     - Address out of range
+   * - 4
+     - Bad length or count
+   * - 5
+     - ``upd_tlast`` before the last beat
+   * - 6
+     - Last beat without ``upd_tlast``
+   * - 7
+     - Commit with more than 16 writes
+   * - 8
+     - Commit part that is not a valid write
+
+Liveness
+--------
+
+A liveness event sets bit ``live_index`` of the 4,096-bit liveness map to
+``live_state``. ``live_ready`` is high whenever the block has finished
+initialisation, so one event per cycle is accepted. The map is zero (every bit
+down) after reset and is not ordered by epoch. With the event accepted in cycle
+``e``, every key accepted in cycle ``e - 46`` or later sees the new state,
+every key accepted in cycle ``e - 63`` or earlier sees the old state, and a
+key in between may see either. In this release no result depends on the map.
+
+Reset and initialisation
+------------------------
+
+While ``rst_n`` is low every control register returns to its reset value,
+every key and result in flight is dropped, and the epochs, counters, logs,
+round-robin counts and liveness map are cleared. After ``rst_n`` rises the
+block writes every word of every table to zero, which takes at most
+``2^D + 16`` cycles, where ``D`` is the log2 of the deepest table at the
+configured ``TABLE_SHIFT``. ``key_ready``, ``upd_tready`` and ``live_ready``
+stay low, and ``res_valid`` stays low, from the first cycle of reset until
+the status register's init-done bit is set. A transfer can be accepted in the
+first cycle in which init done is set. The AXI4-Lite port answers from the
+first cycle after reset, also during initialisation.
+
+A zero table word is harmless: a zero node is empty, a zero binding is
+invalid, a zero profile disables every source (so every key goes to the
+default unit), and a zero result configuration spreads by hash over queue 0.
+
+Registers
+---------
+
+The AXI4-Lite registers are 32 bits wide. Reads of unlisted addresses return
+zero and writes to them are ignored. Both answer ``OKAY``. Nothing written
+here changes a lookup result. The C header ``sw/ar_regs.h`` carries the same
+map.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x41524642
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - Bit 0: write 1 to copy every counter into its snapshot. Bit 1: write
+       1 to clear every counter.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - Bit 0 init done, bit 1 completion record waiting, bit 2 indirect read
+       busy
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - Bit 0 completion, bit 1 update error, bit 2 uncorrectable table
+       error, bit 3 corrected table error
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits, zero after reset
+   * - 0x020
+     - ``COMP_COUNT``
+     - RO
+     - Records in the completion FIFO
+   * - 0x024
+     - ``COMP_LO``
+     - RO
+     - Bits 31:0 of the oldest record, zero when empty
+   * - 0x028
+     - ``COMP_HI``
+     - RO
+     - Bits 63:32 of the oldest record. Reading it removes the record.
+   * - 0x030
+     - ``UPD_ERR_COUNT``
+     - RO
+     - Malformed messages, saturating
+   * - 0x034
+     - ``UPD_ERR_CODE``
+     - RO
+     - Error code of the last malformed message
+   * - 0x038
+     - ``UPD_ERR_HDR_LO``
+     - RO
+     - Bits 31:0 of its header beat
+   * - 0x03C
+     - ``UPD_ERR_HDR_HI``
+     - RO
+     - Bits 63:32 of its header beat
+   * - 0x040
+     - ``ECC_SBE_COUNT``
+     - RO
+     - Corrected table errors, saturating
+   * - 0x044
+     - ``ECC_DBE_COUNT``
+     - RO
+     - Uncorrectable table errors, saturating
+   * - 0x048
+     - ``ECC_LOG``
+     - RW
+     - First uncorrectable error since cleared: bit 31 valid, bit 30 lane,
+       bits 29:25 table, bits 19:0 word address. Writing 1 to bit 31 clears
+       it.
+   * - 0x050
+     - ``KICK_BOUND``
+     - RW
+     - Exact-match kick-out bound, 10 after reset
+   * - 0x054
+     - ``SCRUB_INTERVAL``
+     - RW
+     - Cycles between scrub reads, 0 stops the scrubber, 256 after reset
+   * - 0x060
+     - ``IND_CTRL``
+     - RW
+     - Write with bit 31 set to read table ``bits 29:25`` word ``bits
+       19:0`` of lane ``bit 30``. Reads return the last request with bit 31
+       as busy.
+   * - 0x064
+     - ``IND_STATUS``
+     - RO
+     - Bit 0 data valid, bit 1 corrected error, bit 2 uncorrectable error
+   * - 0x080 to 0x0BC
+     - ``IND_DATA0`` to ``IND_DATA15``
+     - RO
+     - The word read, bits ``32i+31:32i`` in ``IND_DATAi``
+   * - 0x100 + 0x40 l
+     - Lane ``l`` counters
+     - RO
+     - Snapshots, each 48 bits as a low word and a high word (bits 47:32):
+       keys accepted at +0x00, results taken at +0x08, wave slots at +0x10,
+       default-unit answers at +0x18, error punts at +0x20
+
+The indirect read waits in the lane's operation queue behind earlier
+operations and returns the word as stored at the time it is performed, so
+software sees its own earlier writes to that lane. A request written while
+the previous one is busy is ignored.
+
+Planned units
+-------------
+
+The rules below are fixed now so that the formats above do not change when
+the units are built.
+
+* Exact match: four cuckoo tables of 16K 160-bit key entries, each with a
+  side word at the same index that holds the valid bits, key class, partner
+  table and index, and the 18-bit result, protected and written with the
+  entry in one quad operation. A double-width key uses two halves in any two
+  tables, each naming the other. A delete never clears a slot that has a
+  pending publish. A repair message clears one slot and its partner half in
+  both lanes through the commit.
+* ACL: sixteen rule sets, 8K rules, first match by rule number.
+* Fast reroute: the candidates are the four slots of the hashed row and the
+  four slots of its partner row (the hashed row offset XOR half the group's
+  row count), eight in all. A member is alive when its primary is up or its
+  backup is valid and up. The first alive candidate is used, with its primary
+  when up and its backup otherwise. The both-down policy applies only when
+  all eight candidates are dead.

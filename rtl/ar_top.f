@@ -1,0 +1,26 @@
+rtl/pkg/ar_pkg.sv
+rtl/if/ar_rd_if.sv
+rtl/if/ar_slot_if.sv
+rtl/if/ar_op_if.sv
+rtl/if/ar_rdret_if.sv
+rtl/if/ar_wave_if.sv
+rtl/if/ar_kb_if.sv
+rtl/if/ar_src_if.sv
+rtl/if/ar_dec_if.sv
+rtl/if/ar_res_if.sv
+rtl/if/ar_cfg_if.sv
+rtl/if/ar_stat_if.sv
+rtl/mem/ar_ram_sp.sv
+rtl/mem/ar_ram_1r1w.sv
+rtl/mem/ar_secded_enc.sv
+rtl/mem/ar_secded_dec.sv
+rtl/mem/ar_table_mem.sv
+rtl/lane/ar_lane_ctrl.sv
+rtl/lane/ar_live_map.sv
+rtl/search/ar_key_builder.sv
+rtl/search/ar_lpm_pipe.sv
+rtl/result/ar_result_builder.sv
+rtl/result/ar_fib_resolver.sv
+rtl/update/ar_update_engine.sv
+rtl/csr/ar_csr.sv
+rtl/top/ar_top.sv

@@ -1,0 +1,12 @@
+// Lookup configuration registers of one lane, written by table operations
+interface ar_cfg_if;
+  import ar_pkg::*;
+  bind_t                            port_bind[NUM_PORTS];
+  profile_t                         profile[NUM_PROFILES];
+  logic [NUM_COLS-1:0][NUM_BANKS-1:0] carve;
+  result_cfg_t                      result_cfg;
+  both_down_e                       both_down;
+
+  modport mem(output port_bind, output profile, output carve, output result_cfg, output both_down);
+  modport use_cfg(input port_bind, input profile, input carve, input result_cfg, input both_down);
+endinterface

@@ -1,0 +1,473 @@
+// Araucaria-FIB shared definitions
+package ar_pkg;
+
+  // Lanes and key fields
+  localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned HDR_W = 320;
+  localparam int unsigned HDR_BYTES = HDR_W / 8;
+  localparam int unsigned PORT_W = 8;
+  localparam int unsigned NUM_PORTS = 1 << PORT_W;
+  localparam int unsigned VRF_W = 12;
+  localparam int unsigned NUM_VRFS = 1 << VRF_W;
+  localparam int unsigned PROF_W = 4;
+  localparam int unsigned NUM_PROFILES = 1 << PROF_W;
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned STAMP_W = 8;
+
+  // Lane timing
+  localparam int unsigned SLACK_B = 16;
+  localparam int unsigned LATENCY_L = 72;
+  localparam int unsigned SLIP_DEPTH = 32;
+  localparam int unsigned RESULT_DEPTH = 128;
+  localparam int unsigned MAX_WAVE = 16;
+  localparam int unsigned WAVE_CNT_W = 5;
+
+  // Stage offsets: the cycle after issue in which a RAM's address is presented
+  localparam int unsigned ST_VRF_BIND = 0;
+  localparam int unsigned ST_PORT_BIND = 0;
+  localparam int unsigned ST_ROOT = 0;
+  localparam int unsigned ST_PROFILE = 2;
+  localparam int unsigned ST_ACL_ROOT = 4;
+  localparam int unsigned ST_KB_KEYS = 4;
+  localparam int unsigned ST_KB_HASH = 5;
+  localparam int unsigned ST_EM = 5;
+  localparam int unsigned ST_STASH = 7;
+  localparam int unsigned ST_COL_FIRST = 5;
+  localparam int unsigned COL_SPACING = 3;
+  localparam int unsigned ST_LPM_RES = 29;
+  localparam int unsigned ST_ACL_RULE = 29;
+  localparam int unsigned ST_SRC_RES = 34;
+  localparam int unsigned ST_RESULT_CFG = 34;
+  localparam int unsigned ST_PATH = 35;
+  localparam int unsigned ST_GROUP = 38;
+  localparam int unsigned ST_MEMBER = 41;
+  localparam int unsigned ST_PAIR = 44;
+  localparam int unsigned ST_LIVE = 47;
+  localparam int unsigned ST_FRR_CFG = 47;
+  localparam int unsigned ST_ADJ = 48;
+  localparam int unsigned ST_RESULT = 51;
+  localparam int unsigned ST_LAST_READ = ST_ADJ;
+  localparam int unsigned RAM_RD_LAT = 2;
+
+  // Search columns
+  localparam int unsigned NUM_COLS = 8;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned COL_ADDR_W = 16;
+  localparam int unsigned COL_ROWS_LOG2[NUM_COLS] = '{9, 9, 10, 10, 11, 12, 14, 14};
+  localparam int unsigned NODE_W = 512;
+
+  function automatic int unsigned col_stage(int unsigned col);
+    return ST_COL_FIRST + COL_SPACING * col;
+  endfunction
+
+  // Table sizes at full depth, log2 of words per lane copy
+  localparam int unsigned ROOT_LOG2 = VRF_W;
+  localparam int unsigned EM_LOG2 = 14;
+  localparam int unsigned STASH_DEPTH = 64;
+  localparam int unsigned ACL_RULE_LOG2 = 13;
+  localparam int unsigned NUM_RULE_SETS = 16;
+  localparam int unsigned PATH_LOG2 = 16;
+  localparam int unsigned GROUP_LOG2 = 14;
+  localparam int unsigned MEMBER_LOG2 = 14;
+  localparam int unsigned PAIR_LOG2 = 14;
+  localparam int unsigned ADJ_LOG2 = 14;
+  localparam int unsigned PAIR_COPIES = 4;
+  localparam int unsigned MIN_TABLE_LOG2 = 4;
+
+  // Depth reduction for tests: big tables shrink by 2**shift, never below 16 words
+  function automatic int unsigned scaled_log2(int unsigned full_log2, int unsigned shift);
+    if (full_log2 < shift + MIN_TABLE_LOG2) return MIN_TABLE_LOG2;
+    return full_log2 - shift;
+  endfunction
+
+  // Table identifiers on the update channel and the operation path
+  localparam int unsigned TABLE_W = 5;
+  typedef enum logic [TABLE_W-1:0] {
+    TBL_VRF_BIND   = 5'd0,
+    TBL_PORT_BIND  = 5'd1,
+    TBL_PROFILE    = 5'd2,
+    TBL_ROOT4      = 5'd3,
+    TBL_ROOT6      = 5'd4,
+    TBL_COL1       = 5'd5,
+    TBL_COL2       = 5'd6,
+    TBL_COL3       = 5'd7,
+    TBL_COL4       = 5'd8,
+    TBL_COL5       = 5'd9,
+    TBL_COL6       = 5'd10,
+    TBL_COL7       = 5'd11,
+    TBL_COL8       = 5'd12,
+    TBL_CARVE      = 5'd13,
+    TBL_EM         = 5'd14,
+    TBL_STASH      = 5'd15,
+    TBL_ACL_ROOT   = 5'd16,
+    TBL_ACL_RULE   = 5'd17,
+    TBL_ACL_COUNT  = 5'd18,
+    TBL_RESULT_CFG = 5'd19,
+    TBL_PATH       = 5'd20,
+    TBL_GROUP      = 5'd21,
+    TBL_MEMBER     = 5'd22,
+    TBL_PAIR       = 5'd23,
+    TBL_ADJ        = 5'd24,
+    TBL_FRR_CFG    = 5'd25
+  } table_e;
+
+  localparam int unsigned PROFILE_WORDS = 3;
+  localparam int unsigned MEMBER_SLOTS = 4;
+  localparam int unsigned ADJ_DATA_W = 64;
+
+  // Update channel
+  localparam int unsigned UPD_W = 64;
+  localparam int unsigned ADDR_W = 20;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned BEATS_MAX = NODE_W / UPD_W;
+
+  typedef enum logic [3:0] {
+    MSG_WRITE     = 4'd0,
+    MSG_BURST     = 4'd1,
+    MSG_FILL      = 4'd2,
+    MSG_EM_INSERT = 4'd3,
+    MSG_EM_DELETE = 4'd4,
+    MSG_COMMIT    = 4'd5,
+    MSG_EM_REPAIR = 4'd6
+  } msg_e;
+
+  typedef struct packed {
+    msg_e               kind;
+    table_e             table_id;
+    logic [2:0]         beats_m1;
+    logic [ADDR_W-1:0]  addr;
+    logic [COUNT_W-1:0] count;
+    logic [15:0]        aux;
+  } msg_hdr_t;
+
+  // Operation path from the update engine to a lane's table memory
+  typedef enum logic [2:0] {
+    OP_WRITE  = 3'd0,
+    OP_FILL   = 3'd1,
+    OP_READ   = 3'd2,
+    OP_EMQUAD = 3'd3,
+    OP_NOP    = 3'd4
+  } op_e;
+
+  localparam int unsigned RTAG_W = 4;
+
+  typedef struct packed {
+    op_e                kind;
+    logic               wave;
+    logic               wave_last;
+    table_e             table_id;
+    logic [ADDR_W-1:0]  addr;
+    logic [COUNT_W-1:0] count_m1;
+    logic [RTAG_W-1:0]  rtag;
+    logic [NODE_W-1:0]  data;
+  } op_t;
+
+  typedef struct packed {
+    logic [RTAG_W-1:0] rtag;
+    logic              sbe;
+    logic              dbe;
+    logic [NODE_W-1:0] data;
+  } rdret_t;
+
+  // Profiles
+  localparam int unsigned KEY_W = 296;
+  localparam int unsigned KEY_BYTES = KEY_W / 8;
+  localparam int unsigned BYTE_SEL_W = 6;
+
+  typedef enum logic [1:0] {
+    SRC_NONE = 2'd0,
+    SRC_LPM  = 2'd1,
+    SRC_EM   = 2'd2,
+    SRC_ACL  = 2'd3
+  } source_e;
+
+  typedef struct packed {
+    logic [44:0]                         spare;
+    source_e [2:0]                       precedence;
+    logic [3:0]                          acl_set;
+    logic                                acl_en;
+    logic [1:0]                          em_class;
+    logic                                em_double;
+    logic                                em_en;
+    logic [BYTE_SEL_W-1:0]               lpm_offset;
+    logic                                lpm_v6;
+    logic                                lpm_en;
+    logic [KEY_BYTES-1:0][BYTE_SEL_W-1:0] acl_sel;
+    logic [KEY_BYTES-1:0][BYTE_SEL_W-1:0] em_sel;
+  } profile_w0_t;
+
+  typedef struct packed {
+    logic [NODE_W-KEY_W-2*HDR_BYTES-1:0] spare;
+    logic [HDR_BYTES-1:0]                cpu_bytes;
+    logic [HDR_BYTES-1:0]                ecmp_bytes;
+    logic [KEY_W-1:0]                    em_mask;
+  } profile_w1_t;
+
+  typedef struct packed {
+    logic [NODE_W-KEY_W-1:0] spare;
+    logic [KEY_W-1:0]        acl_mask;
+  } profile_w2_t;
+
+  typedef struct packed {
+    profile_w2_t w2;
+    profile_w1_t w1;
+    profile_w0_t w0;
+  } profile_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [PROF_W-1:0] profile;
+  } bind_t;
+
+  // Hash polynomials (CRC-16, MSB first, zero initial value, no final xor)
+  localparam int unsigned HASH_W = 16;
+  localparam int unsigned NUM_EM_TABLES = 4;
+  localparam logic [HASH_W-1:0] POLY_EM[NUM_EM_TABLES] = '{16'h8005, 16'h1021, 16'h3D65, 16'h8BB7};
+  localparam logic [HASH_W-1:0] POLY_ECMP = 16'hC867;
+  localparam logic [HASH_W-1:0] POLY_CPU = 16'h0589;
+
+  // LPM node word
+  typedef enum logic [1:0] {
+    NODE_EMPTY    = 2'd0,
+    NODE_INTERNAL = 2'd1,
+    NODE_LEAF     = 2'd2
+  } node_e;
+
+  localparam int unsigned V4_BOUNDS = 7;
+  localparam int unsigned V6_BOUNDS = 3;
+  localparam int unsigned LEAF_RES_W = 18;
+
+  typedef struct packed {
+    node_e                   kind;
+    logic [2:0]              count;
+    logic [2:0]              skip;
+    logic [COL_ADDR_W-1:0]   base;
+  } node_hdr_t;
+
+  localparam int unsigned NODE_HDR_LSB = 0;
+  localparam int unsigned NODE_BOUNDS_LSB = 32;
+  localparam int unsigned V4_RES_LSB = NODE_BOUNDS_LSB + V4_BOUNDS * 32;
+  localparam int unsigned V6_RES_LSB = NODE_BOUNDS_LSB + V6_BOUNDS * 128;
+
+  // Interval result of a leaf, also the exact-match result and the default action
+  typedef enum logic [1:0] {
+    LEAF_MISS    = 2'd0,
+    LEAF_PATH    = 2'd1,
+    LEAF_DROP    = 2'd2,
+    LEAF_RECEIVE = 2'd3
+  } leaf_e;
+
+  typedef struct packed {
+    leaf_e       kind;
+    logic [15:0] value;
+  } leaf_res_t;
+
+  // FIB words
+  typedef struct packed {
+    logic        valid;
+    logic [13:0] group;
+  } path_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [13:0] base_row;
+    logic [2:0]  rows_log2;
+  } group_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [13:0] pair;
+  } member_slot_t;
+
+  typedef struct packed {
+    logic [13:0] backup_adj;
+    logic [11:0] backup_bit;
+    logic        backup_valid;
+    logic [13:0] primary_adj;
+    logic [11:0] primary_bit;
+  } pair_t;
+
+  localparam int unsigned LIVE_W = 12;
+  localparam int unsigned NUM_LIVE = 1 << LIVE_W;
+
+  // Default unit and fast-reroute configuration words
+  typedef enum logic [1:0] {
+    DEF_HASH   = 2'd0,
+    DEF_ROUND  = 2'd1,
+    DEF_ACTION = 2'd2
+  } default_e;
+
+  typedef struct packed {
+    leaf_res_t   action;
+    logic [1:0]  spare;
+    logic [2:0]  queue_log2;
+    logic [3:0]  queue_base;
+    default_e    mode;
+  } result_cfg_t;
+
+  typedef enum logic [1:0] {
+    BOTH_DROP = 2'd0,
+    BOTH_PUNT = 2'd1,
+    BOTH_KEEP = 2'd2
+  } both_down_e;
+
+  // Results
+  typedef enum logic [1:0] {
+    STATUS_FORWARD = 2'd0,
+    STATUS_DROP    = 2'd1,
+    STATUS_CPU     = 2'd2,
+    STATUS_ERROR   = 2'd3
+  } status_e;
+
+  typedef enum logic [3:0] {
+    RSN_NONE        = 4'd0,
+    RSN_DEFAULT     = 4'd1,
+    RSN_ROUTE_DROP  = 4'd2,
+    RSN_RECEIVE     = 4'd3,
+    RSN_ACL_DENY    = 4'd4,
+    RSN_ACL_CPU     = 4'd5,
+    RSN_BAD_PATH    = 4'd6,
+    RSN_BAD_GROUP   = 4'd7,
+    RSN_BAD_MEMBER  = 4'd8,
+    RSN_BOTH_DOWN   = 4'd9,
+    RSN_ECC         = 4'd10,
+    RSN_EM_DROP     = 4'd11
+  } reason_e;
+
+  localparam int unsigned QUEUE_W = 4;
+  localparam int unsigned ADJ_W = 14;
+  localparam int unsigned RULE_W = 13;
+  localparam int unsigned MEMBER_IDX_W = 9;
+
+  typedef enum logic [1:0] {
+    ACL_PERMIT   = 2'd0,
+    ACL_DENY     = 2'd1,
+    ACL_REDIRECT = 2'd2,
+    ACL_TO_CPU   = 2'd3
+  } acl_action_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    logic [EPOCH_W-1:0]      epoch;
+    status_e                 status;
+    reason_e                 reason;
+    source_e                 source;
+    logic [QUEUE_W-1:0]      cpu_queue;
+    logic [15:0]             path;
+    logic [ADJ_W-1:0]        adj_index;
+    logic [ADJ_DATA_W-1:0]   adj_data;
+    logic                    acl_hit;
+    logic [RULE_W-1:0]       acl_rule;
+    acl_action_e             acl_action;
+    logic [MEMBER_IDX_W-1:0] member;
+    logic                    backup;
+  } result_t;
+
+  // Pipeline bundles between units
+  typedef enum logic [1:0] {
+    SLOT_IDLE = 2'd0,
+    SLOT_KEY  = 2'd1,
+    SLOT_WAVE = 2'd2
+  } slot_e;
+
+  typedef struct packed {
+    slot_e             kind;
+    logic [HDR_W-1:0]  hdr;
+    logic [PORT_W-1:0] port;
+    logic [VRF_W-1:0]  vrf;
+    logic [PROF_W-1:0] profile;
+  } lane_slot_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 lpm_en;
+    logic                 lpm_v6;
+    logic [127:0]         lpm_key;
+    logic                 acl_en;
+    logic [3:0]           acl_set;
+    logic [KEY_W-1:0]     acl_key;
+    logic                 dbe;
+  } kb_keys_t;
+
+  typedef struct packed {
+    logic                                 valid;
+    logic                                 em_en;
+    logic                                 em_double;
+    logic [1:0]                           em_class;
+    logic [KEY_W-1:0]                     em_key;
+    logic [NUM_EM_TABLES-1:0][HASH_W-1:0] em_hash;
+    logic [HASH_W-1:0]                    ecmp_hash;
+    logic [HASH_W-1:0]                    cpu_hash;
+    source_e [2:0]                        precedence;
+    logic                                 dbe;
+  } kb_hash_t;
+
+  typedef struct packed {
+    logic      valid;
+    leaf_res_t res;
+    logic      dbe;
+  } lpm_res_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      hit;
+    leaf_res_t res;
+    logic      dbe;
+  } em_res_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              hit;
+    logic [RULE_W-1:0] rule;
+    acl_action_e       action;
+    logic [15:0]       value;
+    logic              dbe;
+  } acl_res_t;
+
+  typedef struct packed {
+    logic               valid;
+    status_e            status;
+    reason_e            reason;
+    source_e            source;
+    logic               resolve;
+    logic [15:0]        path;
+    logic [QUEUE_W-1:0] cpu_queue;
+    logic               acl_hit;
+    logic [RULE_W-1:0]  acl_rule;
+    acl_action_e        acl_action;
+    logic [HASH_W-1:0]  ecmp_hash;
+    logic               dbe;
+  } decision_t;
+
+  // Table word widths in data bits
+  localparam int unsigned BIND_W = $bits(bind_t);
+  localparam int unsigned CARVE_W = NUM_BANKS;
+  localparam int unsigned PATH_W = $bits(path_t);
+  localparam int unsigned GROUP_W = $bits(group_t);
+  localparam int unsigned MEMBER_W = MEMBER_SLOTS * $bits(member_slot_t);
+  localparam int unsigned PAIR_W = $bits(pair_t);
+  localparam int unsigned RESULT_CFG_W = $bits(result_cfg_t);
+  localparam int unsigned FRR_CFG_W = $bits(both_down_e);
+  localparam int unsigned RESULT_W = $bits(result_t);
+
+  // Completion records
+  typedef enum logic [3:0] {
+    CMP_OK      = 4'd0,
+    CMP_ABORTED = 4'd1
+  } commit_status_e;
+
+  typedef struct packed {
+    logic [7:0]         unsupported;
+    logic [7:0]         delete_ok;
+    logic [7:0]         insert_fail;
+    logic [7:0]         insert_ok;
+    logic [2:0]         spare;
+    logic [4:0]         writes;
+    commit_status_e     status;
+    logic [3:0]         error_count;
+    logic [EPOCH_W-1:0] epoch;
+  } completion_t;
+
+endpackage

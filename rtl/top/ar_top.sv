@@ -1,0 +1,285 @@
+// Araucaria-FIB top level
+module ar_top
+  import ar_pkg::*;
+#(
+    parameter int unsigned TABLE_SHIFT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // key streams
+    input  logic [NUM_LANES-1:0]             key_valid,
+    output logic [NUM_LANES-1:0]             key_ready,
+    input  logic [NUM_LANES-1:0][ HDR_W-1:0] key_hdr,
+    input  logic [NUM_LANES-1:0][PORT_W-1:0] key_port,
+    input  logic [NUM_LANES-1:0][ VRF_W-1:0] key_vrf,
+    input  logic [NUM_LANES-1:0][PROF_W-1:0] key_profile,
+    input  logic [NUM_LANES-1:0][ TAG_W-1:0] key_tag,
+
+    // result streams
+    output logic [NUM_LANES-1:0]                   res_valid,
+    input  logic [NUM_LANES-1:0]                   res_ready,
+    output logic [NUM_LANES-1:0][       TAG_W-1:0] res_tag,
+    output logic [NUM_LANES-1:0][     EPOCH_W-1:0] res_epoch,
+    output logic [NUM_LANES-1:0][             1:0] res_status,
+    output logic [NUM_LANES-1:0][             3:0] res_reason,
+    output logic [NUM_LANES-1:0][             1:0] res_source,
+    output logic [NUM_LANES-1:0][     QUEUE_W-1:0] res_queue,
+    output logic [NUM_LANES-1:0][            15:0] res_path,
+    output logic [NUM_LANES-1:0][       ADJ_W-1:0] res_adj_index,
+    output logic [NUM_LANES-1:0][  ADJ_DATA_W-1:0] res_adj_data,
+    output logic [NUM_LANES-1:0]                   res_acl_hit,
+    output logic [NUM_LANES-1:0][      RULE_W-1:0] res_acl_rule,
+    output logic [NUM_LANES-1:0][             1:0] res_acl_action,
+    output logic [NUM_LANES-1:0][MEMBER_IDX_W-1:0] res_member,
+    output logic [NUM_LANES-1:0]                   res_backup,
+
+    // update stream
+    input  logic             upd_tvalid,
+    output logic             upd_tready,
+    input  logic [UPD_W-1:0] upd_tdata,
+    input  logic             upd_tlast,
+
+    // liveness events
+    input  logic              live_valid,
+    output logic              live_ready,
+    input  logic [LIVE_W-1:0] live_index,
+    input  logic              live_state,
+
+    // register access
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+
+    output logic irq
+);
+
+  logic [NUM_LANES-1:0] lane_init_done;
+  logic                 init_done;
+  logic [ NUM_LIVE-1:0] live_bits;
+
+  ar_stat_if stat ();
+  ar_op_if op[NUM_LANES] ();
+  ar_rdret_if rdret[NUM_LANES] ();
+  ar_wave_if wave[NUM_LANES] ();
+
+  assign init_done = &lane_init_done;
+  assign stat.init_done = init_done;
+
+  // shared units
+  ar_update_engine #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_update (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .upd_tvalid(upd_tvalid),
+      .upd_tready(upd_tready),
+      .upd_tdata (upd_tdata),
+      .upd_tlast (upd_tlast),
+      .op        (op),
+      .wave      (wave),
+      .stat      (stat)
+  );
+
+  ar_csr u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq),
+      .stat          (stat),
+      .rdret         (rdret)
+  );
+
+  ar_live_map u_live (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .live_valid(live_valid),
+      .live_ready(live_ready),
+      .live_index(live_index),
+      .live_state(live_state),
+      .live_bits (live_bits)
+  );
+
+  // lanes
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    result_t res_data;
+
+    ar_slot_if slot ();
+    ar_cfg_if cfg ();
+    ar_kb_if kb ();
+    ar_src_if src ();
+    ar_dec_if dec ();
+    ar_res_if res ();
+    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(BIND_W)) vrf_bind_rd ();
+    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) root4_rd ();
+    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) root6_rd ();
+    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) lpm_col_rd[NUM_COLS] ();
+    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) acl_col_rd[NUM_COLS] ();
+    ar_rd_if #(.ADDR_BITS(PATH_LOG2), .DATA_BITS(PATH_W)) path_rd ();
+    ar_rd_if #(.ADDR_BITS(GROUP_LOG2), .DATA_BITS(GROUP_W)) group_rd ();
+    ar_rd_if #(.ADDR_BITS(MEMBER_LOG2), .DATA_BITS(MEMBER_W)) member_rd ();
+    ar_rd_if #(.ADDR_BITS(PAIR_LOG2), .DATA_BITS(PAIR_W)) pair_rd[PAIR_COPIES] ();
+    ar_rd_if #(.ADDR_BITS(ADJ_LOG2), .DATA_BITS(ADJ_DATA_W)) adj_rd ();
+
+    ar_lane_ctrl #(
+        .LANE(lane)
+    ) u_lane_ctrl (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .init_done     (init_done),
+        .key_valid     (key_valid[lane]),
+        .key_ready     (key_ready[lane]),
+        .key_hdr       (key_hdr[lane]),
+        .key_port      (key_port[lane]),
+        .key_vrf       (key_vrf[lane]),
+        .key_profile   (key_profile[lane]),
+        .key_tag       (key_tag[lane]),
+        .res_valid     (res_valid[lane]),
+        .res_ready     (res_ready[lane]),
+        .res_data      (res_data),
+        .slot          (slot),
+        .wave          (wave[lane]),
+        .res_in        (res),
+        .key_accepted  (stat.key_accepted[lane]),
+        .result_sent   (stat.result_sent[lane]),
+        .wave_slot     (stat.wave_slot[lane]),
+        .default_answer(stat.default_answer[lane]),
+        .error_punt    (stat.error_punt[lane])
+    );
+
+    assign res_tag[lane]        = res_data.tag;
+    assign res_epoch[lane]      = res_data.epoch;
+    assign res_status[lane]     = res_data.status;
+    assign res_reason[lane]     = res_data.reason;
+    assign res_source[lane]     = res_data.source;
+    assign res_queue[lane]      = res_data.cpu_queue;
+    assign res_path[lane]       = res_data.path;
+    assign res_adj_index[lane]  = res_data.adj_index;
+    assign res_adj_data[lane]   = res_data.adj_data;
+    assign res_acl_hit[lane]    = res_data.acl_hit;
+    assign res_acl_rule[lane]   = res_data.acl_rule;
+    assign res_acl_action[lane] = res_data.acl_action;
+    assign res_member[lane]     = res_data.member;
+    assign res_backup[lane]     = res_data.backup;
+
+
+    ar_table_mem #(
+        .LANE       (lane),
+        .TABLE_SHIFT(TABLE_SHIFT)
+    ) u_table_mem (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .init_done     (lane_init_done[lane]),
+        .slot          (slot),
+        .op            (op[lane]),
+        .rdret         (rdret[lane]),
+        .wave          (wave[lane]),
+        .cfg           (cfg),
+        .vrf_bind_rd   (vrf_bind_rd),
+        .root4_rd      (root4_rd),
+        .root6_rd      (root6_rd),
+        .lpm_col_rd    (lpm_col_rd),
+        .acl_col_rd    (acl_col_rd),
+        .path_rd       (path_rd),
+        .group_rd      (group_rd),
+        .member_rd     (member_rd),
+        .pair_rd       (pair_rd),
+        .adj_rd        (adj_rd),
+        .ecc_sbe       (stat.ecc_sbe[lane]),
+        .ecc_dbe       (stat.ecc_dbe[lane]),
+        .ecc_table     (stat.ecc_table[lane]),
+        .ecc_addr      (stat.ecc_addr[lane]),
+        .scrub_interval(stat.scrub_interval)
+    );
+
+    ar_key_builder u_key_builder (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .slot       (slot),
+        .cfg        (cfg),
+        .vrf_bind_rd(vrf_bind_rd),
+        .kb         (kb)
+    );
+
+    ar_lpm_pipe u_lpm (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .slot      (slot),
+        .kb        (kb),
+        .root4_rd  (root4_rd),
+        .root6_rd  (root6_rd),
+        .lpm_col_rd(lpm_col_rd),
+        .src       (src)
+    );
+
+    // The ACL pipeline and the exact-match engine are not built yet: their
+    // column reads stay idle and their results never hit.
+    for (genvar col = 0; col < NUM_COLS; col++) begin : g_acl_idle
+      assign acl_col_rd[col].en   = 1'b0;
+      assign acl_col_rd[col].addr = '0;
+    end
+    assign src.em  = '0;
+    assign src.acl = '0;
+
+    ar_result_builder #(
+        .LANE(lane)
+    ) u_result_builder (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .kb   (kb),
+        .src  (src),
+        .cfg  (cfg),
+        .dec  (dec)
+    );
+
+    ar_fib_resolver u_fib (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .dec      (dec),
+        .cfg      (cfg),
+        .path_rd  (path_rd),
+        .group_rd (group_rd),
+        .member_rd(member_rd),
+        .pair_rd  (pair_rd),
+        .adj_rd   (adj_rd),
+        .res      (res)
+    );
+  end
+
+endmodule
