@@ -1,0 +1,221 @@
+# Araucaria-FIB build, lint and test
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+JOBS ?= $(shell nproc)
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-builtin-rules
+
+BUILD ?= build
+TOP := ar_top
+RTL_LIST := rtl/ar_top.f
+CHECK_LIST := rtl/ar_top_chk.f
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
+  model synth mutants mutants-baseline mutants-draw tools-check clean FORCE
+
+all: lint test elab
+
+# Lint
+VERILATOR ?= verilator
+SLANG ?= slang
+# Waivers, one reason each: a Verilator config file and a slang options file
+LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
+SLANG_FLAGS ?= -Werror --error-limit 0
+
+lint: lint-verilator lint-slang
+
+lint-verilator: $(RTL_LIST) $(CHECK_LIST)
+	$(VERILATOR) --lint-only -Wall --quiet-stats --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
+	$(VERILATOR) --lint-only -Wall --quiet-stats --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST) -f $(CHECK_LIST)
+
+lint-slang: $(RTL_LIST) $(CHECK_LIST)
+	$(SLANG) -q --top $(TOP) $(SLANG_FLAGS) $(addprefix -f ,$(SLANG_WAIVERS)) -f $(RTL_LIST)
+	$(SLANG) -q --top $(TOP) $(SLANG_FLAGS) $(addprefix -f ,$(SLANG_WAIVERS)) -f $(RTL_LIST) -f $(CHECK_LIST)
+
+# PDK files. FLOW_HOME comes from the environment.
+ASAP7 = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7)/lib/NLDM
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+need_flow_home = $(if $(FLOW_HOME),,$(error FLOW_HOME is not set; it must point at the OpenROAD flow scripts with the asap7 platform))
+
+# RAM macros instantiated by the RAM wrappers, found by name in the RTL
+RAM_MACRO_PATTERN := fakeram7?_[0-9]+x[0-9]+|fakeregfile_[0-9]+x[0-9]+
+RTL_SOURCES := $(shell find rtl -path rtl/check -prune -o \( -name '*.sv' -o -name '*.v' \) -print 2>/dev/null)
+RAM_MACROS := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -owE '$(RAM_MACRO_PATTERN)'))
+RAM_MACROS_MODELLED := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -oE '^\s*module\s+($(RAM_MACRO_PATTERN))\b' | awk '{print $$2}'))
+RAM_MACROS_STUBBED := $(filter-out $(RAM_MACROS_MODELLED),$(RAM_MACROS))
+RAM_MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+RAM_MACRO_STUBS := $(if $(RAM_MACROS_STUBBED),$(BUILD)/elab/ram_macros.v)
+
+# Elaboration
+ELAB_BLACKBOXES ?= $(RAM_MACROS)
+
+elab: $(RTL_LIST) $(RAM_MACRO_STUBS)
+	@mkdir -p $(BUILD)/elab
+	$(call elab_command,$(TOP),$(RTL_LIST),$(ELAB_BLACKBOXES),$(RAM_MACRO_STUBS)) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# Port-only declarations of the macros, taken from their Liberty files
+$(BUILD)/elab/ram_macros.v: FORCE
+	$(need_flow_home)
+	@mkdir -p $(@D)
+	yosys -q -p '$(foreach macro,$(RAM_MACROS_STUBBED),read_liberty -lib $(ASAP7_LIB_DIR)/$(macro).lib; )write_verilog -blackboxes $@'
+
+# Synthesis of the full-size design at the slow corner
+SYNTH_SDC := syn/ar_top.sdc
+SYNTH_DIR := $(BUILD)/synth
+
+synth: $(RTL_LIST) $(SYNTH_SDC)
+	$(need_flow_home)
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_DIR)/$(TOP).v,$(SYNTH_DIR)/$(TOP).stat) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@grep -E '$(SYNTH_TIMING_PATTERN)' $(SYNTH_DIR)/synth.log
+	@if grep -qE '$(SYNTH_MISSED_PATTERN)' $(SYNTH_DIR)/synth.log; then echo "synth: clock missed"; exit 1; fi
+
+# Tests
+#
+# Each test folder has a test.mk that adds its names to TESTS and sets, for
+# each name T: T_FILES (file lists), T_TOP (testbench top), T_DUT (module whose
+# registers start random), T_SEEDS, and optionally T_CXX (C++ sources),
+# T_CXX_INCLUDES, T_PLUSARGS and T_TIMEOUT (seconds of wall clock per run).
+# Names in KNOWN_FAIL are run and reported but do not fail the target. Each
+# must be in the README's known issues.
+TESTS :=
+KNOWN_FAIL ?=
+TEST_TIMEOUT ?= 900
+TEST_PASS_LINE := TEST PASSED
+TEST_FAIL_LINE := TEST FAILED
+VERILATOR_FAIL_PATTERN := ^%(Error|Fatal)
+VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS)
+
+-include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
+
+TEST_ERRORS := $(foreach test,$(TESTS),$(foreach field,FILES TOP DUT SEEDS, \
+  $(if $($(test)_$(field)),,$(test)_$(field))))
+
+RUN_TEST := scripts/run_test.sh
+TEST_SUMMARY := scripts/test_summary.sh
+export TEST_PASS_LINE TEST_FAIL_LINE
+
+test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+sim_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/sim/seed$(seed).result))
+verilator_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/verilator/seed$(seed).result))
+
+test: $(sim_results) | test-definitions
+	@$(TEST_SUMMARY) test '$(KNOWN_FAIL)' $^
+
+test-verilator: $(verilator_results) | test-definitions
+	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL)' $^
+
+test-definitions:
+	@$(if $(TESTS),,echo "no test is defined"; exit 1)
+	@$(if $(strip $(TEST_ERRORS)),echo "test variables not set: $(strip $(TEST_ERRORS))"; exit 1)
+
+define sim_run
+$(BUILD)/$(1)/sim/seed$(2).result: FORCE | test-definitions
+	@mkdir -p $$(@D)
+	@rm -f $$(@D)/seed$(2).status
+	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$$(@D)/seed$(2).status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) '$(1) seed $(2)' $$@ $$(@D)/seed$(2).log -- \
+	  $(call sim_test_command,$(1),$(2),$$(@D)/seed$(2).status)
+endef
+
+# Tests that share sources, top and C++ share one Verilator build
+verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)
+
+define verilator_run
+$(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FORCE | test-definitions
+	@mkdir -p $$(@D)
+	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(VERILATOR_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$(BUILD)/verilator/$(3)/build.status BUILD_ERROR_PATTERN='^failed' \
+	  $(RUN_TEST) '$(1) seed $(2)' $$@ $$(@D)/seed$(2).log -- \
+	  $(BUILD)/verilator/$(3)/obj/sim +verilator+seed+$(2) +verilator+rand+reset+2 $($(1)_PLUSARGS)
+endef
+
+define verilator_build
+$(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
+	@mkdir -p $$(@D)
+	@if timeout $(call test_timeout,$(1)) $(VERILATOR) $(VERILATOR_SIM_FLAGS) \
+	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
+	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
+	    $(addprefix -f ,$($(1)_FILES)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
+	  then echo ok > $$@; \
+	  else echo failed > $$@; echo "Verilator build for $(1) failed, see $$(@D)/build.log"; fi
+endef
+
+$(foreach test,$(TESTS),$(eval $(test)_VERILATOR_KEY := $(call verilator_key,$(test))))
+VERILATOR_KEYS :=
+$(foreach test,$(TESTS), \
+  $(foreach seed,$($(test)_SEEDS), \
+    $(eval $(call sim_run,$(test),$(seed))) \
+    $(eval $(call verilator_run,$(test),$(seed),$($(test)_VERILATOR_KEY)))) \
+  $(if $(filter $($(test)_VERILATOR_KEY),$(VERILATOR_KEYS)),, \
+    $(eval VERILATOR_KEYS += $($(test)_VERILATOR_KEY)) \
+    $(eval $(call verilator_build,$(test),$($(test)_VERILATOR_KEY)))))
+
+# Murphi models, outside CI
+MODEL_TIMEOUT ?= 300
+MODELS := $(wildcard model/*.m)
+
+model: $(patsubst model/%.m,$(BUILD)/murphi/%.result,$(MODELS))
+	@test -n '$(MODELS)' || { echo "model: no model in model/"; exit 1; }
+	@cat $^
+
+$(BUILD)/murphi/%.result: model/%.m FORCE
+	@mkdir -p $(@D)
+	rumur $< -o $(@D)/$*.c
+	cc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread
+	@status=0; timeout $(MODEL_TIMEOUT) $(@D)/$* > $(@D)/$*.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then echo "model $*: ran past $(MODEL_TIMEOUT) s, see $(@D)/$*.log"; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(@D)/$*.log; then \
+	  tail -n 40 $(@D)/$*.log; echo "model $*: failed, see $(@D)/$*.log"; exit 1; fi; \
+	echo "model $*: no error found" > $@
+
+# Mutants: one-line RTL faults, each run against its catching test
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS ?=
+MUTANT_COUNT ?= 30
+MUTANT_TIMEOUT ?= 1800
+MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && $$7 != "" { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_TESTS := $(sort $(shell awk -F'\t' 'NR > 1 && $$7 != "" { sub(/:.*/, "", $$7); print $$7 }' $(MUTANT_TABLE) 2>/dev/null))
+
+mutants: $(patsubst %,$(BUILD)/mutants/%.outcome,$(MUTANT_IDS))
+	@test -n '$(MUTANT_IDS)' || { echo "mutants: no row of $(MUTANT_TABLE) names a catching test"; exit 1; }
+	@dv/mutants/summary.sh $(MUTANT_TABLE) $^
+
+# Every catching test must pass on the unchanged RTL first
+mutants-baseline:
+	@test -n '$(MUTANT_TESTS)' || { echo "mutants: no catching test"; exit 1; }
+	$(MAKE) test TESTS='$(MUTANT_TESTS)' KNOWN_FAIL=
+
+$(BUILD)/mutants/%.outcome: mutants-baseline FORCE
+	@MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $* $@
+
+mutants-draw:
+	@test -n '$(MUTANT_UNITS)' || { echo "mutants-draw: set MUTANT_UNITS to the RTL files or folders to draw from"; exit 1; }
+	dv/mutants/draw.sh -n $(MUTANT_COUNT) $(MUTANT_UNITS)
+
+# Every command the checks call must be on PATH
+tools-check:
+	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys rumur cc g++; do \
+	  command -v $$command > /dev/null || { echo "tools-check: $$command is not on PATH"; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

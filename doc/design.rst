@@ -1,0 +1,174 @@
+Araucaria-FIB design
+====================
+
+Each lane is a pipeline that never stalls once a key has been issued into
+it. A key enters the lane controller, waits at most 16 cycles in the slip
+FIFO, and is issued as one slot at the head of the pipeline. From there it
+passes the key builder, the LPM search columns, the result builder and the FIB
+resolver at fixed stages, and its result waits in the result FIFO until it is
+released 72 cycles after the key was accepted. Every lane holds its own copy
+of every lookup table, so the two lanes never compete for a RAM port.
+
+Table writes use the RAM cycles that keys leave free. A commit is the one
+exception: its in-place writes ride a short run of empty slots (the wave)
+through the pipeline, so each write reaches its RAM in exactly the cycle in
+which the first key of the new epoch would have read it. That is what makes a
+commit atomic in a lane without stopping lookups.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Module
+     - Instances
+     - Job
+   * - ``ar_lane_ctrl``
+     - per lane
+     - Slip FIFO with acceptance stamps, slot issue, wave admission, epoch
+       stamping, credits, result FIFO and fixed-latency release
+   * - ``ar_key_builder``
+     - per lane
+     - Profile choice, byte select and masks over the header vector, CRC
+       hashes
+   * - ``ar_lpm_pipe``
+     - per lane
+     - Root node compare and eight search columns
+   * - ``ar_result_builder``
+     - per lane
+     - Precedence merge and the default unit
+   * - ``ar_fib_resolver``
+     - per lane
+     - Path list, ECMP group, member row, protected pairs, adjacency
+   * - ``ar_table_mem``
+     - per lane
+     - Every lookup RAM and configuration register of the lane, SECDED,
+       per-RAM operation service, the wave path, carve map and clearing
+   * - ``ar_update_engine``
+     - shared
+     - Update stream parser, per-lane operation queues, commit sorting and
+       completion records
+   * - ``ar_live_map``
+     - shared
+     - Liveness bitmap
+   * - ``ar_csr``
+     - shared
+     - AXI4-Lite registers, counters, interrupts and indirect reads
+
+Units talk through SystemVerilog interfaces (``rtl/if``). The package
+``ar_pkg`` holds every width, table identifier, word format and stage offset,
+so the search units and the table memory agree on where each RAM is read.
+
+Stage map
+---------
+
+Stage 0 is the cycle in which the lane controller's slot register shows the
+slot. A RAM read "at stage S" presents its address from a register in cycle
+S, the RAM wrapper registers the macro output in cycle S + 1, and the table
+memory corrects the word in cycle S + 2, where the reader also compares and
+registers the next address. A search column therefore costs three cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Read or event
+   * - 0
+     - VRF binding, port binding, both root tables
+   * - 2
+     - Profile registers, after the binding data returns
+   * - 4
+     - LPM key and ACL key ready, root node compare
+   * - 5
+     - Hashes ready, search column 1
+   * - 8 to 26
+     - Search columns 2 to 8, three cycles apart
+   * - 29
+     - LPM result of column 8 ready
+   * - 29 to 33
+     - Reserved for the ACL rule read and check
+   * - 34
+     - Source results meet, result configuration
+   * - 35, 38, 41, 44
+     - Path list, ECMP group, member row, the four pair copies
+   * - 47
+     - Selection (liveness and both-down policy in the selector)
+   * - 48
+     - Adjacency
+   * - 51
+     - Result into the result FIFO
+
+A key is accepted in cycle ``a``, issued between ``a + 1`` and ``a + 17``,
+and its result reaches the result FIFO one cycle after stage 51, so no later
+than ``a + 69``. The release at ``a + 72`` leaves three cycles of margin in
+the budget for later timing repairs without a change of the specification.
+
+We read both root tables at stage 0 because the family is only known once the
+profile has been read. That moves the root compare to stage 4 and saves three
+cycles against reading the family first.
+
+Commit wave
+-----------
+
+The update engine buffers a commit's in-place writes, sorts them by stage
+(keeping message order for equal stages) and sends them to each lane's
+operation queue as one group behind the batch's shadow writes. The table
+memory treats the group as a barrier. It waits until every pending operation
+of the lane has been performed, loads the group, and asks the lane controller
+for ``W`` wave slots.
+
+The lane controller starts the wave only when the oldest waiting key can
+still be issued within its 16-cycle slack after the wave (design review
+finding R1). It then issues ``W`` consecutive wave slots and advances the lane
+epoch with the last one. Write ``k`` of the wave, aimed at a RAM read at stage
+``S``, is performed in cycle ``t + k + S``, where ``t`` is the first wave
+slot's cycle. Every key issued before the wave reads that RAM earlier, and
+every key issued after it reads it later. Because both ``k`` and ``S`` rise
+through the sorted group, the deliveries fall in distinct cycles and one
+delivery path per lane suffices.
+
+For example, a commit that rewrites an IPv4 root word (stage 0) and a
+path-list entry (stage 35) becomes a two-slot wave. If the first wave slot is
+issued in cycle 1000, the root write lands in cycle 1000 and the path-list
+write in cycle 1036. A key issued in cycle 999 reads the old root in cycle 999
+and the old path list in cycle 1034. A key issued in cycle 1002 reads the new
+root in cycle 1002 and the new path list in cycle 1037.
+
+Table memory
+------------
+
+Every RAM of a lane, and each bank of a search column, has its own
+pending-operation register. The dispatcher moves the head of the lane's
+operation queue into the register of its target, and the RAM performs it in
+any cycle in which no key reads it. Operations on one RAM therefore stay in
+order, while banks written together each get all of their own free cycles
+(design review finding R6). A fill holds its run length in the pending
+register and writes one word per free cycle.
+
+Words are stored with SECDED check bits over segments of at most 64 data
+bits. The check bits are generated on every write and checked on every read,
+so no other unit sees them. A corrected error is counted, and an
+uncorrectable one turns the key's result into an error punt and is logged.
+
+The carve map gives each bank of a search column to the LPM or the ACL. A read
+by the other owner returns a zero word, which is an empty node.
+
+After reset the table memory writes every word of every RAM to zero with
+valid check bits, all RAMs in parallel, before any port accepts a transfer.
+
+Sizes
+-----
+
+At full size a lane holds search columns of 512, 512, 1K, 1K, 2K, 4K, 16K and
+16K rows per bank, four banks each, which is 165,888 node words. Columns 7 and
+8 are twice the depth of the original plan so that two full IPv4 trees fit at
+once: adding or removing a covering prefix in a full table changes intervals
+in nearly every leaf, and the only atomic way to do it is to build the second
+tree in shadow and switch the root word in the commit. With one bank per
+column given to the ACL, 124,416 words remain for the LPM, against about
+83,000 for two IPv4 trees with leaves 90% full.
+
+The ``TABLE_SHIFT`` parameter shrinks the big tables by a power of two for
+simulation. The formats and the address fields do not change.

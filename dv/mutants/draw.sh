@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Usage: draw.sh [-n COUNT] RTL_FILE_OR_FOLDER...
+# Draws COUNT new one-line faults, half in control logic, and appends them to
+# mutants.tsv. Rows already in the table are kept and their lines not drawn again.
+set -euo pipefail
+
+here=$(dirname "$0")
+table=$here/mutants.tsv
+seed_file=$here/seed
+count=30
+
+while getopts n: option; do
+  case $option in
+    n) count=$OPTARG ;;
+    *) sed -n '2p' "$0"; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+if [[ $# -eq 0 ]]; then
+  sed -n '2p' "$0"
+  exit 2
+fi
+
+# Same seed and label, same bytes, so a draw can be repeated
+random_source() {
+  openssl enc -aes-256-ctr -pbkdf2 -nosalt -pass "pass:$(cat "$seed_file"):$1" < /dev/zero 2> /dev/null
+}
+
+mapfile -t files < <(find "$@" -name '*.sv' -not -path '*/check/*' | sort)
+if [[ ${#files[@]} -eq 0 ]]; then
+  echo "draw: no RTL file under $*"
+  exit 1
+fi
+
+if [[ ! -f $table ]]; then
+  printf 'id\tfile\tline\told\tnew\tkind\ttest\twaiver\n' > "$table"
+fi
+
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# Candidate lines not in the table yet
+awk -F'\t' 'NR > 1 { print $2 "\t" $3 }' "$table" > "$work/taken"
+python3 "$here/mutate.py" candidates "${files[@]}" |
+  awk -F'\t' 'FILENAME != "-" { taken[$0] = 1; next } !(($1 "\t" $2) in taken)' "$work/taken" - > "$work/candidates"
+
+control_count=$(((count + 1) / 2))
+data_count=$((count - control_count))
+for kind in control data; do
+  wanted=${kind}_count
+  awk -F'\t' -v kind="$kind" '$3 == kind' "$work/candidates" |
+    shuf -n "${!wanted}" --random-source=<(random_source "$kind") > "$work/$kind"
+  drawn=$(wc -l < "$work/$kind")
+  if [[ $drawn -lt ${!wanted} ]]; then
+    echo "draw: only $drawn $kind lines for ${!wanted} faults"
+  fi
+done
+
+last_id=$(awk -F'\t' 'NR > 1 { sub(/^m/, "", $1); if ($1 + 0 > last) last = $1 + 0 } END { print last + 0 }' "$table")
+cat "$work/control" "$work/data" | sort -t$'\t' -k1,1 -k2,2n |
+  while IFS= read -r row; do
+    file=$(cut -f1 <<< "$row")
+    line=$(cut -f2 <<< "$row")
+    kind=$(cut -f3 <<< "$row")
+    operators=$(cut -f4 <<< "$row")
+    old=$(cut -f5- <<< "$row")
+    operator=$(tr , '\n' <<< "$operators" | shuf -n 1 --random-source=<(random_source "$file:$line"))
+    new=$(python3 "$here/mutate.py" apply "$operator" "$old")
+    last_id=$((last_id + 1))
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t\t\n' "$last_id" "$file" "$line" "$old" "$new" "$kind" >> "$table"
+    printf 'm%03d %s:%s %s %s\n' "$last_id" "$file" "$line" "$kind" "$operator"
+  done

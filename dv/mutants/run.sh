@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Usage: run.sh MUTANT_ID [OUTCOME_FILE]
+# Applies one fault from mutants.tsv to a copy of the tree under
+# build/mutants/ID and runs its catching test there. Outcomes: killed,
+# survived, no-build, line-gone, timeout, error. Only killed counts as a kill.
+set -euo pipefail
+
+id=$1
+here=$(dirname "$0")
+root=$(cd "$here/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+copy=$root/build/mutants/$id
+outcome_file=${2:-$copy.outcome}
+: "${MUTANT_TIMEOUT:=1800}"
+
+mapfile -t fields < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
+if [[ ${#fields[@]} -ne 8 ]]; then
+  echo "mutant $id: no such row in $table"
+  exit 1
+fi
+file=${fields[1]}
+line=${fields[2]}
+kind=${fields[5]}
+test_entry=${fields[6]}
+test=${test_entry%%:*}
+seed=
+[[ $test_entry == *:* ]] && seed=${test_entry#*:}
+if [[ -z $test ]]; then
+  echo "mutant $id: no catching test"
+  exit 1
+fi
+
+report() {
+  mkdir -p "$(dirname "$outcome_file")"
+  printf '%s\t%s\n' "$1" "$2" > "$outcome_file"
+  printf 'mutant %s %s (%s:%s, %s, %s)\n' "$id" "$1" "$file" "$line" "$kind" "$2"
+}
+
+# Fresh copy of the tree without build output
+rm -rf "$copy"
+mkdir -p "$copy"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+# The line must still read exactly as drawn
+if ! OLD=${fields[3]} NEW=${fields[4]} awk -v number="$line" '
+  FNR == number {
+    text = $0
+    sub(/^[ \t]+/, "", text)
+    sub(/[ \t]+$/, "", text)
+    if (text != ENVIRON["OLD"]) exit 3
+    match($0, /^[ \t]*/)
+    print substr($0, 1, RLENGTH) ENVIRON["NEW"]
+    found = 1
+    next
+  }
+  { print }
+  END { if (!found) exit 3 }
+' "$root/$file" > "$copy/$file.mutant"; then
+  report line-gone "line $line no longer reads as drawn"
+  exit 0
+fi
+mv "$copy/$file.mutant" "$copy/$file"
+
+make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "TEST_TIMEOUT=$MUTANT_TIMEOUT")
+[[ -n $seed ]] && make_arguments+=("${test}_SEEDS=$seed")
+make -C "$copy" --no-print-directory "${make_arguments[@]}" > "$copy/mutant.log" 2>&1 || true
+
+results=("$copy"/build/"$test"/sim/seed*.result)
+if [[ ! -f ${results[0]} ]]; then
+  report error "no test result, see $copy/mutant.log"
+  exit 0
+fi
+
+killed_by=
+no_build=
+timed_out=
+passed=0
+for result in "${results[@]}"; do
+  outcome=$(cut -f1 "$result")
+  seed_name=$(basename "$result" .result)
+  case $outcome in
+    FAIL) killed_by+=" ${seed_name#seed}" ;;
+    BUILD_ERROR) no_build=1 ;;
+    TIMEOUT) timed_out+=" ${seed_name#seed}" ;;
+    PASS) passed=$((passed + 1)) ;;
+  esac
+done
+
+if [[ -n $killed_by ]]; then
+  report killed "$test seed$killed_by"
+elif [[ -n $no_build ]]; then
+  report no-build "the copy did not build, see $copy/mutant.log"
+elif [[ -n $timed_out ]]; then
+  report timeout "$test seed$timed_out ran past $MUTANT_TIMEOUT s"
+else
+  report survived "$test passed $passed run(s)"
+fi

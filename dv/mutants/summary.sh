@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Usage: summary.sh TABLE OUTCOME...
+# Fails on any survivor without a waiver, on more than two waivers, and on
+# any mutant that did not run to a verdict.
+set -euo pipefail
+
+table=$1
+shift
+
+killed=0
+survived=0
+waived=0
+other=0
+for outcome_file in "$@"; do
+  id=$(basename "$outcome_file" .outcome)
+  outcome=$(cut -f1 "$outcome_file")
+  detail=$(cut -f2- "$outcome_file")
+  waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
+  case $outcome in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [[ -n $waiver ]]; then
+        waived=$((waived + 1))
+        echo "mutants: $id survived, waived: $waiver"
+      else
+        survived=$((survived + 1))
+        echo "mutants: $id survived ($detail)"
+      fi
+      ;;
+    *)
+      other=$((other + 1))
+      echo "mutants: $id $outcome ($detail)"
+      ;;
+  esac
+done
+
+echo "mutants: $killed killed, $survived survived, $waived waived, $other without a verdict"
+if [[ $waived -gt 2 ]]; then
+  echo "mutants: at most two survivors may be waived"
+  exit 1
+fi
+[[ $survived -eq 0 && $other -eq 0 ]]
