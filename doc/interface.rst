@@ -339,7 +339,9 @@ the lane's result configuration word.
 
 Bit ``i`` of the queue mask ``m`` is set when ``queue_log2`` is greater than
 ``i``. The round-robin count is zero after reset and counts only the keys the
-default unit answers in round-robin mode, in lane order.
+default unit answers in round-robin mode, in lane order. A key whose result is
+an error punt is not answered by the default unit and does not advance the
+count.
 
 FIB walk
 ~~~~~~~~
@@ -358,7 +360,9 @@ hash ``h``:
 #. The first valid candidate slot is used. If no slot of the row is valid the
    result is drop with reason bad member.
 #. The slot's protected pair gives the primary adjacency. In this release the
-   primary is always used, so ``res_backup`` is 0.
+   primary is always used, so ``res_backup`` is 0. The pairs of the other
+   valid candidate slots are read too, for the fast-reroute selector, but an
+   uncorrectable error in one of them does not change the result.
 #. The adjacency word is returned in ``res_adj_data``.
 
 A successful walk gives status forward, reason none, ``res_path = p``,

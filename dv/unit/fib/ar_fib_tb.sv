@@ -1,0 +1,707 @@
+// Unit testbench of the result builder and the FIB resolver
+// DPI values are 32-bit ints, of which the fields use only the low bits.
+// verilator lint_off UNUSEDSIGNAL
+module ar_fib_tb;
+  import ar_pkg::*;
+
+  import "DPI-C" function void fib_seed(input int unsigned seed);
+  import "DPI-C" function int unsigned fib_random(input int unsigned bound);
+  import "DPI-C" function void fib_tables_random(input int unsigned with_faults);
+  import "DPI-C" function int unsigned fib_pick_walk(
+    input  int unsigned outcome,
+    output int unsigned path,
+    output int unsigned hash
+  );
+  import "DPI-C" function void fib_model_reset();
+  import "DPI-C" function void fib_expect(
+    input int unsigned key_dbe,
+    input int unsigned precedence,
+    input int unsigned ecmp_hash,
+    input int unsigned cpu_hash,
+    input int unsigned lpm_kind,
+    input int unsigned lpm_value,
+    input int unsigned lpm_dbe,
+    input int unsigned exact_hit,
+    input int unsigned exact_kind,
+    input int unsigned exact_value,
+    input int unsigned exact_dbe,
+    input int unsigned acl_hit,
+    input int unsigned acl_rule,
+    input int unsigned acl_action,
+    input int unsigned acl_value,
+    input int unsigned acl_dbe,
+    input int unsigned result_cfg,
+    output int unsigned status,
+    output int unsigned reason,
+    output int unsigned source,
+    output int unsigned cpu_queue,
+    output int unsigned path,
+    output int unsigned adjacency_index,
+    output longint unsigned adjacency_word,
+    output int unsigned out_acl_hit,
+    output int unsigned out_acl_rule,
+    output int unsigned out_acl_action,
+    output int unsigned member,
+    output int unsigned backup,
+    output int unsigned error_origin
+  );
+
+  localparam int unsigned MIN_RESULTS = 20000;
+  localparam int unsigned MIN_EACH = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned SOURCE_LINE = ST_SRC_RES - ST_KB_HASH;
+  localparam int unsigned RESULT_LAG = ST_RESULT - ST_SRC_RES;
+
+  // Walk outcomes, as the C++ side numbers them
+  localparam int unsigned OUTCOME_FORWARD = 0;
+  localparam int unsigned OUTCOMES = 9;
+
+  // Error origins: decision side, then one per FIB table
+  localparam int unsigned ORIGINS = 7;
+
+  typedef struct packed {
+    logic              valid;
+    logic              kb_dbe;
+    source_e [2:0]     precedence;
+    logic [HASH_W-1:0] ecmp_hash;
+    logic [HASH_W-1:0] cpu_hash;
+    lpm_res_t          lpm;
+    em_res_t           em;
+    acl_res_t          acl;
+  } stim_t;
+
+  typedef struct {
+    int unsigned due;
+    result_t     result;
+    int unsigned origin;
+    logic        round_answer;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+
+  ar_kb_if kb ();
+  ar_src_if src ();
+  ar_cfg_if cfg ();
+  ar_dec_if dec ();
+  ar_res_if res ();
+  ar_rd_if #(
+      .ADDR_BITS(PATH_LOG2),
+      .DATA_BITS(PATH_W)
+  ) path_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(GROUP_LOG2),
+      .DATA_BITS(GROUP_W)
+  ) group_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(MEMBER_LOG2),
+      .DATA_BITS(MEMBER_W)
+  ) member_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(PAIR_LOG2),
+      .DATA_BITS(PAIR_W)
+  ) pair_rd[PAIR_COPIES] ();
+  ar_rd_if #(
+      .ADDR_BITS(ADJ_LOG2),
+      .DATA_BITS(ADJ_DATA_W)
+  ) adj_rd ();
+
+  stim_t       line_q        [ SOURCE_LINE];
+  stim_t       at_merge;
+  expect_t     expected_q    [           $];
+
+  int unsigned cycle;
+  int unsigned checked;
+  int unsigned errors;
+  int unsigned outcome_count [           4] [16];
+  int unsigned source_count  [           4];
+  int unsigned origin_count  [     ORIGINS];
+  int unsigned slot_count    [MEMBER_SLOTS];
+  int unsigned round_answers;
+  logic        round_order;
+  int unsigned round_next;
+
+  // Units under test
+  ar_result_builder #(
+      .LANE(0)
+  ) u_result_builder (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .kb   (kb),
+      .src  (src),
+      .cfg  (cfg),
+      .dec  (dec)
+  );
+
+  ar_fib_resolver u_fib (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec      (dec),
+      .cfg      (cfg),
+      .path_rd  (path_rd),
+      .group_rd (group_rd),
+      .member_rd(member_rd),
+      .pair_rd  (pair_rd),
+      .adj_rd   (adj_rd),
+      .res      (res)
+  );
+
+  // Table stand-ins
+  ar_fib_tb_port #(
+      .TABLE(0),
+      .DATA_BITS(PATH_W),
+      .NOISE_SEED(64'h1)
+  ) u_path (
+      .clk (clk),
+      .port(path_rd)
+  );
+
+  ar_fib_tb_port #(
+      .TABLE(1),
+      .DATA_BITS(GROUP_W),
+      .NOISE_SEED(64'h2)
+  ) u_group (
+      .clk (clk),
+      .port(group_rd)
+  );
+
+  ar_fib_tb_port #(
+      .TABLE(2),
+      .DATA_BITS(MEMBER_W),
+      .NOISE_SEED(64'h3)
+  ) u_member (
+      .clk (clk),
+      .port(member_rd)
+  );
+
+  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
+    ar_fib_tb_port #(
+        .TABLE(3),
+        .DATA_BITS(PAIR_W),
+        .NOISE_SEED(64'h10 + copy)
+    ) u_pair (
+        .clk (clk),
+        .port(pair_rd[copy])
+    );
+  end
+
+  ar_fib_tb_port #(
+      .TABLE(4),
+      .DATA_BITS(ADJ_DATA_W),
+      .NOISE_SEED(64'h5)
+  ) u_adj (
+      .clk (clk),
+      .port(adj_rd)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stimulus
+  function automatic int unsigned draw(int unsigned bound);
+    return fib_random(bound);
+  endfunction
+
+  function automatic logic percent(int unsigned value);
+    return draw(100) < value;
+  endfunction
+
+  function automatic void pick_walk(int unsigned outcome, output int unsigned path,
+                                    output int unsigned hash);
+    if (fib_pick_walk(outcome, path, hash) == 0) begin
+      fail($sformatf("no path and hash give walk outcome %0d", outcome));
+    end
+  endfunction
+
+  function automatic leaf_res_t deciding_leaf(int unsigned path);
+    leaf_res_t leaf;
+    leaf.kind  = leaf_e'(1 + draw(3));
+    leaf.value = leaf.kind == LEAF_PATH ? 16'(path) : 16'(draw(0));
+    return leaf;
+  endfunction
+
+  // A key on which no source decides. A source that misses still carries a
+  // random result, which must be ignored.
+  function automatic stim_t quiet_key();
+    stim_t key;
+    key = '0;
+    key.valid = 1'b1;
+    for (int entry = 0; entry < 3; entry++) key.precedence[entry] = source_e'(draw(4));
+    key.ecmp_hash = HASH_W'(draw(0));
+    key.cpu_hash = HASH_W'(draw(0));
+    key.lpm.valid = 1'b1;
+    key.lpm.res.value = 16'(draw(0));
+    key.em.valid = 1'b1;
+    key.em.hit = percent(30);
+    key.em.res.kind = key.em.hit ? LEAF_MISS : leaf_e'(draw(4));
+    key.em.res.value = 16'(draw(0));
+    key.acl.valid = 1'b1;
+    key.acl.hit = percent(30);
+    key.acl.action = key.acl.hit ? ACL_PERMIT : acl_action_e'(draw(4));
+    key.acl.rule = RULE_W'(draw(0));
+    key.acl.value = 16'(draw(0));
+    return key;
+  endfunction
+
+  function automatic stim_t random_key();
+    stim_t key;
+    int unsigned path;
+    int unsigned hash;
+    key = quiet_key();
+    pick_walk(percent(60) ? OUTCOME_FORWARD : 1 + draw(OUTCOMES - 1), path, hash);
+    key.ecmp_hash = HASH_W'(hash);
+    if (percent(65)) key.lpm.res = deciding_leaf(path);
+    if (key.em.hit && percent(80)) key.em.res = deciding_leaf(path);
+    if (key.acl.hit) begin
+      key.acl.action = acl_action_e'(draw(4));
+      key.acl.value  = key.acl.action == ACL_REDIRECT ? 16'(path) : 16'(draw(0));
+    end
+    key.kb_dbe  = percent(1);
+    key.lpm.dbe = percent(1);
+    key.em.dbe  = percent(1);
+    key.acl.dbe = percent(1);
+    return key;
+  endfunction
+
+  function automatic result_cfg_t random_result_cfg();
+    result_cfg_t config_word;
+    int unsigned path;
+    int unsigned hash;
+    config_word = result_cfg_t'(draw(0));
+    config_word.mode = default_e'(draw(8) < 7 ? draw(3) : 3);
+    if (config_word.action.kind == LEAF_PATH && percent(70)) begin
+      pick_walk(OUTCOME_FORWARD, path, hash);
+      config_word.action.value = 16'(path);
+    end
+    return config_word;
+  endfunction
+
+  function automatic kb_hash_t hash_word(stim_t key);
+    kb_hash_t word;
+    word = '0;
+    word.valid = key.valid;
+    word.precedence = key.precedence;
+    word.ecmp_hash = key.ecmp_hash;
+    word.cpu_hash = key.cpu_hash;
+    word.dbe = key.kb_dbe;
+    word.em_key = KEY_W'(draw(0));
+    return word;
+  endfunction
+
+  // Expected results
+  function automatic void expect_key(stim_t key);
+    int unsigned status;
+    int unsigned reason;
+    int unsigned source;
+    int unsigned queue;
+    int unsigned path;
+    int unsigned adjacency_index;
+    longint unsigned adjacency_word;
+    int unsigned acl_hit;
+    int unsigned acl_rule;
+    int unsigned acl_action;
+    int unsigned member;
+    int unsigned backup;
+    int unsigned origin;
+    expect_t entry;
+
+    fib_expect(32'(key.kb_dbe), 32'(key.precedence), 32'(key.ecmp_hash), 32'(key.cpu_hash),
+               32'(key.lpm.res.kind), 32'(key.lpm.res.value), 32'(key.lpm.dbe), 32'(key.em.hit),
+               32'(key.em.res.kind), 32'(key.em.res.value), 32'(key.em.dbe), 32'(key.acl.hit),
+               32'(key.acl.rule), 32'(key.acl.action), 32'(key.acl.value), 32'(key.acl.dbe),
+               32'(cfg.result_cfg), status, reason, source, queue, path, adjacency_index,
+               adjacency_word, acl_hit, acl_rule, acl_action, member, backup, origin);
+
+    entry.due = cycle + RESULT_LAG;
+    entry.result = '0;
+    entry.result.status = status_e'(status);
+    entry.result.reason = reason_e'(reason);
+    entry.result.source = source_e'(source);
+    entry.result.cpu_queue = QUEUE_W'(queue);
+    entry.result.path = 16'(path);
+    entry.result.adj_index = ADJ_W'(adjacency_index);
+    entry.result.adj_data = adjacency_word;
+    entry.result.acl_hit = acl_hit[0];
+    entry.result.acl_rule = RULE_W'(acl_rule);
+    entry.result.acl_action = acl_action_e'(acl_action);
+    entry.result.member = MEMBER_IDX_W'(member);
+    entry.result.backup = backup[0];
+    entry.origin = origin;
+    entry.round_answer = cfg.result_cfg.mode == DEF_ROUND && entry.result.status == STATUS_CPU &&
+        entry.result.source == SRC_NONE && entry.result.reason == RSN_DEFAULT;
+    expected_q.push_back(entry);
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("TEST FAILED: %s", message);
+    $error("%s", message);
+  endfunction
+
+  function automatic string describe(result_t result);
+    return $sformatf(
+        "status %0d reason %0d source %0d queue %0d path %h adj %h %h acl %b %0d %0d member %h backup %b",
+        result.status,
+        result.reason,
+        result.source,
+        result.cpu_queue,
+        result.path,
+        result.adj_index,
+        result.adj_data,
+        result.acl_hit,
+        result.acl_rule,
+        result.acl_action,
+        result.member,
+        result.backup
+    );
+  endfunction
+
+  function automatic void check_result();
+    expect_t entry;
+
+    if (expected_q.size() != 0 && expected_q[0].due < cycle) begin
+      fail($sformatf("cycle %0d: no result in cycle %0d", cycle, expected_q[0].due));
+      void'(expected_q.pop_front());
+    end
+    if (res.valid !== 1'b1) return;
+    if (expected_q.size() == 0) begin
+      fail($sformatf("cycle %0d: result without a key", cycle));
+      return;
+    end
+
+    entry = expected_q.pop_front();
+    if (entry.due != cycle) begin
+      fail($sformatf("cycle %0d: result due in cycle %0d", cycle, entry.due));
+    end
+    if (res.res !== entry.result) begin
+      fail($sformatf(
+           "cycle %0d: got %s, expected %s", cycle, describe(res.res), describe(entry.result)));
+      return;
+    end
+
+    // Round-robin order, counted by hand as well as by the model
+    if (entry.round_answer) begin
+      round_answers++;
+      if (round_order) begin
+        if (res.res.cpu_queue != QUEUE_W'(round_next)) begin
+          fail(
+              $sformatf(
+              "cycle %0d: round-robin queue %0d, expected %0d", cycle, res.res.cpu_queue, round_next
+              ));
+        end
+        round_next = (round_next + 1) % (1 << QUEUE_W);
+      end
+    end
+
+    checked++;
+    outcome_count[res.res.status][res.res.reason]++;
+    origin_count[entry.origin]++;
+    if (res.res.status != STATUS_ERROR) source_count[res.res.source]++;
+    if (res.res.status == STATUS_FORWARD) slot_count[res.res.member[1:0]]++;
+  endfunction
+
+  // One clock edge: check, record, then drive the next cycle
+  task automatic tick(stim_t key);
+    @(posedge clk);
+    if (rst_n) begin
+      check_result();
+      if (at_merge.valid) expect_key(at_merge);
+    end
+
+    kb.hash   <= hash_word(key);
+    line_q[0] <= key;
+    for (int stage = 1; stage < SOURCE_LINE; stage++) line_q[stage] <= line_q[stage-1];
+    at_merge <= line_q[SOURCE_LINE-1];
+    src.lpm  <= line_q[SOURCE_LINE-1].lpm;
+    src.em   <= line_q[SOURCE_LINE-1].em;
+    src.acl  <= line_q[SOURCE_LINE-1].acl;
+
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail($sformatf("watchdog: %0d cycles", cycle));
+      $finish;
+    end
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) tick('0);
+  endtask
+
+  task automatic drain();
+    idle(ST_RESULT + 8);
+    if (expected_q.size() != 0) begin
+      fail($sformatf("%0d results never came", expected_q.size()));
+      expected_q.delete();
+    end
+  endtask
+
+  // Keys in flight are dropped, and the round-robin count restarts
+  task automatic pulse_reset(int unsigned cycles);
+    rst_n <= 1'b0;
+    for (int stage = 0; stage < SOURCE_LINE; stage++) line_q[stage].valid <= 1'b0;
+    at_merge.valid <= 1'b0;
+    expected_q.delete();
+    fib_model_reset();
+    round_next = 0;
+    idle(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic send(stim_t key, int unsigned rate_percent);
+    while (!percent(rate_percent)) tick('0);
+    tick(key);
+  endtask
+
+  task automatic set_result_cfg(result_cfg_t config_word);
+    cfg.result_cfg <= config_word;
+  endtask
+
+  // Directed: every walk outcome, back to back
+  task automatic walk_outcomes();
+    stim_t key;
+    int unsigned path;
+    int unsigned hash;
+    for (int unsigned outcome = 0; outcome < OUTCOMES; outcome++) begin
+      for (int count = 0; count < 40; count++) begin
+        pick_walk(outcome, path, hash);
+        key = quiet_key();
+        key.precedence = {SRC_NONE, SRC_NONE, SRC_LPM};
+        key.ecmp_hash = HASH_W'(hash);
+        key.lpm.res = '{kind: LEAF_PATH, value: 16'(path)};
+        tick(key);
+      end
+    end
+    drain();
+  endtask
+
+  // Directed: each default mode, then round robin among deciding keys
+  task automatic default_modes();
+    result_cfg_t config_word;
+    stim_t key;
+    int unsigned path;
+    int unsigned hash;
+    for (int setting = 0; setting < 8; setting++) begin
+      config_word = random_result_cfg();
+      case (setting)
+        0: config_word.mode = DEF_HASH;
+        1: config_word.mode = DEF_ROUND;
+        2, 3, 4, 5: begin
+          config_word.mode = DEF_ACTION;
+          config_word.action.kind = leaf_e'(setting - 2);
+          if (config_word.action.kind == LEAF_PATH) begin
+            pick_walk(OUTCOME_FORWARD, path, hash);
+            config_word.action.value = 16'(path);
+          end
+        end
+        6: config_word.mode = default_e'(3);
+        default: config_word.mode = DEF_HASH;
+      endcase
+      set_result_cfg(config_word);
+      for (int count = 0; count < 64; count++) send(quiet_key(), 70);
+    end
+    drain();
+
+    config_word = '0;
+    config_word.mode = DEF_ROUND;
+    config_word.queue_log2 = 3'(QUEUE_W);
+    set_result_cfg(config_word);
+    pulse_reset(3);
+    round_order = 1'b1;
+    for (int count = 0; count < 400; count++) begin
+      key = quiet_key();
+      if (percent(50)) begin
+        key.precedence = {SRC_NONE, SRC_NONE, SRC_LPM};
+        key.lpm.res = deciding_leaf(draw(0));
+      end
+      key.kb_dbe = percent(5);
+      send(key, 80);
+    end
+    drain();
+    round_order = 1'b0;
+  endtask
+
+  // Directed: every precedence list against every set of deciding sources
+  task automatic precedence_lists();
+    stim_t key;
+    int unsigned path;
+    int unsigned hash;
+    for (int list = 0; list < 64; list++) begin
+      for (int deciders = 0; deciders < 8; deciders++) begin
+        pick_walk(OUTCOME_FORWARD, path, hash);
+        key = quiet_key();
+        for (int entry = 0; entry < 3; entry++) begin
+          key.precedence[entry] = source_e'((list >> (2 * entry)) % 4);
+        end
+        key.ecmp_hash = HASH_W'(hash);
+        if (deciders[0]) key.lpm.res = deciding_leaf(path);
+        if (deciders[1]) begin
+          key.em.hit = 1'b1;
+          key.em.res = deciding_leaf(path);
+        end
+        if (deciders[2]) begin
+          key.acl.hit = 1'b1;
+          key.acl.action = acl_action_e'(1 + draw(3));
+          key.acl.value = key.acl.action == ACL_REDIRECT ? 16'(path) : 16'(draw(0));
+        end
+        tick(key);
+      end
+    end
+    drain();
+  endtask
+
+  // Directed: an uncorrectable error on each decision-side input
+  task automatic decision_errors();
+    stim_t key;
+    for (int count = 0; count < 200; count++) begin
+      key = random_key();
+      key.kb_dbe = 1'b0;
+      key.lpm.dbe = 1'b0;
+      key.em.dbe = 1'b0;
+      key.acl.dbe = 1'b0;
+      case (count % 4)
+        0: key.kb_dbe = 1'b1;
+        1: key.lpm.dbe = 1'b1;
+        2: key.em.dbe = 1'b1;
+        default: key.acl.dbe = 1'b1;
+      endcase
+      send(key, 60);
+    end
+    drain();
+  endtask
+
+  // Random keys in bursts and gaps, with the result configuration changing
+  task automatic random_traffic(int unsigned keys);
+    int unsigned rate;
+    int unsigned burst;
+    while (keys != 0) begin
+      rate  = percent(30) ? 100 : 20 + draw(80);
+      burst = 1 + draw(256);
+      for (int unsigned count = 0; count < burst && keys != 0; count++) begin
+        if (percent(6)) set_result_cfg(random_result_cfg());
+        send(random_key(), rate);
+        keys--;
+      end
+    end
+  endtask
+
+  function automatic void coverage_report();
+    $display("results by status: forward %0d, drop %0d, cpu %0d, error %0d",
+             outcome_count[STATUS_FORWARD].sum(), outcome_count[STATUS_DROP].sum(),
+             outcome_count[STATUS_CPU].sum(), outcome_count[STATUS_ERROR].sum());
+    $display("walk drops: bad path %0d, bad group %0d, bad member %0d",
+             outcome_count[STATUS_DROP][RSN_BAD_PATH], outcome_count[STATUS_DROP][RSN_BAD_GROUP],
+             outcome_count[STATUS_DROP][RSN_BAD_MEMBER]);
+    $display("error punts: decision %0d, path %0d, group %0d, member %0d, pair %0d, adjacency %0d",
+             origin_count[1], origin_count[2], origin_count[3], origin_count[4], origin_count[5],
+             origin_count[6]);
+    $display("sources: default %0d, lpm %0d, exact %0d, acl %0d; round-robin answers %0d",
+             source_count[0], source_count[1], source_count[2], source_count[3], round_answers);
+  endfunction
+
+  function automatic void coverage_check();
+    int need[12][2] = '{
+        '{int'(STATUS_FORWARD), int'(RSN_NONE)},
+        '{int'(STATUS_DROP), int'(RSN_DEFAULT)},
+        '{int'(STATUS_DROP), int'(RSN_ROUTE_DROP)},
+        '{int'(STATUS_DROP), int'(RSN_EM_DROP)},
+        '{int'(STATUS_DROP), int'(RSN_ACL_DENY)},
+        '{int'(STATUS_DROP), int'(RSN_BAD_PATH)},
+        '{int'(STATUS_DROP), int'(RSN_BAD_GROUP)},
+        '{int'(STATUS_DROP), int'(RSN_BAD_MEMBER)},
+        '{int'(STATUS_CPU), int'(RSN_DEFAULT)},
+        '{int'(STATUS_CPU), int'(RSN_RECEIVE)},
+        '{int'(STATUS_CPU), int'(RSN_ACL_CPU)},
+        '{int'(STATUS_ERROR), int'(RSN_ECC)}
+    };
+    for (int index = 0; index < 12; index++) begin
+      if (outcome_count[need[index][0]][need[index][1]] < MIN_EACH) begin
+        fail($sformatf(
+             "status %0d reason %0d seen %0d times",
+             need[index][0],
+             need[index][1],
+             outcome_count[need[index][0]][need[index][1]]
+             ));
+      end
+    end
+    for (int origin = 1; origin < ORIGINS; origin++) begin
+      if (origin_count[origin] < MIN_EACH) begin
+        fail($sformatf("error origin %0d seen %0d times", origin, origin_count[origin]));
+      end
+    end
+    for (int source = 0; source < 4; source++) begin
+      if (source_count[source] < MIN_EACH) begin
+        fail($sformatf("source %0d seen %0d times", source, source_count[source]));
+      end
+    end
+    for (int slot = 0; slot < MEMBER_SLOTS; slot++) begin
+      if (slot_count[slot] < MIN_EACH) begin
+        fail($sformatf("member slot %0d seen %0d times", slot, slot_count[slot]));
+      end
+    end
+    if (round_answers < 100) begin
+      fail($sformatf("%0d round-robin answers", round_answers));
+    end
+    if (checked < MIN_RESULTS) begin
+      fail($sformatf("%0d results checked, fewer than %0d", checked, MIN_RESULTS));
+    end
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    $display("seed %0d", seed);
+    fib_seed(seed);
+
+    rst_n = 1'b0;
+    cycle = 0;
+    checked = 0;
+    errors = 0;
+    round_answers = 0;
+    round_order = 1'b0;
+    round_next = 0;
+    outcome_count = '{default: '{default: 0}};
+    source_count = '{default: 0};
+    origin_count = '{default: 0};
+    slot_count = '{default: 0};
+    at_merge = '0;
+    for (int stage = 0; stage < SOURCE_LINE; stage++) line_q[stage] = '0;
+    kb.keys = '0;
+    kb.hash = '0;
+    src.lpm = '0;
+    src.em  = '0;
+    src.acl = '0;
+    fib_tables_random(1);
+    cfg.result_cfg = random_result_cfg();
+    cfg.both_down = both_down_e'(draw(3));
+    cfg.carve = '0;
+    fib_model_reset();
+
+    pulse_reset(4);
+    walk_outcomes();
+    default_modes();
+    precedence_lists();
+    decision_errors();
+
+    fib_tables_random(1);
+    random_traffic(10000);
+    pulse_reset(2 + draw(4));
+    random_traffic(10000);
+    drain();
+
+    // Reset with keys in flight, then more traffic
+    random_traffic(300);
+    pulse_reset(1 + draw(4));
+    random_traffic(3000);
+    drain();
+
+    coverage_report();
+    coverage_check();
+    $display("%0d results checked, %0d errors", checked, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
+
+// verilator lint_on UNUSEDSIGNAL

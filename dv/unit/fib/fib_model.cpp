@@ -1,0 +1,247 @@
+// Reference for the merge, default unit and FIB walk, from the interface specification
+#include <cstdint>
+
+#include "fib_env.h"
+
+namespace fib {
+namespace {
+
+// Codes of the specification
+enum Status : uint32_t { kStatusForward = 0, kStatusDrop = 1, kStatusCpu = 2, kStatusError = 3 };
+
+enum Reason : uint32_t {
+  kReasonNone = 0,
+  kReasonDefault = 1,
+  kReasonRouteDrop = 2,
+  kReasonReceive = 3,
+  kReasonAclDeny = 4,
+  kReasonAclCpu = 5,
+  kReasonBadPath = 6,
+  kReasonBadGroup = 7,
+  kReasonBadMember = 8,
+  kReasonEcc = 10,
+  kReasonExactDrop = 11
+};
+
+enum Source : uint32_t { kSourceNone = 0, kSourceLpm = 1, kSourceExact = 2, kSourceAcl = 3 };
+enum Kind : uint32_t { kKindMiss = 0, kKindPath = 1, kKindDrop = 2, kKindReceive = 3 };
+enum AclAction : uint32_t { kPermit = 0, kDeny = 1, kRedirect = 2, kToCpu = 3 };
+enum Mode : uint32_t { kModeHash = 0, kModeRound = 1, kModeAction = 2 };
+
+uint32_t round_robin_count = 0;
+
+uint32_t bits(uint64_t word, int high, int low) {
+  return static_cast<uint32_t>((word >> low) & ((uint64_t{1} << (high - low + 1)) - 1));
+}
+
+// Bit i set when log2 > i
+uint32_t below_mask(uint32_t log2, int width) {
+  uint32_t mask = 0;
+  for (int i = 0; i < width; i++) {
+    if (log2 > static_cast<uint32_t>(i)) mask |= 1u << i;
+  }
+  return mask;
+}
+
+// What the merge or the default unit asks for
+struct Verdict {
+  bool walk = false;
+  uint32_t path = 0;
+  uint32_t status = kStatusDrop;
+  uint32_t reason = kReasonNone;
+  uint32_t queue = 0;
+  uint32_t source = kSourceNone;
+};
+
+Verdict leaf_verdict(uint32_t kind, uint32_t value, uint32_t source, uint32_t drop_reason) {
+  Verdict verdict;
+  verdict.source = source;
+  if (kind == kKindPath) {
+    verdict.walk = true;
+    verdict.path = value;
+  } else if (kind == kKindDrop) {
+    verdict.status = kStatusDrop;
+    verdict.reason = drop_reason;
+  } else {
+    verdict.status = kStatusCpu;
+    verdict.reason = kReasonReceive;
+    verdict.queue = value & 0xF;
+  }
+  return verdict;
+}
+
+}  // namespace
+
+Walk walk(uint32_t path, uint32_t hash) {
+  Walk result;
+
+  // Path-list entry
+  if (table_fault(kPath, path)) return {kFaultPath};
+  const uint64_t path_entry = table_word(kPath, path);
+  if (!bits(path_entry, 14, 14)) return {kBadPath};
+  const uint32_t group = bits(path_entry, 13, 0);
+
+  // ECMP group
+  if (table_fault(kGroup, group)) return {kFaultGroup};
+  const uint64_t group_entry = table_word(kGroup, group);
+  if (!bits(group_entry, 17, 17)) return {kBadGroup};
+  const uint32_t base_row = bits(group_entry, 16, 3);
+  const uint32_t rows_log2 = bits(group_entry, 2, 0);
+
+  // Member row and the first valid candidate
+  const uint32_t offset = hash & 0x7F & below_mask(rows_log2, 7);
+  const uint32_t row = base_row | offset;
+  if (table_fault(kMember, row)) return {kFaultMember};
+  const uint64_t member_row = table_word(kMember, row);
+  const uint32_t first_slot = bits(hash, 8, 7);
+  int slot = -1;
+  for (uint32_t k = 0; k < 4 && slot < 0; k++) {
+    const uint32_t candidate = (first_slot + k) % 4;
+    if (bits(member_row, 15 * candidate + 14, 15 * candidate + 14)) slot = static_cast<int>(candidate);
+  }
+  if (slot < 0) return {kBadMember};
+  const uint32_t pair = bits(member_row, 15 * slot + 13, 15 * slot);
+
+  // Protected pair, primary side
+  if (table_fault(kPair, pair)) return {kFaultPair};
+  const uint32_t primary = bits(table_word(kPair, pair), 25, 12);
+
+  // Adjacency
+  if (table_fault(kAdjacency, primary)) return {kFaultAdjacency};
+  result.adjacency_index = primary;
+  result.adjacency_word = table_word(kAdjacency, primary);
+  result.member = (offset << 2) | static_cast<uint32_t>(slot);
+  return result;
+}
+
+}  // namespace fib
+
+using namespace fib;
+
+extern "C" void fib_model_reset() { round_robin_count = 0; }
+
+// One key at the merge stage, in lane order. The error origin is 0 for none,
+// 1 for a decision-side error, and 2 + table for a FIB read.
+extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_hash, unsigned cpu_hash,
+                           unsigned lpm_kind, unsigned lpm_value, unsigned lpm_dbe, unsigned exact_hit,
+                           unsigned exact_kind, unsigned exact_value, unsigned exact_dbe, unsigned acl_hit,
+                           unsigned acl_rule, unsigned acl_action, unsigned acl_value, unsigned acl_dbe,
+                           unsigned result_cfg, unsigned* status, unsigned* reason, unsigned* source,
+                           unsigned* queue, unsigned* path, unsigned* adjacency_index,
+                           unsigned long long* adjacency_word, unsigned* out_acl_hit, unsigned* out_acl_rule,
+                           unsigned* out_acl_action, unsigned* member, unsigned* backup, unsigned* error_origin) {
+  *status = *reason = *source = *queue = *path = *adjacency_index = 0;
+  *adjacency_word = 0;
+  *out_acl_hit = *out_acl_rule = *out_acl_action = *member = *backup = 0;
+  *error_origin = 0;
+
+  const bool lpm_decides = lpm_kind != kKindMiss;
+  const bool exact_decides = exact_hit && exact_kind != kKindMiss;
+  const bool acl_decides = acl_hit && acl_action != kPermit;
+
+  // Any uncorrectable error so far punts the key
+  if (key_dbe || lpm_dbe || exact_dbe || acl_dbe) {
+    *status = kStatusError;
+    *reason = kReasonEcc;
+    *error_origin = 1;
+    return;
+  }
+
+  // First deciding source in precedence order
+  Verdict verdict;
+  bool decided = false;
+  for (int entry = 0; entry < 3 && !decided; entry++) {
+    const uint32_t listed = (precedence >> (2 * entry)) & 3;
+    if (listed == kSourceLpm && lpm_decides) {
+      verdict = leaf_verdict(lpm_kind, lpm_value, kSourceLpm, kReasonRouteDrop);
+      decided = true;
+    } else if (listed == kSourceExact && exact_decides) {
+      verdict = leaf_verdict(exact_kind, exact_value, kSourceExact, kReasonExactDrop);
+      decided = true;
+    } else if (listed == kSourceAcl && acl_decides) {
+      verdict.source = kSourceAcl;
+      if (acl_action == kDeny) {
+        verdict.status = kStatusDrop;
+        verdict.reason = kReasonAclDeny;
+      } else if (acl_action == kRedirect) {
+        verdict.walk = true;
+        verdict.path = acl_value;
+      } else {
+        verdict.status = kStatusCpu;
+        verdict.reason = kReasonAclCpu;
+        verdict.queue = acl_value & 0xF;
+      }
+      decided = true;
+    }
+  }
+
+  // Default unit
+  if (!decided) {
+    const uint32_t mode = bits(result_cfg, 1, 0);
+    const uint32_t queue_base = bits(result_cfg, 5, 2);
+    const uint32_t mask = below_mask(bits(result_cfg, 8, 6), 4);
+    const uint32_t action_kind = bits(result_cfg, 28, 27);
+    const uint32_t action_value = bits(result_cfg, 26, 11);
+    verdict.source = kSourceNone;
+    verdict.reason = kReasonDefault;
+    if (mode == kModeHash) {
+      verdict.status = kStatusCpu;
+      verdict.queue = queue_base | (cpu_hash & 0xF & mask);
+    } else if (mode == kModeRound) {
+      verdict.status = kStatusCpu;
+      verdict.queue = queue_base | (round_robin_count & mask);
+      round_robin_count = (round_robin_count + 1) & 0xF;
+    } else if (mode == kModeAction && action_kind == kKindPath) {
+      verdict.walk = true;
+      verdict.path = action_value;
+    } else if (mode == kModeAction && action_kind == kKindReceive) {
+      verdict.status = kStatusCpu;
+      verdict.queue = action_value & 0xF;
+    } else {
+      verdict.status = kStatusDrop;
+    }
+  }
+
+  *source = verdict.source;
+  if (acl_hit) {
+    *out_acl_hit = 1;
+    *out_acl_rule = acl_rule;
+    *out_acl_action = acl_action;
+  }
+
+  if (!verdict.walk) {
+    *status = verdict.status;
+    *reason = verdict.reason;
+    *queue = verdict.queue;
+    return;
+  }
+
+  // FIB walk
+  const Walk result = walk(verdict.path, ecmp_hash);
+  switch (result.outcome) {
+    case kForward:
+      *status = kStatusForward;
+      *reason = kReasonNone;
+      *path = verdict.path;
+      *adjacency_index = result.adjacency_index;
+      *adjacency_word = result.adjacency_word;
+      *member = result.member;
+      return;
+    case kBadPath:
+    case kBadGroup:
+    case kBadMember:
+      *status = kStatusDrop;
+      *reason = result.outcome == kBadPath    ? kReasonBadPath
+                : result.outcome == kBadGroup ? kReasonBadGroup
+                                              : kReasonBadMember;
+      *path = verdict.path;
+      return;
+    default:
+      *status = kStatusError;
+      *reason = kReasonEcc;
+      *source = 0;
+      *out_acl_hit = *out_acl_rule = *out_acl_action = 0;
+      *error_origin = 2 + (result.outcome - kFaultPath);
+      return;
+  }
+}
