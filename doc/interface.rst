@@ -804,8 +804,10 @@ round-robin counts and liveness map are cleared. After ``rst_n`` rises the
 block writes every word of every table to zero, which takes at most
 ``2^D + 16`` cycles, where ``D`` is the log2 of the deepest table at the
 configured ``TABLE_SHIFT``. ``key_ready``, ``upd_tready`` and ``live_ready``
-stay low, and ``res_valid`` stays low, from the first cycle of reset until
-the status register's init-done bit is set. A transfer can be accepted in the
+stay low, and ``res_valid`` stays low, from the first clock edge at which
+``rst_n`` is sampled low until the status register's init-done bit is set.
+Because the reset is synchronous, outputs are undefined before that first
+edge. A transfer can be accepted in the
 first cycle in which init done is set. The AXI4-Lite port answers from the
 first cycle after reset, also during initialisation.
 
