@@ -420,7 +420,10 @@ Source codes are 0 for the default unit or an error punt, 1 for LPM, 2 for
 exact match and 3 for ACL. A result field that its outcome does not set is
 zero. When any table read made for the key returns an uncorrectable error, the
 result is an error punt (status 3, reason 10) and every field other than the
-tag, epoch, status and reason is zero.
+tag, epoch, status and reason is zero. The reads made for a key are its VRF's
+binding and both its IPv4 and IPv6 root words (whatever its profile, and also
+with LPM disabled), the column nodes its walk visits, and the FIB words its
+walk uses.
 
 Updates
 -------
@@ -688,7 +691,9 @@ less than or equal to the address. A leaf answers with result ``i``. An
 internal node continues at column address ``base | i`` in the column ``1 +
 skip`` after its own (the root is column 0). An empty node, a carved-away bank
 (which reads as an empty node), an internal node whose next column is past
-column 8, and a disabled LPM all answer miss. A column address selects bank
+column 8, and a disabled LPM all answer miss. A node of kind 3 answers miss as
+an empty node does, and an IPv6 node compares at most its first three
+boundaries, also when ``count`` is larger. A column address selects bank
 ``addr[R+1:R]`` and row ``addr[R-1:0]``, where ``R`` is the log2 of the
 column's rows per bank, and higher address bits are ignored.
 

@@ -240,10 +240,10 @@ package ar_pkg;
   localparam int unsigned LEAF_RES_W = 18;
 
   typedef struct packed {
-    node_e                   kind;
-    logic [2:0]              count;
-    logic [2:0]              skip;
-    logic [COL_ADDR_W-1:0]   base;
+    logic [COL_ADDR_W-1:0] base;
+    logic [2:0]            skip;
+    logic [2:0]            count;
+    node_e                 kind;
   } node_hdr_t;
 
   localparam int unsigned NODE_HDR_LSB = 0;
