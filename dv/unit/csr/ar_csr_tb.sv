@@ -1,0 +1,756 @@
+// Unit testbench of the register block with stand-ins for the status sources
+module ar_csr_tb;
+  import ar_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned MIN_CHECKS = 3_000;
+  localparam int unsigned NUM_COUNTERS = 5;
+
+  // Register map, from the register table of the interface specification
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] VERSION = 12'h004;
+  localparam logic [11:0] CTRL = 12'h008;
+  localparam logic [11:0] STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_STATUS = 12'h010;
+  localparam logic [11:0] IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] COMP_COUNT = 12'h020;
+  localparam logic [11:0] COMP_LO = 12'h024;
+  localparam logic [11:0] COMP_HI = 12'h028;
+  localparam logic [11:0] UPD_ERR_COUNT = 12'h030;
+  localparam logic [11:0] UPD_ERR_CODE = 12'h034;
+  localparam logic [11:0] UPD_ERR_HDR_LO = 12'h038;
+  localparam logic [11:0] UPD_ERR_HDR_HI = 12'h03C;
+  localparam logic [11:0] ECC_SBE_COUNT = 12'h040;
+  localparam logic [11:0] ECC_DBE_COUNT = 12'h044;
+  localparam logic [11:0] ECC_LOG = 12'h048;
+  localparam logic [11:0] KICK_BOUND = 12'h050;
+  localparam logic [11:0] SCRUB_INTERVAL = 12'h054;
+  localparam logic [11:0] IND_CTRL = 12'h060;
+  localparam logic [11:0] IND_STATUS = 12'h064;
+  localparam logic [11:0] IND_DATA = 12'h080;
+  localparam logic [11:0] LANE_COUNTERS = 12'h100;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [11:0] awaddr = '0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [11:0] araddr = '0;
+  logic rvalid;
+  logic rready = 1'b0;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+
+  ar_stat_if stat_bus ();
+  ar_rdret_if rdret_bus[NUM_LANES] ();
+
+  ar_csr u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr (awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (wready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_bvalid (bvalid),
+      .s_axil_bready (bready),
+      .s_axil_bresp  (bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr (araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (rvalid),
+      .s_axil_rready (rready),
+      .s_axil_rdata  (rdata),
+      .s_axil_rresp  (rresp),
+      .irq           (irq),
+      .stat          (stat_bus),
+      .rdret         (rdret_bus)
+  );
+
+  always #1 clk = ~clk;
+
+  // Random numbers
+  logic [63:0] rng_state;
+
+  function automatic logic [31:0] draw();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned low, int unsigned high);
+    return low + (draw() % (high - low + 1));
+  endfunction
+
+  // Stand-ins for the status sources
+  logic init_done = 1'b0;
+  logic [63:0] comp_queue[$];
+  logic upd_error = 1'b0;
+  logic [3:0] upd_error_code = '0;
+  logic [63:0] upd_error_hdr = '0;
+  logic [NUM_LANES-1:0] ecc_sbe = '0;
+  logic [NUM_LANES-1:0] ecc_dbe = '0;
+  logic [NUM_LANES-1:0][TABLE_W-1:0] ecc_table = '0;
+  logic [NUM_LANES-1:0][ADDR_W-1:0] ecc_addr = '0;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events = '0;
+  logic ind_ready = 1'b0;
+  logic [NUM_LANES-1:0] ret_valid = '0;
+  rdret_t ret_data[NUM_LANES];
+  logic push_on_pop = 1'b0;
+  logic [63:0] push_on_pop_record;
+
+  logic comp_valid = 1'b0;
+  logic [63:0] comp_head = '0;
+  logic [4:0] comp_count = '0;
+
+  assign stat_bus.comp_valid = comp_valid;
+  assign stat_bus.comp = completion_t'(comp_head);
+  assign stat_bus.comp_count = comp_count;
+  assign stat_bus.upd_error = upd_error;
+  assign stat_bus.upd_error_code = upd_error_code;
+  assign stat_bus.upd_error_hdr = msg_hdr_t'(upd_error_hdr);
+  assign stat_bus.ecc_sbe = ecc_sbe;
+  assign stat_bus.ecc_dbe = ecc_dbe;
+  assign stat_bus.ecc_table = ecc_table;
+  assign stat_bus.ecc_addr = ecc_addr;
+  assign stat_bus.init_done = init_done;
+  assign stat_bus.ind_ready = ind_ready;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    assign stat_bus.key_accepted[lane] = count_events[lane][0];
+    assign stat_bus.result_sent[lane] = count_events[lane][1];
+    assign stat_bus.wave_slot[lane] = count_events[lane][2];
+    assign stat_bus.default_answer[lane] = count_events[lane][3];
+    assign stat_bus.error_punt[lane] = count_events[lane][4];
+    assign rdret_bus[lane].valid = ret_valid[lane];
+    assign rdret_bus[lane].ret = ret_data[lane];
+  end
+
+  // Register model
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned cycle;
+  int unsigned pops_seen;
+  int unsigned requests_seen;
+  logic [3:0] model_irq_status;
+  logic [3:0] model_irq_enable;
+  logic [7:0] model_kick;
+  logic [15:0] model_scrub;
+  logic [31:0] model_upd_count;
+  logic [3:0] model_upd_code;
+  logic [63:0] model_upd_hdr;
+  logic [31:0] model_sbe;
+  logic [31:0] model_dbe;
+  logic [31:0] model_log;
+  logic [31:0] model_ind_ctrl;
+  logic [2:0] model_ind_status;
+  logic [NODE_W-1:0] model_ind_data;
+  logic [47:0] model_count[NUM_LANES][NUM_COUNTERS];
+  logic [47:0] model_snapshot[NUM_LANES][NUM_COUNTERS];
+  logic model_busy;
+  logic [31:0] request_seen;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors == 1) $display("TEST FAILED");
+    if (errors <= 20) $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic model_reset();
+    model_irq_status = '0;
+    model_irq_enable = '0;
+    model_kick = 8'd10;
+    model_scrub = 16'd256;
+    model_upd_count = '0;
+    model_upd_code = '0;
+    model_upd_hdr = '0;
+    model_sbe = '0;
+    model_dbe = '0;
+    model_log = '0;
+    model_ind_ctrl = '0;
+    model_ind_status = '0;
+    model_ind_data = '0;
+    model_busy = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        model_count[lane][index] = '0;
+        model_snapshot[lane][index] = '0;
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] expected_read(input logic [11:0] addr);
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    case (word)
+      ID: return 32'h4152_4642;
+      VERSION: return 32'h0001_0000;
+      STATUS: return {29'b0, model_busy, comp_queue.size() != 0, init_done};
+      IRQ_STATUS: return 32'(model_irq_status);
+      IRQ_ENABLE: return 32'(model_irq_enable);
+      COMP_COUNT: return 32'(comp_queue.size());
+      COMP_LO: return comp_queue.size() != 0 ? comp_queue[0][31:0] : 32'd0;
+      COMP_HI: return comp_queue.size() != 0 ? comp_queue[0][63:32] : 32'd0;
+      UPD_ERR_COUNT: return model_upd_count;
+      UPD_ERR_CODE: return 32'(model_upd_code);
+      UPD_ERR_HDR_LO: return model_upd_hdr[31:0];
+      UPD_ERR_HDR_HI: return model_upd_hdr[63:32];
+      ECC_SBE_COUNT: return model_sbe;
+      ECC_DBE_COUNT: return model_dbe;
+      ECC_LOG: return model_log;
+      KICK_BOUND: return 32'(model_kick);
+      SCRUB_INTERVAL: return 32'(model_scrub);
+      IND_CTRL: return {model_busy, model_ind_ctrl[30:0]};
+      IND_STATUS: return 32'(model_ind_status);
+      default: begin
+        if (word >= IND_DATA && word < IND_DATA + 12'h040) begin
+          return model_ind_data[32*((word-IND_DATA)>>2)+:32];
+        end
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          for (int index = 0; index < NUM_COUNTERS; index++) begin
+            if (word == LANE_COUNTERS + 12'(64 * lane + 8 * index)) begin
+              return model_snapshot[lane][index][31:0];
+            end
+            if (word == LANE_COUNTERS + 12'(64 * lane + 8 * index + 4)) begin
+              return 32'(model_snapshot[lane][index][47:32]);
+            end
+          end
+        end
+        return 32'd0;
+      end
+    endcase
+  endfunction
+
+  // AXI4-Lite master, transfers are sampled before the edge
+  int unsigned order_counts[3];
+
+  task automatic axi_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
+    int unsigned order;
+    logic aw_done;
+    logic w_done;
+    order = draw_range(0, 2);
+    order_counts[order]++;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    if (order != 1) begin
+      awvalid <= 1'b1;
+      awaddr  <= addr;
+    end
+    if (order != 0) begin
+      wvalid <= 1'b1;
+      wdata  <= data;
+      wstrb  <= strb;
+    end
+    while (!aw_done || !w_done) begin
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1'b1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1'b1;
+        wvalid <= 1'b0;
+      end
+      if (order == 0 && aw_done && !w_done && !wvalid) begin
+        repeat (draw_range(0, 3)) @(posedge clk);
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+      end
+      if (order == 1 && w_done && !aw_done && !awvalid) begin
+        repeat (draw_range(0, 3)) @(posedge clk);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+      end
+    end
+    repeat (draw_range(0, 3)) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    checks++;
+    if (bresp !== 2'b00) fail("write response not OKAY");
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [11:0] addr, output logic [31:0] data);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    repeat (draw_range(0, 3)) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    checks++;
+    if (rresp !== 2'b00) fail("read response not OKAY");
+    rready <= 1'b0;
+  endtask
+
+  task automatic check_read(input logic [11:0] addr);
+    logic [31:0] value;
+    logic [31:0] expected;
+    expected = expected_read(addr);
+    axi_read(addr, value);
+    checks++;
+    if (value !== expected) begin
+      fail($sformatf("read 0x%03h gave 0x%08h, expected 0x%08h", addr, value, expected));
+    end
+  endtask
+
+  task automatic check_all();
+    for (int addr = 0; addr < 12'h200; addr += 4) check_read(12'(addr));
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Model of one register write
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
+    logic [31:0] bits;
+    logic [31:0] mask;
+    mask = strobe_mask(strb);
+    bits = data & mask;
+    axi_write(addr, data, strb);
+    case ({
+      addr[11:2], 2'b00
+    })
+      CTRL: begin
+        if (bits[0]) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            for (int index = 0; index < NUM_COUNTERS; index++) begin
+              model_snapshot[lane][index] = model_count[lane][index];
+            end
+          end
+        end
+        if (bits[1]) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            for (int index = 0; index < NUM_COUNTERS; index++) model_count[lane][index] = '0;
+          end
+          model_upd_count = '0;
+          model_sbe = '0;
+          model_dbe = '0;
+        end
+      end
+      IRQ_STATUS: model_irq_status &= ~bits[3:0];
+      IRQ_ENABLE: model_irq_enable = (model_irq_enable & ~mask[3:0]) | bits[3:0];
+      ECC_LOG: if (bits[31]) model_log = '0;
+      KICK_BOUND: model_kick = (model_kick & ~mask[7:0]) | bits[7:0];
+      SCRUB_INTERVAL: model_scrub = (model_scrub & ~mask[15:0]) | bits[15:0];
+      IND_CTRL: begin
+        if (bits[31] && !model_busy) begin
+          model_ind_ctrl = ((model_ind_ctrl & ~mask) | bits) & 32'h7E0F_FFFF;
+          model_busy = 1'b1;
+          model_ind_status = '0;
+        end
+      end
+      default: ;
+    endcase
+    // Let the write settle before the model is compared again
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Event sources
+  task automatic count_burst(input int unsigned cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          count_events[lane][index] <= draw_range(0, 2) == 0;
+        end
+      end
+    end
+    @(posedge clk);
+    count_events <= '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          if (count_events[lane][index]) model_count[lane][index]++;
+        end
+      end
+    end
+  end
+
+  task automatic error_event(input logic [3:0] code, input logic [63:0] hdr);
+    @(posedge clk);
+    upd_error <= 1'b1;
+    upd_error_code <= code;
+    upd_error_hdr <= hdr;
+    @(posedge clk);
+    upd_error <= 1'b0;
+    model_upd_count++;
+    model_upd_code = code;
+    model_upd_hdr = hdr;
+    model_irq_status[1] = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic ecc_event(input logic [NUM_LANES-1:0] sbe, input logic [NUM_LANES-1:0] dbe);
+    @(posedge clk);
+    ecc_sbe <= sbe;
+    ecc_dbe <= dbe;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ecc_table[lane] <= TABLE_W'(draw_range(0, 25));
+      ecc_addr[lane]  <= ADDR_W'(draw());
+    end
+    @(posedge clk);
+    ecc_sbe <= '0;
+    ecc_dbe <= '0;
+    model_sbe += $countones(sbe);
+    model_dbe += $countones(dbe);
+    if (sbe != '0) model_irq_status[3] = 1'b1;
+    if (dbe != '0) model_irq_status[2] = 1'b1;
+    if (dbe != '0 && !model_log[31]) begin
+      for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+        if (dbe[lane]) model_log = {1'b1, 1'(lane), ecc_table[lane], 5'b0, ecc_addr[lane]};
+      end
+    end
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic push_record(input logic [63:0] record);
+    @(posedge clk);
+    comp_queue.push_back(record);
+    model_irq_status[0] = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Completion FIFO stand-in: a pop removes the head at the edge, and the
+  // outputs follow the queue through registers to avoid races with the DUT
+  always @(posedge clk) begin
+    if (rst_n && stat_bus.comp_pop) begin
+      pops_seen++;
+      if (comp_queue.size() == 0) begin
+        fail("pop of an empty completion FIFO");
+      end else begin
+        void'(comp_queue.pop_front());
+      end
+      if (push_on_pop) begin
+        comp_queue.push_back(push_on_pop_record);
+        model_irq_status[0] = 1'b1;
+        push_on_pop <= 1'b0;
+      end
+    end
+    comp_valid <= comp_queue.size() != 0;
+    comp_head  <= comp_queue.size() != 0 ? comp_queue[0] : 64'd0;
+    comp_count <= 5'(comp_queue.size());
+  end
+
+  // Update engine stand-in for indirect reads
+  logic [31:0] pending_request;
+  logic request_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ind_ready <= 1'b0;
+      request_open <= 1'b0;
+    end else begin
+      ind_ready <= (draw() % 4) == 0;
+      if (stat_bus.ind_valid && ind_ready) begin
+        requests_seen++;
+        if (request_open) fail("second indirect request while one is open");
+        request_open <= 1'b1;
+        request_seen <= {1'b1, stat_bus.ind_lane, stat_bus.ind_table, 5'b0, stat_bus.ind_addr};
+      end
+    end
+  end
+
+  task automatic return_read(input logic [NUM_LANES-1:0] lanes, input logic [RTAG_W-1:0] rtag,
+                             input logic accept);
+    logic [NODE_W-1:0] data;
+    for (int word = 0; word < NODE_W / 32; word++) data[32*word+:32] = draw();
+    @(posedge clk);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ret_data[lane].rtag <= rtag;
+      ret_data[lane].sbe  <= draw_range(0, 1) == 1;
+      ret_data[lane].dbe  <= draw_range(0, 1) == 1;
+      ret_data[lane].data <= data ^ NODE_W'(lane);
+    end
+    ret_valid <= lanes;
+    @(posedge clk);
+    ret_valid <= '0;
+    if (accept) begin
+      model_busy = 1'b0;
+      request_open <= 1'b0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane == int'(model_ind_ctrl[30])) begin
+          model_ind_data   = ret_data[lane].data;
+          model_ind_status = {ret_data[lane].dbe, ret_data[lane].sbe, 1'b1};
+        end
+      end
+    end
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic reset_block(input int unsigned cycles);
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    bready  <= 1'b0;
+    rready  <= 1'b0;
+    comp_queue.delete();
+    count_events <= '0;
+    model_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  logic [11:0] addr_list_read_only[] = '{
+      ID,
+      VERSION,
+      STATUS,
+      COMP_COUNT,
+      COMP_LO,
+      COMP_HI,
+      UPD_ERR_COUNT,
+      UPD_ERR_CODE,
+      UPD_ERR_HDR_LO,
+      UPD_ERR_HDR_HI,
+      ECC_SBE_COUNT,
+      ECC_DBE_COUNT,
+      IND_STATUS,
+      IND_DATA,
+      LANE_COUNTERS
+  };
+
+  function automatic logic listed(input logic [11:0] addr);
+    if (addr < 12'h018 || addr == ECC_LOG || addr == KICK_BOUND || addr == SCRUB_INTERVAL ||
+        addr == IND_CTRL || (addr >= COMP_COUNT && addr <= COMP_HI) ||
+        (addr >= UPD_ERR_COUNT && addr <= ECC_DBE_COUNT) || addr == IND_STATUS ||
+        (addr >= IND_DATA && addr < IND_DATA + 12'h040)) begin
+      return 1'b1;
+    end
+    return addr >= LANE_COUNTERS && addr < LANE_COUNTERS + 12'h028 ||
+        addr >= LANE_COUNTERS + 12'h040 && addr < LANE_COUNTERS + 12'h068;
+  endfunction
+
+  // Stimulus
+  initial begin
+    int unsigned seed;
+    logic [31:0] value;
+    logic [11:0] addr;
+    int unsigned records;
+
+    if ($value$plusargs("seed=%d", seed)) begin
+      rng_state = {32'h1234_5678, seed} ^ 64'h5DEE_CE66_D1CE_4E5B;
+    end else begin
+      rng_state = {$urandom, $urandom} | 64'd1;
+    end
+    errors = 0;
+    checks = 0;
+    pops_seen = 0;
+    requests_seen = 0;
+    order_counts = '{0, 0, 0};
+    request_seen = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) ret_data[lane] = '0;
+    model_reset();
+
+    // Reset values, with an access in the first cycle after reset
+    reset_block(4);
+    arvalid <= 1'b1;
+    araddr  <= ID;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    rready <= 1'b0;
+    checks++;
+    if (rdata !== 32'h4152_4642) fail("first read after reset");
+    checks++;
+    if (stat_bus.kick_bound !== 8'd10 || stat_bus.scrub_interval !== 16'd256) begin
+      fail("control outputs not at their reset values");
+    end
+    check_all();
+    init_done <= 1'b1;
+    repeat (3) @(posedge clk);
+    check_read(STATUS);
+
+    // Read-write registers with random strobes, then writes that must be ignored
+    repeat (40) begin
+      write_reg(IRQ_ENABLE, draw(), 4'(draw()));
+      write_reg(KICK_BOUND, draw(), 4'(draw()));
+      write_reg(SCRUB_INTERVAL, draw(), 4'(draw()));
+      checks++;
+      if (stat_bus.kick_bound !== model_kick || stat_bus.scrub_interval !== model_scrub) begin
+        fail("control outputs differ from their registers");
+      end
+      check_read(IRQ_ENABLE);
+      check_read(KICK_BOUND);
+      check_read(SCRUB_INTERVAL);
+    end
+    foreach (addr_list_read_only[i]) write_reg(addr_list_read_only[i], draw(), 4'hF);
+    repeat (60) begin
+      do addr = 12'(draw_range(0, 12'hFFF)) & 12'hFFC; while (listed(addr));
+      write_reg(addr, draw(), 4'hF);
+      check_read(addr);
+    end
+    check_all();
+
+    // Counters, snapshots and clear
+    repeat (6) begin
+      count_burst(draw_range(50, 400));
+      write_reg(CTRL, 32'h1, 4'h1);
+      count_burst(draw_range(10, 100));
+      check_all();
+      write_reg(CTRL, draw_range(0, 1) == 1 ? 32'h3 : 32'h2, 4'h1);
+      count_burst(draw_range(10, 100));
+      write_reg(CTRL, 32'h1, 4'h1);
+      check_all();
+    end
+
+    // Update errors, table errors and interrupts
+    write_reg(IRQ_ENABLE, 32'h0, 4'hF);
+    repeat (10) begin
+      error_event(4'(draw_range(1, 8)), {draw(), draw()});
+      ecc_event(NUM_LANES'(draw()), NUM_LANES'(draw()));
+      check_read(IRQ_STATUS);
+      check_read(ECC_LOG);
+      if (draw_range(0, 2) == 0) write_reg(ECC_LOG, 32'h8000_0000, 4'h8);
+      write_reg(ECC_LOG, 32'h7FFF_FFFF, 4'hF);
+      check_read(ECC_LOG);
+      check_read(UPD_ERR_COUNT);
+      check_read(UPD_ERR_CODE);
+      check_read(UPD_ERR_HDR_LO);
+      check_read(UPD_ERR_HDR_HI);
+      check_read(ECC_SBE_COUNT);
+      check_read(ECC_DBE_COUNT);
+      checks++;
+      if (irq !== 1'b0) fail("irq with every source disabled");
+      value = draw() & 32'hF;
+      write_reg(IRQ_ENABLE, value, 4'hF);
+      checks++;
+      if (irq !== |(model_irq_status & model_irq_enable))
+        fail("irq differs from status and enable");
+      write_reg(IRQ_STATUS, draw(), 4'(draw()));
+      check_read(IRQ_STATUS);
+      checks++;
+      if (irq !== |(model_irq_status & model_irq_enable)) fail("irq after W1C");
+      write_reg(IRQ_ENABLE, 32'h0, 4'hF);
+    end
+
+    // Both lanes in one cycle, then a clear of every counter
+    write_reg(ECC_LOG, 32'h8000_0000, 4'hF);
+    ecc_event('1, '1);
+    check_read(ECC_LOG);
+    check_read(ECC_SBE_COUNT);
+    check_read(ECC_DBE_COUNT);
+    write_reg(CTRL, 32'h2, 4'h1);
+    check_all();
+    error_event(4'(draw_range(1, 8)), {draw(), draw()});
+    ecc_event(NUM_LANES'(draw()), '1);
+    check_all();
+
+    // Completion FIFO read path
+    repeat (8) begin
+      records = draw_range(0, 16);
+      for (int i = 0; i < records; i++) push_record({draw(), draw()});
+      check_read(COMP_COUNT);
+      check_read(STATUS);
+      check_read(IRQ_STATUS);
+      for (int i = 0; i <= records; i++) begin
+        write_reg(IRQ_STATUS, 32'h1, 4'h1);
+        check_read(COMP_LO);
+        if (i < records && draw_range(0, 3) == 0) begin
+          push_on_pop <= 1'b1;
+          push_on_pop_record <= {draw(), draw()};
+          records++;
+        end
+        check_read(COMP_HI);
+        repeat (3) @(posedge clk);
+        check_read(COMP_COUNT);
+        check_read(IRQ_STATUS);
+      end
+      push_on_pop <= 1'b0;
+      check_read(STATUS);
+    end
+
+    // Indirect reads
+    repeat (20) begin
+      value = draw();
+      write_reg(IND_CTRL, value | 32'h8000_0000, draw_range(0, 3) == 0 ? 4'(draw()) : 4'hF);
+      if (model_busy) begin
+        do @(posedge clk); while (!request_open);
+        @(posedge clk);
+        checks++;
+        if (request_seen !== {1'b1, model_ind_ctrl[30:0]}) fail("indirect request fields");
+        check_read(STATUS);
+        check_read(IND_CTRL);
+        write_reg(IND_CTRL, draw() | 32'h8000_0000, 4'hF);
+        return_read(~(NUM_LANES'(1) << model_ind_ctrl[30]), '0, 1'b0);
+        return_read(NUM_LANES'(1) << model_ind_ctrl[30], RTAG_W'(draw_range(1, 15)), 1'b0);
+        check_read(IND_CTRL);
+        return_read(draw_range(0, 1) == 1 ? '1 : NUM_LANES'(1) << model_ind_ctrl[30], '0, 1'b1);
+      end
+      check_read(IND_CTRL);
+      check_read(IND_STATUS);
+      for (int word = 0; word < NODE_W / 32; word++) check_read(IND_DATA + 12'(4 * word));
+    end
+    check_all();
+
+    // Reset in the middle of a write, then everything back at its reset value
+    awvalid <= 1'b1;
+    awaddr  <= KICK_BOUND;
+    repeat (4) @(posedge clk);
+    reset_block(draw_range(1, 6));
+    write_reg(KICK_BOUND, 32'h55, 4'hF);
+    model_kick = 8'h55;
+    check_all();
+
+    finish_test();
+  end
+
+  task automatic finish_test();
+    logic passed;
+    passed = (errors == 0);
+    if (checks < MIN_CHECKS) begin
+      $error("only %0d checks", checks);
+      passed = 1'b0;
+    end
+    if (pops_seen < 20 || requests_seen < 10 || order_counts[0] == 0 || order_counts[1] == 0 ||
+        order_counts[2] == 0) begin
+      $error("cases not exercised: %0d pops, %0d requests, write orders %0d %0d %0d", pops_seen,
+             requests_seen, order_counts[0], order_counts[1], order_counts[2]);
+      passed = 1'b0;
+    end
+    $display("csr: %0d checks, %0d pops, %0d indirect reads", checks, pops_seen, requests_seen);
+    if (passed) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > MAX_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", MAX_CYCLES);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+endmodule

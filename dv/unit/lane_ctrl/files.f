@@ -1,0 +1,9 @@
+rtl/pkg/ar_pkg.sv
+rtl/if/ar_slot_if.sv
+rtl/if/ar_wave_if.sv
+rtl/if/ar_res_if.sv
+rtl/mem/ar_ram_1r1w.sv
+rtl/lane/ar_lane_fifo.sv
+rtl/lane/ar_lane_ctrl.sv
+rtl/check/ar_lane_ctrl_chk.sv
+dv/unit/lane_ctrl/ar_lane_ctrl_tb.sv

@@ -1,0 +1,490 @@
+// Register block on AXI4-Lite: identification, status, interrupts, the
+// completion FIFO window, error logs, lane counters with snapshots and the
+// indirect table read. Each channel takes one transaction at a time, a write
+// completes one cycle after both its address and data are held, and a read
+// answers one cycle after its address is held.
+module ar_csr
+  import ar_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Registers are whole words, so the byte address bits and the protection
+    // attributes are ignored.
+    input  logic           [11:0] s_axil_awaddr,
+    input  logic           [ 2:0] s_axil_awprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    input  logic           [31:0] s_axil_wdata,
+    input  logic           [ 3:0] s_axil_wstrb,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    output logic           [ 1:0] s_axil_bresp,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           [11:0] s_axil_araddr,
+    input  logic           [ 2:0] s_axil_arprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic           [31:0] s_axil_rdata,
+    output logic           [ 1:0] s_axil_rresp,
+    output logic                  irq,
+           ar_stat_if.csr         stat,
+           ar_rdret_if.dst        rdret         [NUM_LANES]
+);
+
+  // Register offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_COMP_COUNT = 12'h020;
+  localparam logic [11:0] REG_COMP_LO = 12'h024;
+  localparam logic [11:0] REG_COMP_HI = 12'h028;
+  localparam logic [11:0] REG_UPD_ERR_COUNT = 12'h030;
+  localparam logic [11:0] REG_UPD_ERR_CODE = 12'h034;
+  localparam logic [11:0] REG_UPD_ERR_HDR_LO = 12'h038;
+  localparam logic [11:0] REG_UPD_ERR_HDR_HI = 12'h03C;
+  localparam logic [11:0] REG_ECC_SBE_COUNT = 12'h040;
+  localparam logic [11:0] REG_ECC_DBE_COUNT = 12'h044;
+  localparam logic [11:0] REG_ECC_LOG = 12'h048;
+  localparam logic [11:0] REG_KICK_BOUND = 12'h050;
+  localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h054;
+  localparam logic [11:0] REG_IND_CTRL = 12'h060;
+  localparam logic [11:0] REG_IND_STATUS = 12'h064;
+  localparam logic [11:0] REG_IND_DATA = 12'h080;
+  localparam logic [11:0] REG_LANE_COUNTERS = 12'h100;
+  localparam int unsigned LANE_STRIDE_LOG2 = 6;
+
+  localparam logic [31:0] ID_VALUE = 32'h4152_4642;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [7:0] KICK_BOUND_RESET = 8'd10;
+  localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd256;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_UPDATE_ERROR = 1;
+  localparam int unsigned IRQ_ECC_DBE = 2;
+  localparam int unsigned IRQ_ECC_SBE = 3;
+  localparam int unsigned IRQ_W = 4;
+
+  // Lane counters
+  localparam int unsigned COUNTER_W = 48;
+  localparam int unsigned NUM_COUNTERS = 5;
+
+  localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+
+  // Write channel
+  logic aw_ready_q;
+  logic w_ready_q;
+  logic aw_held;
+  logic w_held;
+  logic [11:2] write_addr;
+  logic [31:0] write_data;
+  logic [3:0] write_strb;
+  logic b_valid_q;
+  logic write_go;
+  logic aw_held_next;
+  logic w_held_next;
+  logic b_valid_next;
+  logic [31:0] write_mask;
+  logic write_ctrl;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_ecc_log;
+  logic write_kick_bound;
+  logic write_scrub_interval;
+  logic write_ind_ctrl;
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits 24:20 belong to no register field.
+  logic [31:0] write_bits;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Read channel
+  logic ar_ready_q;
+  logic ar_held;
+  logic [11:2] read_addr;
+  logic r_valid_q;
+  logic [31:0] r_data_q;
+  logic read_go;
+  logic ar_held_next;
+  logic r_valid_next;
+  logic [31:0] read_value;
+
+  // Register state
+  logic init_done_q;
+  logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_enable;
+  logic [IRQ_W-1:0] irq_events;
+  logic irq_q;
+  logic [4:0] comp_count_before;
+  logic comp_pop_q;
+  logic comp_pop_before;
+  logic comp_pushed;
+
+  logic [31:0] upd_err_count;
+  logic [3:0] upd_err_code;
+  logic [63:0] upd_err_hdr;
+  logic [31:0] sbe_count;
+  logic [31:0] dbe_count;
+  logic [1:0] sbe_events;
+  logic [1:0] dbe_events;
+  logic log_valid;
+  logic [LANE_W-1:0] log_lane;
+  logic [TABLE_W-1:0] log_table;
+  logic [ADDR_W-1:0] log_addr;
+  logic [LANE_W-1:0] dbe_lane;
+  logic [7:0] kick_bound;
+  logic [15:0] scrub_interval;
+
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] counter;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot;
+  logic snapshot_go;
+  logic clear_go;
+
+  logic ind_valid_q;
+  logic ind_busy;
+  logic [LANE_W-1:0] ind_lane_q;
+  logic [TABLE_W-1:0] ind_table_q;
+  logic [ADDR_W-1:0] ind_addr_q;
+  logic [NODE_W-1:0] ind_data;
+  logic ind_data_valid;
+  logic ind_sbe;
+  logic ind_dbe;
+  logic ind_request;
+  logic [31:0] ind_ctrl_value;
+  logic ind_lane_next;
+  logic [TABLE_W-1:0] ind_table_next;
+  logic [ADDR_W-1:0] ind_addr_next;
+  logic [NUM_LANES-1:0] ret_valid;
+  rdret_t ret[NUM_LANES];
+  logic ret_take;
+  rdret_t ret_sel;
+
+  // AXI4-Lite write channel
+  assign write_go = aw_held && w_held && !b_valid_q;
+  assign aw_held_next = (aw_held || (s_axil_awvalid && aw_ready_q)) && !write_go;
+  assign w_held_next = (w_held || (s_axil_wvalid && w_ready_q)) && !write_go;
+  assign b_valid_next = write_go || (b_valid_q && !s_axil_bready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q <= 1'b0;
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      aw_held <= aw_held_next;
+      w_held <= w_held_next;
+      b_valid_q <= b_valid_next;
+      aw_ready_q <= !aw_held_next && !b_valid_next;
+      w_ready_q <= !w_held_next && !b_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && aw_ready_q) write_addr <= s_axil_awaddr[11:2];
+    if (s_axil_wvalid && w_ready_q) begin
+      write_data <= s_axil_wdata;
+      write_strb <= s_axil_wstrb;
+    end
+  end
+
+  for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_strobe
+    assign write_mask[8*byte_index+:8] = {8{write_strb[byte_index]}};
+  end
+  assign write_bits = write_data & write_mask;
+
+  assign write_ctrl = write_go && (write_addr == REG_CTRL[11:2]);
+  assign write_irq_status = write_go && (write_addr == REG_IRQ_STATUS[11:2]);
+  assign write_irq_enable = write_go && (write_addr == REG_IRQ_ENABLE[11:2]);
+  assign write_ecc_log = write_go && (write_addr == REG_ECC_LOG[11:2]);
+  assign write_kick_bound = write_go && (write_addr == REG_KICK_BOUND[11:2]);
+  assign write_scrub_interval = write_go && (write_addr == REG_SCRUB_INTERVAL[11:2]);
+  assign write_ind_ctrl = write_go && (write_addr == REG_IND_CTRL[11:2]);
+
+  // AXI4-Lite read channel
+  assign read_go = ar_held && !r_valid_q;
+  assign ar_held_next = (ar_held || (s_axil_arvalid && ar_ready_q)) && !read_go;
+  assign r_valid_next = read_go || (r_valid_q && !s_axil_rready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready_q <= 1'b0;
+      ar_held <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      ar_held <= ar_held_next;
+      r_valid_q <= r_valid_next;
+      ar_ready_q <= !ar_held_next && !r_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && ar_ready_q) read_addr <= s_axil_araddr[11:2];
+    if (read_go) r_data_q <= read_value;
+  end
+
+  assign s_axil_awready = aw_ready_q;
+  assign s_axil_wready = w_ready_q;
+  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bresp = RESP_OKAY;
+  assign s_axil_arready = ar_ready_q;
+  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rdata = r_data_q;
+  assign s_axil_rresp = RESP_OKAY;
+
+  // Interrupts. The update engine drops a popped record at the end of the
+  // comp_pop cycle, so we add the pop back before comparing counts. Otherwise
+  // a push that meets a pop leaves the count unchanged and goes unseen.
+  assign comp_pushed = ({1'b0, stat.comp_count} + 6'(comp_pop_before)) > {1'b0, comp_count_before};
+  assign sbe_events = 2'($countones(stat.ecc_sbe));
+  assign dbe_events = 2'($countones(stat.ecc_dbe));
+  assign irq_events[IRQ_COMPLETION] = comp_pushed;
+  assign irq_events[IRQ_UPDATE_ERROR] = stat.upd_error;
+  assign irq_events[IRQ_ECC_DBE] = |stat.ecc_dbe;
+  assign irq_events[IRQ_ECC_SBE] = |stat.ecc_sbe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq_q <= 1'b0;
+      comp_count_before <= '0;
+      comp_pop_q <= 1'b0;
+      comp_pop_before <= 1'b0;
+    end else begin
+      init_done_q <= stat.init_done;
+      comp_count_before <= stat.comp_count;
+      comp_pop_before <= comp_pop_q;
+      comp_pop_q <= read_go && (read_addr == REG_COMP_HI[11:2]) && stat.comp_valid;
+
+      // Events win over a clear in the same cycle so none is lost
+      if (write_irq_status) begin
+        irq_status <= (irq_status & ~write_bits[IRQ_W-1:0]) | irq_events;
+      end else begin
+        irq_status <= irq_status | irq_events;
+      end
+      if (write_irq_enable) begin
+        irq_enable <= (irq_enable & ~write_mask[IRQ_W-1:0]) | write_bits[IRQ_W-1:0];
+      end
+      irq_q <= |(irq_status & irq_enable);
+    end
+  end
+
+  assign irq = irq_q;
+  assign stat.comp_pop = comp_pop_q;
+
+  // Counter commands
+  assign snapshot_go = write_ctrl && write_bits[0];
+  assign clear_go = write_ctrl && write_bits[1];
+
+  // Update error log and table error counters
+  function automatic logic [31:0] saturating_add(input logic [31:0] value, input logic [1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(step);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  always_comb begin
+    dbe_lane = '0;
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      if (stat.ecc_dbe[lane]) dbe_lane = LANE_W'(lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_err_count <= '0;
+      upd_err_code <= '0;
+      upd_err_hdr <= '0;
+      sbe_count <= '0;
+      dbe_count <= '0;
+      log_valid <= 1'b0;
+      log_lane <= '0;
+      log_table <= '0;
+      log_addr <= '0;
+    end else begin
+      if (clear_go) begin
+        upd_err_count <= 32'(stat.upd_error);
+        sbe_count <= 32'(sbe_events);
+        dbe_count <= 32'(dbe_events);
+      end else begin
+        upd_err_count <= saturating_add(upd_err_count, 2'(stat.upd_error));
+        sbe_count <= saturating_add(sbe_count, sbe_events);
+        dbe_count <= saturating_add(dbe_count, dbe_events);
+      end
+      if (stat.upd_error) begin
+        upd_err_code <= stat.upd_error_code;
+        upd_err_hdr  <= stat.upd_error_hdr;
+      end
+
+      // A clear and a new error in one cycle keep the new error
+      if ((!log_valid || (write_ecc_log && write_bits[31])) && |stat.ecc_dbe) begin
+        log_valid <= 1'b1;
+        log_lane  <= dbe_lane;
+        log_table <= stat.ecc_table[dbe_lane];
+        log_addr  <= stat.ecc_addr[dbe_lane];
+      end else if (write_ecc_log && write_bits[31]) begin
+        log_valid <= 1'b0;
+        log_lane  <= '0;
+        log_table <= '0;
+        log_addr  <= '0;
+      end
+    end
+  end
+
+  // Controls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kick_bound <= KICK_BOUND_RESET;
+      scrub_interval <= SCRUB_INTERVAL_RESET;
+    end else begin
+      if (write_kick_bound) begin
+        kick_bound <= (kick_bound & ~write_mask[7:0]) | write_bits[7:0];
+      end
+      if (write_scrub_interval) begin
+        scrub_interval <= (scrub_interval & ~write_mask[15:0]) | write_bits[15:0];
+      end
+    end
+  end
+
+  assign stat.kick_bound = kick_bound;
+  assign stat.scrub_interval = scrub_interval;
+
+  // Lane counters
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_events
+    assign count_events[lane] = {
+      stat.error_punt[lane],
+      stat.default_answer[lane],
+      stat.wave_slot[lane],
+      stat.result_sent[lane],
+      stat.key_accepted[lane]
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter  <= '0;
+      snapshot <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          if (clear_go) begin
+            counter[lane][index] <= COUNTER_W'(count_events[lane][index]);
+          end else begin
+            counter[lane][index] <= counter[lane][index] + COUNTER_W'(count_events[lane][index]);
+          end
+          if (snapshot_go) snapshot[lane][index] <= counter[lane][index];
+        end
+      end
+    end
+  end
+
+  // Indirect read
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rdret
+    assign ret_valid[lane] = rdret[lane].valid;
+    assign ret[lane] = rdret[lane].ret;
+  end
+
+  assign ret_sel = ret[ind_lane_q];
+  assign ret_take = ind_busy && !ind_valid_q && ret_valid[ind_lane_q] && (ret_sel.rtag == '0);
+  assign ind_ctrl_value = {ind_busy, 1'(ind_lane_q), ind_table_q, 5'b0, ind_addr_q};
+  assign ind_lane_next = (ind_lane_q[0] & ~write_mask[30]) | write_bits[30];
+  assign ind_table_next = (ind_table_q & ~write_mask[29:25]) | write_bits[29:25];
+  assign ind_addr_next = (ind_addr_q & ~write_mask[ADDR_W-1:0]) | write_bits[ADDR_W-1:0];
+  assign ind_request = write_ind_ctrl && write_bits[31] && !ind_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ind_valid_q <= 1'b0;
+      ind_busy <= 1'b0;
+      ind_lane_q <= '0;
+      ind_table_q <= '0;
+      ind_addr_q <= '0;
+      ind_data_valid <= 1'b0;
+      ind_sbe <= 1'b0;
+      ind_dbe <= 1'b0;
+      ind_data <= '0;
+    end else begin
+      if (ind_request) begin
+        ind_valid_q <= 1'b1;
+        ind_busy <= 1'b1;
+        ind_lane_q <= LANE_W'(ind_lane_next);
+        ind_table_q <= ind_table_next;
+        ind_addr_q <= ind_addr_next;
+        ind_data_valid <= 1'b0;
+      end else if (ind_valid_q && stat.ind_ready) begin
+        ind_valid_q <= 1'b0;
+      end
+      if (ret_take) begin
+        ind_busy <= 1'b0;
+        ind_data_valid <= 1'b1;
+        ind_sbe <= ret_sel.sbe;
+        ind_dbe <= ret_sel.dbe;
+        ind_data <= ret_sel.data;
+      end
+    end
+  end
+
+  assign stat.ind_valid = ind_valid_q;
+  assign stat.ind_lane  = ind_lane_q[0];
+  assign stat.ind_table = table_e'(ind_table_q);
+  assign stat.ind_addr  = ind_addr_q;
+
+  // Read data
+  function automatic logic [11:3] counter_word(input int lane, input int index);
+    return 9'((32'(REG_LANE_COUNTERS) + (lane << LANE_STRIDE_LOG2) + 8 * index) >> 3);
+  endfunction
+
+  always_comb begin
+    read_value = '0;
+    unique case (read_addr)
+      REG_ID[11:2]: read_value = ID_VALUE;
+      REG_VERSION[11:2]: read_value = VERSION_VALUE;
+      REG_STATUS[11:2]: read_value = {29'b0, ind_busy, stat.comp_valid, init_done_q};
+      REG_IRQ_STATUS[11:2]: read_value = 32'(irq_status);
+      REG_IRQ_ENABLE[11:2]: read_value = 32'(irq_enable);
+      REG_COMP_COUNT[11:2]: read_value = 32'(stat.comp_count);
+      REG_COMP_LO[11:2]: read_value = stat.comp_valid ? stat.comp[31:0] : '0;
+      REG_COMP_HI[11:2]: read_value = stat.comp_valid ? stat.comp[63:32] : '0;
+      REG_UPD_ERR_COUNT[11:2]: read_value = upd_err_count;
+      REG_UPD_ERR_CODE[11:2]: read_value = 32'(upd_err_code);
+      REG_UPD_ERR_HDR_LO[11:2]: read_value = upd_err_hdr[31:0];
+      REG_UPD_ERR_HDR_HI[11:2]: read_value = upd_err_hdr[63:32];
+      REG_ECC_SBE_COUNT[11:2]: read_value = sbe_count;
+      REG_ECC_DBE_COUNT[11:2]: read_value = dbe_count;
+      REG_ECC_LOG[11:2]: read_value = {log_valid, 1'(log_lane), log_table, 5'b0, log_addr};
+      REG_KICK_BOUND[11:2]: read_value = 32'(kick_bound);
+      REG_SCRUB_INTERVAL[11:2]: read_value = 32'(scrub_interval);
+      REG_IND_CTRL[11:2]: read_value = ind_ctrl_value;
+      REG_IND_STATUS[11:2]: read_value = {29'b0, ind_dbe, ind_sbe, ind_data_valid};
+      default: begin
+        if (read_addr[11:6] == REG_IND_DATA[11:6]) begin
+          read_value = ind_data[32*read_addr[5:2]+:32];
+        end else begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            for (int index = 0; index < NUM_COUNTERS; index++) begin
+              if (read_addr[11:3] == counter_word(lane, index)) begin
+                read_value = read_addr[2] ? 32'(snapshot[lane][index][COUNTER_W-1:32]) :
+                    snapshot[lane][index][31:0];
+              end
+            end
+          end
+        end
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+/* Araucaria-FIB registers, following the register map of the interface specification */
+#ifndef AR_REGS_H
+#define AR_REGS_H
+
+/* Offsets */
+#define AR_REG_ID              0x000u
+#define AR_REG_VERSION         0x004u
+#define AR_REG_CTRL            0x008u
+#define AR_REG_STATUS          0x00Cu
+#define AR_REG_IRQ_STATUS      0x010u
+#define AR_REG_IRQ_ENABLE      0x014u
+#define AR_REG_COMP_COUNT      0x020u
+#define AR_REG_COMP_LO         0x024u
+#define AR_REG_COMP_HI         0x028u
+#define AR_REG_UPD_ERR_COUNT   0x030u
+#define AR_REG_UPD_ERR_CODE    0x034u
+#define AR_REG_UPD_ERR_HDR_LO  0x038u
+#define AR_REG_UPD_ERR_HDR_HI  0x03Cu
+#define AR_REG_ECC_SBE_COUNT   0x040u
+#define AR_REG_ECC_DBE_COUNT   0x044u
+#define AR_REG_ECC_LOG         0x048u
+#define AR_REG_KICK_BOUND      0x050u
+#define AR_REG_SCRUB_INTERVAL  0x054u
+#define AR_REG_IND_CTRL        0x060u
+#define AR_REG_IND_STATUS      0x064u
+#define AR_REG_IND_DATA(i)     (0x080u + 4u * (unsigned)(i))
+#define AR_IND_DATA_WORDS      16u
+
+/* Lane counter snapshots, 48 bits each as a low and a high word */
+#define AR_NUM_LANES               2u
+#define AR_REG_LANE(lane)          (0x100u + 0x40u * (unsigned)(lane))
+#define AR_LANE_KEYS_ACCEPTED      0x00u
+#define AR_LANE_RESULTS_TAKEN      0x08u
+#define AR_LANE_WAVE_SLOTS         0x10u
+#define AR_LANE_DEFAULT_ANSWERS    0x18u
+#define AR_LANE_ERROR_PUNTS        0x20u
+#define AR_REG_LANE_LO(lane, cnt)  (AR_REG_LANE(lane) + (cnt))
+#define AR_REG_LANE_HI(lane, cnt)  (AR_REG_LANE(lane) + (cnt) + 4u)
+#define AR_LANE_HI_MASK            0x0000FFFFu
+
+/* Fixed values */
+#define AR_ID_VALUE       0x41524642u
+#define AR_VERSION_VALUE  0x00010000u
+
+/* CTRL */
+#define AR_CTRL_SNAPSHOT  (1u << 0)
+#define AR_CTRL_CLEAR     (1u << 1)
+
+/* STATUS */
+#define AR_STATUS_INIT_DONE  (1u << 0)
+#define AR_STATUS_COMP_READY (1u << 1)
+#define AR_STATUS_IND_BUSY   (1u << 2)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define AR_IRQ_COMPLETION  (1u << 0)
+#define AR_IRQ_UPD_ERROR   (1u << 1)
+#define AR_IRQ_ECC_DBE     (1u << 2)
+#define AR_IRQ_ECC_SBE     (1u << 3)
+#define AR_IRQ_ALL         0x0000000Fu
+
+/* COMP_COUNT */
+#define AR_COMP_COUNT_MASK  0x0000001Fu
+#define AR_COMP_FIFO_DEPTH  16u
+
+/* Completion record, COMP_LO */
+#define AR_COMP_LO_EPOCH_MASK      0x0000FFFFu
+#define AR_COMP_LO_EPOCH_SHIFT     0
+#define AR_COMP_LO_MALFORMED_MASK  0x000F0000u
+#define AR_COMP_LO_MALFORMED_SHIFT 16
+#define AR_COMP_LO_STATUS_MASK     0x00F00000u
+#define AR_COMP_LO_STATUS_SHIFT    20
+#define AR_COMP_LO_WRITES_MASK     0x1F000000u
+#define AR_COMP_LO_WRITES_SHIFT    24
+#define AR_COMP_STATUS_APPLIED     0u
+#define AR_COMP_STATUS_ABORTED     1u
+
+/* Completion record, COMP_HI */
+#define AR_COMP_HI_INSERT_OK_MASK     0x000000FFu
+#define AR_COMP_HI_INSERT_OK_SHIFT    0
+#define AR_COMP_HI_INSERT_FAIL_MASK   0x0000FF00u
+#define AR_COMP_HI_INSERT_FAIL_SHIFT  8
+#define AR_COMP_HI_DELETES_MASK       0x00FF0000u
+#define AR_COMP_HI_DELETES_SHIFT      16
+#define AR_COMP_HI_UNSUPPORTED_MASK   0xFF000000u
+#define AR_COMP_HI_UNSUPPORTED_SHIFT  24
+
+/* UPD_ERR_CODE */
+#define AR_UPD_ERR_CODE_MASK         0x0000000Fu
+#define AR_UPD_ERR_UNKNOWN_KIND      1u
+#define AR_UPD_ERR_BAD_TABLE         2u
+#define AR_UPD_ERR_ADDR_RANGE        3u
+#define AR_UPD_ERR_BAD_LENGTH        4u
+#define AR_UPD_ERR_EARLY_TLAST       5u
+#define AR_UPD_ERR_MISSING_TLAST     6u
+#define AR_UPD_ERR_COMMIT_TOO_LONG   7u
+#define AR_UPD_ERR_COMMIT_BAD_PART   8u
+
+/* ECC_LOG, and IND_CTRL with the same field positions */
+#define AR_ECC_LOG_VALID        (1u << 31)
+#define AR_ECC_LOG_LANE         (1u << 30)
+#define AR_ECC_LOG_TABLE_MASK   0x3E000000u
+#define AR_ECC_LOG_TABLE_SHIFT  25
+#define AR_ECC_LOG_ADDR_MASK    0x000FFFFFu
+
+#define AR_IND_CTRL_START       (1u << 31)
+#define AR_IND_CTRL_BUSY        (1u << 31)
+#define AR_IND_CTRL_LANE        (1u << 30)
+#define AR_IND_CTRL_TABLE_MASK  0x3E000000u
+#define AR_IND_CTRL_TABLE_SHIFT 25
+#define AR_IND_CTRL_ADDR_MASK   0x000FFFFFu
+
+/* IND_STATUS */
+#define AR_IND_STATUS_VALID  (1u << 0)
+#define AR_IND_STATUS_SBE    (1u << 1)
+#define AR_IND_STATUS_DBE    (1u << 2)
+
+/* KICK_BOUND and SCRUB_INTERVAL */
+#define AR_KICK_BOUND_MASK       0x000000FFu
+#define AR_KICK_BOUND_RESET      10u
+#define AR_SCRUB_INTERVAL_MASK   0x0000FFFFu
+#define AR_SCRUB_INTERVAL_RESET  256u
+
+#endif
