@@ -1,0 +1,15 @@
+rtl/pkg/ar_pkg.sv
+rtl/if/ar_op_if.sv
+rtl/if/ar_wave_if.sv
+rtl/if/ar_stat_if.sv
+rtl/mem/ar_ram_1r1w.sv
+rtl/update/ar_upd_pkg.sv
+rtl/update/ar_upd_header_check.sv
+rtl/update/ar_upd_parser.sv
+rtl/update/ar_upd_commit_sort.sv
+rtl/update/ar_op_queue.sv
+rtl/update/ar_completion.sv
+rtl/update/ar_update_engine.sv
+rtl/check/ar_update_engine_chk.sv
+dv/unit/update/ar_upd_tb_pkg.sv
+dv/unit/update/ar_update_engine_tb.sv

@@ -1,0 +1,14 @@
+# Update engine unit test, at reduced and at full table depths
+TESTS += update update_full
+
+update_FILES := dv/unit/update/files.f
+update_TOP := ar_update_engine_tb
+update_DUT := ar_update_engine
+update_SEEDS := $(shell cat dv/tests/cases/update/unit.seeds)
+update_TIMEOUT := 600
+
+update_full_FILES := dv/unit/update/files_full.f
+update_full_TOP := ar_update_engine_tb
+update_full_DUT := ar_update_engine
+update_full_SEEDS := $(shell cat dv/tests/cases/update/unit_full.seeds)
+update_full_TIMEOUT := 600
