@@ -1,0 +1,266 @@
+// Top-level testbench harness: stimulus, control plane and scoreboard
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "ar_builder.h"
+#include "ar_model.h"
+#include "ar_msg.h"
+#include "ar_spec.h"
+
+namespace ar {
+
+struct ResultSample {
+  int valid = 0;
+  int ready = 0;
+  int tag = 0;
+  int epoch = 0;
+  Answer answer;
+};
+
+struct CycleSample {
+  int rst_n = 0;
+  std::array<int, kLanes> key_valid{};
+  std::array<int, kLanes> key_ready{};
+  int upd_tvalid = 0;
+  int upd_tready = 0;
+  int live_valid = 0;
+  int live_ready = 0;
+  int unknown = 0;  // a control output or a presented result is X
+};
+
+struct AxiOp {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  std::function<void(uint32_t)> done;
+};
+
+struct ExpectedRecord {
+  uint64_t epoch = 0;
+  int malformed = 0;
+  int status = 0;
+  int applied = 0;
+  int unsupported = 0;
+};
+
+struct CommitOptions {
+  int announced = -1;         // count field, when it must differ from the writes
+  std::vector<Beat> replace;  // whole commit message, for malformed commits
+  int error_code = 0;         // error code the replacement provokes
+  bool shadow_all = false;    // every write in shadow, only with no key in flight
+};
+
+class Bench {
+ public:
+  using Step = std::function<bool()>;
+  using KeySource = std::function<bool(int lane, Key& key)>;
+
+  static Bench& get();
+
+  // Simulator side
+  void start(const std::string& test, uint32_t seed, int shift);
+  void sample_result(int lane, const ResultSample& sample);
+  void sample_axi(bool write, uint32_t addr, uint32_t data, int resp);
+  int cycle(const CycleSample& sample);  // bit 0 next rst_n, bit 1 finish, bit 2 failed
+  bool drive_key(int lane, Key& key);
+  int drive_res_ready(int lane);
+  bool drive_update(uint64_t& data, bool& last);
+  bool drive_live(int& index, int& state);
+  bool drive_axi(AxiOp& op);
+
+  // Checks
+  void fail(const std::string& what);
+  bool failed() const { return failures_ > 0; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t next() { return rng_(); }
+  uint64_t random(uint64_t below) { return below ? rng_() % below : 0; }
+  bool chance(double probability);
+  uint64_t now() const { return cycle_; }
+
+  // Test script
+  void then(Step step) { steps_.push_back(std::move(step)); }
+  void then_do(std::function<void()> action);
+  void wait_cycles(int cycles);
+  void wait_idle_stream();
+  void wait_completions();
+  void wait_drained();
+  void set_min_results(uint64_t count) { min_results_ = count; }
+  void set_max_cycles(uint64_t count) { max_cycles_ = count; }
+
+  // Traffic
+  void set_keys(bool enabled) { keys_enabled_ = enabled; }
+  void set_rate(double rate, int burst_max);
+  void set_backpressure(double ready, int run_max);
+  void set_key_source(KeySource source) { key_source_ = std::move(source); }
+  void set_update_gaps(double gap) { update_gap_ = gap; }
+  void set_live_rate(double rate) { live_rate_ = rate; }
+  void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
+  bool random_key(int lane, Key& key);
+  void place_address(Key& key, int offset, bool v6, u128 addr) const;
+  int effective_profile(const Key& key) const;
+  const TableState& newest() const;
+
+  // Control plane
+  uint64_t open_epoch() const { return commits_queued_ + 1; }
+  void route_add(int vrf, bool v6, u128 addr, int len, uint32_t result);
+  void route_delete(int vrf, bool v6, u128 addr, int len);
+  void word(int table, int addr, const Word& word, bool in_place, int beats = 0);
+  void burst(int table, int addr, const std::vector<Word>& words);
+  void inject(const std::vector<Beat>& beats, int error_code, uint64_t header);
+  void unsupported(const std::vector<Beat>& beats);
+  void commit(const CommitOptions& options = CommitOptions());
+  void queue_beats(const std::vector<Beat>& beats);
+  size_t stream_backlog() const { return stream_.size(); }
+  int in_place_open() const { return static_cast<int>(batch_in_place_.size()); }
+  Builder& builder() { return *builder_; }
+  Model& model() { return *model_; }
+  const Geometry& geometry() const { return geometry_; }
+
+  // Registers
+  void axi_read(uint32_t addr, std::function<void(uint32_t)> done);
+  void axi_write(uint32_t addr, uint32_t data, std::function<void(uint32_t)> done = nullptr);
+  void expect_register(uint32_t addr, uint32_t value, const std::string& name);
+  bool axi_idle() const { return axi_ops_.empty() && !axi_busy_; }
+  void check_counters();
+  uint64_t mark_cycle(int mark) const;
+  uint64_t record_cycle(uint64_t epoch) const;
+
+  // Reset
+  void request_reset(int cycles) { reset_request_ = cycles; }
+  void on_reset(std::function<void()> hook) { reset_hooks_.push_back(std::move(hook)); }
+  uint64_t reset_release() const { return reset_release_; }
+  uint64_t completed_epoch() const { return completed_floor_; }
+  uint64_t commits_accepted() const { return commits_accepted_; }
+  uint64_t results_checked() const { return results_checked_; }
+  bool init_done() const { return init_done_; }
+  uint64_t init_cycle() const { return init_cycle_; }
+  uint64_t lane_results(int lane) const { return taken_[lane]; }
+  uint64_t lane_accepted(int lane) const { return accepted_[lane]; }
+  uint64_t outstanding(int lane) const { return lanes_[lane].size(); }
+  bool keys_idle() const;
+
+  std::string test() const { return test_; }
+  uint32_t seed() const { return seed_; }
+  void log(const std::string& text) const;
+
+ private:
+  struct Pending {
+    Key key;
+    uint64_t accepted = 0;
+    uint64_t floor = 0;
+    bool presented = false;
+    uint64_t presented_at = 0;
+    ResultSample seen;
+  };
+
+  struct Offer {
+    bool valid = false;
+    Key key;
+  };
+
+  void clear_for_reset();
+  void check_result(int lane, Pending& pending, const ResultSample& sample);
+  void poll_completions();
+  void read_record();
+  void finish_checks();
+  uint64_t lane_floor(int lane) const;
+
+  std::string test_;
+  uint32_t seed_ = 0;
+  Geometry geometry_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<Model> model_;
+  std::unique_ptr<Builder> builder_;
+
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t max_cycles_ = 400000;
+  uint64_t min_results_ = 100;
+  int failures_ = 0;
+  int mismatch_reports_ = 0;
+  bool finished_ = false;
+  std::deque<Step> steps_;
+
+  // Reset and initialisation
+  int reset_request_ = 0;
+  int reset_left_ = 0;
+  int next_rst_n_ = 0;
+  std::vector<std::function<void()>> reset_hooks_;
+  bool in_reset_ = true;
+  uint64_t reset_release_ = 0;
+  bool init_done_ = false;
+  uint64_t init_cycle_ = 0;
+  uint64_t status_zero_ar_ = 0;
+  bool status_zero_seen_ = false;
+
+  // Keys and results
+  bool keys_enabled_ = false;
+  double rate_ = 0.5;
+  int burst_max_ = 8;
+  std::array<int, kLanes> burst_left_{};
+  std::array<int, kLanes> gap_left_{};
+  std::array<Offer, kLanes> offers_{};
+  std::array<int, kLanes> next_tag_{};
+  double ready_ = 1.0;
+  int ready_run_max_ = 1;
+  std::array<int, kLanes> ready_left_{};
+  std::array<int, kLanes> ready_now_{};
+  KeySource key_source_;
+  std::vector<int> active_vrfs_;
+  std::array<std::deque<Pending>, kLanes> lanes_;
+  std::array<ResultSample, kLanes> result_samples_{};
+  std::array<uint64_t, kLanes> last_take_{};
+  std::array<bool, kLanes> taken_once_{};
+  std::array<uint64_t, kLanes> last_epoch_{};
+  std::array<uint64_t, kLanes> accepted_{};
+  std::array<uint64_t, kLanes> taken_{};
+  uint64_t results_checked_ = 0;
+
+  // Update stream and batches
+  std::deque<Beat> stream_;
+  bool beat_offered_ = false;
+  bool beat_since_init_ = false;
+  Beat beat_;
+  double update_gap_ = 0.0;
+  uint64_t commits_queued_ = 0;
+  uint64_t commits_accepted_ = 0;
+  std::vector<WordWrite> batch_in_place_;
+  int batch_malformed_ = 0;
+  int batch_unsupported_ = 0;
+  int batch_error_code_ = 0;
+  uint64_t batch_error_header_ = 0;
+  uint64_t malformed_total_ = 0;
+  int last_error_code_ = 0;
+  uint64_t last_error_header_ = 0;
+  std::deque<ExpectedRecord> records_;
+  uint64_t completed_floor_ = 0;
+  std::map<int, uint64_t> marks_;
+  std::map<uint64_t, uint64_t> record_cycles_;
+
+  // Liveness
+  double live_rate_ = 0.05;
+  bool live_offered_ = false;
+  int live_index_ = 0;
+  int live_state_ = 0;
+
+  // Registers
+  std::deque<AxiOp> axi_ops_;
+  bool axi_busy_ = false;
+  AxiOp axi_current_;
+  uint64_t axi_issued_ = 0;
+  bool polling_ = false;
+};
+
+// Test scenarios
+void run_test(Bench& bench, const std::string& name);
+
+}  // namespace ar

@@ -1,0 +1,393 @@
+// Reference model: brute-force longest match, merge, default unit, FIB walk
+
+#include "ar_model.h"
+
+#include <cstdio>
+#include <sstream>
+#include <stdexcept>
+
+namespace ar {
+
+std::string hex128(u128 value, int bits) {
+  std::string text;
+  for (int nibble = (bits + 3) / 4 - 1; nibble >= 0; nibble--) {
+    text += "0123456789abcdef"[static_cast<int>((value >> (4 * nibble)) & 0xF)];
+  }
+  return text;
+}
+
+// CRC-16, no reflection, zero start, no final XOR, first bit first
+uint16_t crc16(uint16_t poly, const uint8_t* bytes, int count) {
+  uint16_t crc = 0;
+  for (int i = 0; i < count; i++) {
+    for (int bit = 7; bit >= 0; bit--) {
+      int feedback = ((crc >> 15) & 1) ^ ((bytes[i] >> bit) & 1);
+      crc = static_cast<uint16_t>(crc << 1);
+      if (feedback) crc ^= poly;
+    }
+  }
+  return crc;
+}
+
+bool Answer::operator==(const Answer& other) const {
+  return status == other.status && reason == other.reason && source == other.source &&
+         queue == other.queue && path == other.path && adj_index == other.adj_index &&
+         adj_data == other.adj_data && acl_hit == other.acl_hit && acl_rule == other.acl_rule &&
+         acl_action == other.acl_action && member == other.member && backup == other.backup;
+}
+
+std::string Answer::text() const {
+  char buffer[256];
+  snprintf(buffer, sizeof buffer,
+           "status %d reason %d source %d queue %d path %d adj %d data %016llx acl %d/%d/%d "
+           "member %d backup %d",
+           status, reason, source, queue, path, adj_index,
+           static_cast<unsigned long long>(adj_data), acl_hit, acl_rule, acl_action, member,
+           backup);
+  return buffer;
+}
+
+// Route sets
+
+u128 RouteSet::mask(int len) const {
+  if (len == 0) return 0;
+  u128 all = width_ == 128 ? ~static_cast<u128>(0) : ((static_cast<u128>(1) << width_) - 1);
+  return all & ~((static_cast<u128>(1) << (width_ - len)) - 1);
+}
+
+void RouteSet::add(u128 addr, int len, uint32_t result) {
+  addr &= mask(len);
+  indexed_ = false;
+  for (auto& route : routes_) {
+    if (route.len == len && route.addr == addr) {
+      route.result = result;
+      return;
+    }
+  }
+  routes_.push_back({addr, len, result});
+}
+
+bool RouteSet::remove(u128 addr, int len) {
+  addr &= mask(len);
+  indexed_ = false;
+  for (size_t i = 0; i < routes_.size(); i++) {
+    if (routes_[i].len == len && routes_[i].addr == addr) {
+      routes_[i] = routes_.back();
+      routes_.pop_back();
+      return true;
+    }
+  }
+  return false;
+}
+
+static uint64_t fold(u128 value) {
+  return static_cast<uint64_t>(value) ^ static_cast<uint64_t>(value >> 64) * 0x9E3779B97F4A7C15ULL;
+}
+
+void RouteSet::build_index() const {
+  index_.assign(width_ + 1, {});
+  for (size_t i = 0; i < routes_.size(); i++) {
+    index_[routes_[i].len][fold(routes_[i].addr)].push_back(i);
+  }
+  indexed_ = true;
+}
+
+bool RouteSet::lookup(u128 addr, uint32_t& result) const {
+  if (routes_.size() > kIndexAbove) {
+    if (!indexed_) build_index();
+    for (int len = width_; len >= 0; len--) {
+      if (index_[len].empty()) continue;
+      u128 key = addr & mask(len);
+      auto found = index_[len].find(fold(key));
+      if (found == index_[len].end()) continue;
+      for (size_t i : found->second) {
+        if (routes_[i].addr == key) {
+          result = routes_[i].result;
+          return true;
+        }
+      }
+    }
+    return false;
+  }
+
+  int best = -1;
+  for (const auto& route : routes_) {
+    if (route.len > best && (addr & mask(route.len)) == route.addr) {
+      best = route.len;
+      result = route.result;
+    }
+  }
+  return best >= 0;
+}
+
+// Model state and epochs
+
+Model::Model(int shift) {
+  geometry_.shift = shift;
+  reset();
+}
+
+void Model::reset() {
+  pending_ = TableState();
+  pending_.vrf_bind.assign(kVrfs, 0);
+  pending_.port_bind.assign(kPorts, 0);
+  pending_.profile.assign(64, Word());
+  pending_.carve.assign(8, 0);
+  pending_.path.assign(geometry_.depth(kTabPath), 0);
+  pending_.group.assign(geometry_.depth(kTabGroup), 0);
+  pending_.member.assign(geometry_.depth(kTabMember), 0);
+  pending_.pair.assign(geometry_.depth(kTabPair), 0);
+  pending_.adj.assign(geometry_.depth(kTabAdj), 0);
+  owned_.clear();
+  snapshots_.clear();
+  snapshots_[0] = std::make_shared<const TableState>(pending_);
+  next_epoch_ = 1;
+  round_robin_.fill(0);
+  default_answers_.fill(0);
+}
+
+void Model::check_open(uint64_t epoch) const {
+  if (epoch != next_epoch_) {
+    throw std::runtime_error("model: command for epoch " + std::to_string(epoch) + " while epoch " +
+                             std::to_string(next_epoch_) + " is open");
+  }
+}
+
+RouteSet& Model::own_routes(int vrf, bool v6) {
+  auto key = std::make_pair(vrf, v6 ? 1 : 0);
+  auto& slot = pending_.routes[key];
+  if (!slot) {
+    slot = std::make_shared<RouteSet>(v6 ? 128 : 32);
+    owned_.insert(key);
+  } else if (!owned_.count(key)) {
+    slot = std::make_shared<RouteSet>(*slot);
+    owned_.insert(key);
+  }
+  return const_cast<RouteSet&>(*slot);
+}
+
+void Model::add_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len, uint32_t result) {
+  check_open(epoch);
+  own_routes(vrf, v6).add(addr, len, result);
+}
+
+void Model::delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len) {
+  check_open(epoch);
+  if (!own_routes(vrf, v6).remove(addr, len)) {
+    throw std::runtime_error("model: delete of a prefix that is not present");
+  }
+}
+
+void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
+  check_open(epoch);
+  if (addr < 0 || addr >= geometry_.depth(table)) {
+    throw std::runtime_error("model: word " + std::to_string(addr) + " outside table " +
+                             std::to_string(table));
+  }
+  switch (table) {
+    case kTabVrfBind: pending_.vrf_bind[addr] = word.get(0, 5); break;
+    case kTabPortBind: pending_.port_bind[addr] = word.get(0, 5); break;
+    case kTabProfile: pending_.profile[addr] = word; break;
+    case kTabCarve: pending_.carve[addr] = word.get(0, 4); break;
+    case kTabResultCfg: pending_.result_cfg = word.get(0, 29); break;
+    case kTabFrr: pending_.frr = word.get(0, 2); break;
+    case kTabPath: pending_.path[addr] = word.get(0, 15); break;
+    case kTabGroup: pending_.group[addr] = word.get(0, 18); break;
+    case kTabMember: pending_.member[addr] = word.get(0, 60); break;
+    case kTabPair: pending_.pair[addr] = word.get(0, 53); break;
+    case kTabAdj: pending_.adj[addr] = word.get(0, 64); break;
+    default:
+      throw std::runtime_error("model: table " + std::to_string(table) + " is not set by word");
+  }
+}
+
+void Model::seal(uint64_t epoch, bool applied) {
+  check_open(epoch);
+  if (applied) {
+    snapshots_[epoch] = std::make_shared<const TableState>(pending_);
+  } else {
+    auto previous = snapshots_.rbegin()->second;
+    snapshots_[epoch] = previous;
+    pending_ = *previous;
+  }
+  owned_.clear();
+  next_epoch_++;
+}
+
+void Model::release_below(uint64_t epoch) {
+  // The newest sealed state always stays, it is the base of the open one
+  while (snapshots_.size() > 1 && snapshots_.begin()->first < epoch) {
+    snapshots_.erase(snapshots_.begin());
+  }
+}
+
+std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
+  const auto& state = *snapshots_.rbegin()->second;
+  auto found = state.routes.find(std::make_pair(vrf, v6 ? 1 : 0));
+  if (found == state.routes.end()) return nullptr;
+  return found->second;
+}
+
+// Lookup
+
+Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int source) const {
+  Answer answer;
+  answer.source = source;
+  answer.path = path;
+  answer.status = kStDrop;
+  if (path >= static_cast<int>(state.path.size())) {
+    throw std::runtime_error("model: path-list index " + std::to_string(path) + " past the table");
+  }
+
+  uint32_t entry = state.path[path];
+  if (!((entry >> 14) & 1)) {
+    answer.reason = kRsBadPath;
+    return answer;
+  }
+
+  uint32_t group = state.group[entry & 0x3FFF];
+  if (!((group >> 17) & 1)) {
+    answer.reason = kRsBadGroup;
+    return answer;
+  }
+
+  int base_row = (group >> 3) & 0x3FFF;
+  int rows_log2 = group & 7;
+  int row_mask = (1 << rows_log2) - 1;
+  int offset = hash & 0x7F & row_mask;
+  int row = base_row | offset;
+  if (row >= static_cast<int>(state.member.size())) {
+    throw std::runtime_error("model: member row " + std::to_string(row) + " past the table");
+  }
+  uint64_t slots = state.member[row];
+  int first = (hash >> 7) & 3;
+  int chosen = -1;
+  for (int k = 0; k < 4 && chosen < 0; k++) {
+    int slot = (first + k) & 3;
+    if ((slots >> (15 * slot + 14)) & 1) chosen = slot;
+  }
+  if (chosen < 0) {
+    answer.reason = kRsBadMember;
+    return answer;
+  }
+
+  int pair = (slots >> (15 * chosen)) & 0x3FFF;
+  int primary = (state.pair[pair] >> 12) & 0x3FFF;
+  answer.status = kStForward;
+  answer.reason = kRsNone;
+  answer.adj_index = primary;
+  answer.adj_data = state.adj[primary];
+  answer.member = (offset << 2) | chosen;
+  return answer;
+}
+
+Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
+  auto found = snapshots_.find(epoch);
+  if (found == snapshots_.end()) {
+    throw std::runtime_error("model: no table state for epoch " + std::to_string(epoch));
+  }
+  const TableState& state = *found->second;
+
+  // Profile choice
+  int profile = key.profile & 0xF;
+  uint32_t vrf_binding = state.vrf_bind[key.vrf];
+  uint32_t port_binding = state.port_bind[key.port];
+  if (vrf_binding & 0x10) {
+    profile = vrf_binding & 0xF;
+  } else if (port_binding & 0x10) {
+    profile = port_binding & 0xF;
+  }
+  const Word& word0 = state.profile[profile * 4];
+  const Word& word1 = state.profile[profile * 4 + 1];
+
+  // Hashes over masked headers
+  uint8_t ecmp_bytes[kHeaderBytes];
+  uint8_t cpu_bytes[kHeaderBytes];
+  uint64_t ecmp_select = word1.get(296, 40);
+  uint64_t cpu_select = word1.get(336, 40);
+  for (int i = 0; i < kHeaderBytes; i++) {
+    ecmp_bytes[i] = ((ecmp_select >> i) & 1) ? key.header[i] : 0;
+    cpu_bytes[i] = ((cpu_select >> i) & 1) ? key.header[i] : 0;
+  }
+  uint16_t ecmp_hash = crc16(0xC867, ecmp_bytes, kHeaderBytes);
+  uint16_t cpu_hash = crc16(0x0589, cpu_bytes, kHeaderBytes);
+
+  // Longest-prefix match
+  uint32_t lpm_result = 0;
+  if (word0.get(444, 1)) {
+    bool v6 = word0.get(445, 1);
+    int offset = static_cast<int>(word0.get(446, 6));
+    int length = v6 ? 16 : 4;
+    u128 addr = 0;
+    for (int i = 0; i < length; i++) {
+      int index = offset + i;
+      addr = (addr << 8) | (index < kHeaderBytes ? key.header[index] : 0);
+    }
+    auto routes = state.routes.find(std::make_pair(key.vrf, v6 ? 1 : 0));
+    if (routes != state.routes.end()) {
+      uint32_t result;
+      if (routes->second->lookup(addr, result)) lpm_result = result;
+    }
+  }
+
+  // Merge, where only the LPM can decide in this release
+  bool lpm_listed = false;
+  for (int i = 0; i < 3; i++) {
+    if (word0.get(461 + 2 * i, 2) == kSrcLpm) lpm_listed = true;
+  }
+  if (lpm_listed && result_kind(lpm_result) != kKindMiss) {
+    Answer answer;
+    answer.source = kSrcLpm;
+    uint32_t value = result_value(lpm_result);
+    switch (result_kind(lpm_result)) {
+      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm);
+      case kKindDrop:
+        answer.status = kStDrop;
+        answer.reason = kRsRouteDrop;
+        return answer;
+      default:
+        answer.status = kStCpu;
+        answer.reason = kRsReceive;
+        answer.queue = value & 0xF;
+        return answer;
+    }
+  }
+
+  // Default unit
+  default_answers_[lane]++;
+  uint32_t config = state.result_cfg;
+  int mode = config & 3;
+  int queue_base = (config >> 2) & 0xF;
+  int queue_log2 = (config >> 6) & 7;
+  uint32_t action = (config >> 11) & 0x3FFFF;
+  int queue_mask = queue_log2 >= 4 ? 0xF : (1 << queue_log2) - 1;
+
+  Answer answer;
+  answer.source = kSrcDefault;
+  answer.reason = kRsDefault;
+  switch (mode) {
+    case 0:
+      answer.status = kStCpu;
+      answer.queue = queue_base | (cpu_hash & 0xF & queue_mask);
+      break;
+    case 1:
+      answer.status = kStCpu;
+      answer.queue = queue_base | (round_robin_[lane] & queue_mask);
+      round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
+      break;
+    case 2:
+      switch (result_kind(action)) {
+        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault);
+        case kKindReceive:
+          answer.status = kStCpu;
+          answer.queue = result_value(action) & 0xF;
+          break;
+        default: answer.status = kStDrop; break;
+      }
+      break;
+    default: answer.status = kStDrop; break;
+  }
+  return answer;
+}
+
+}  // namespace ar

@@ -1,0 +1,134 @@
+// Transaction-level reference model of the lookup
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <utility>
+#include <vector>
+
+#include "ar_spec.h"
+#include "ar_word.h"
+
+namespace ar {
+
+uint16_t crc16(uint16_t poly, const uint8_t* bytes, int count);
+
+struct Key {
+  std::array<uint8_t, kHeaderBytes> header{};
+  int port = 0;
+  int vrf = 0;
+  int profile = 0;
+  int tag = 0;
+};
+
+struct Answer {
+  int status = 0;
+  int reason = 0;
+  int source = 0;
+  int queue = 0;
+  int path = 0;
+  int adj_index = 0;
+  uint64_t adj_data = 0;
+  int acl_hit = 0;
+  int acl_rule = 0;
+  int acl_action = 0;
+  int member = 0;
+  int backup = 0;
+
+  bool operator==(const Answer& other) const;
+  std::string text() const;
+};
+
+struct Route {
+  u128 addr = 0;
+  int len = 0;
+  uint32_t result = 0;
+};
+
+// Prefixes of one VRF and family. The answer is a plain scan for the
+// longest match. Large sets also get a per-length hash index, because the
+// capacity run checks hundreds of thousands of intervals.
+class RouteSet {
+ public:
+  explicit RouteSet(int width) : width_(width) {}
+
+  void add(u128 addr, int len, uint32_t result);
+  bool remove(u128 addr, int len);
+  bool lookup(u128 addr, uint32_t& result) const;
+  const std::vector<Route>& routes() const { return routes_; }
+  int width() const { return width_; }
+
+ private:
+  static constexpr size_t kIndexAbove = 2048;
+
+  u128 mask(int len) const;
+  void build_index() const;
+
+  int width_;
+  std::vector<Route> routes_;
+  mutable bool indexed_ = false;
+  mutable std::vector<std::unordered_map<uint64_t, std::vector<size_t>>> index_;
+};
+
+struct TableState {
+  std::vector<uint32_t> vrf_bind;
+  std::vector<uint32_t> port_bind;
+  std::vector<Word> profile;
+  std::vector<uint32_t> carve;
+  uint32_t result_cfg = 0;
+  uint32_t frr = 0;
+  std::vector<uint32_t> path;
+  std::vector<uint32_t> group;
+  std::vector<uint64_t> member;
+  std::vector<uint64_t> pair;
+  std::vector<uint64_t> adj;
+  std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+};
+
+class Model {
+ public:
+  explicit Model(int shift);
+
+  void reset();
+
+  // Commands take effect at `epoch`, the epoch of the commit that makes them
+  // visible, which must be the next commit still open.
+  void add_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len, uint32_t result);
+  void delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len);
+  void set_word(uint64_t epoch, int table, int addr, const Word& word);
+  void seal(uint64_t epoch, bool applied);
+
+  // Keys can no longer carry an epoch below `epoch`
+  void release_below(uint64_t epoch);
+
+  bool has_epoch(uint64_t epoch) const { return snapshots_.count(epoch) != 0; }
+  uint64_t sealed_epochs() const { return next_epoch_ - 1; }
+  size_t live_snapshots() const { return snapshots_.size(); }
+
+  Answer lookup(int lane, const Key& key, uint64_t epoch);
+  uint64_t default_answers(int lane) const { return default_answers_[lane]; }
+
+  // Newest sealed state, for stimulus
+  std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
+  const TableState& newest() const { return *snapshots_.rbegin()->second; }
+
+ private:
+  void check_open(uint64_t epoch) const;
+  RouteSet& own_routes(int vrf, bool v6);
+  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source) const;
+
+  Geometry geometry_;
+  TableState pending_;
+  std::set<std::pair<int, int>> owned_;
+  std::map<uint64_t, std::shared_ptr<const TableState>> snapshots_;
+  uint64_t next_epoch_ = 1;
+  std::array<int, kLanes> round_robin_{};
+  std::array<uint64_t, kLanes> default_answers_{};
+};
+
+}  // namespace ar
