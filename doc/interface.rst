@@ -489,7 +489,9 @@ than its beats is zero-extended.
      - Ends the batch. ``count`` gives the number ``n`` of in-place writes,
        0 to 16, and ``n`` complete write messages (header and data beats)
        follow inside the commit. ``table``, ``addr`` and ``beats_m1`` are
-       ignored.
+       ignored. Only the last beat of the commit carries ``upd_tlast``: the
+       commit header when ``n`` is 0, otherwise the last data beat of the last
+       write. The writes inside a commit carry none.
    * - Exact-match repair
      - 6
      - Table must be 14, ``aux[1:0]`` names the exact-match table and
@@ -695,7 +697,9 @@ column 8, and a disabled LPM all answer miss. A node of kind 3 answers miss as
 an empty node does, and an IPv6 node compares at most its first three
 boundaries, also when ``count`` is larger. A column address selects bank
 ``addr[R+1:R]`` and row ``addr[R-1:0]``, where ``R`` is the log2 of the
-column's rows per bank, and higher address bits are ignored.
+column's rows per bank, and higher address bits are ignored. Likewise an
+index into the path list, groups, member rows, pairs or adjacencies uses only
+as many low bits as the table's depth needs.
 
 Batches and commits
 ~~~~~~~~~~~~~~~~~~~
@@ -724,8 +728,8 @@ delays the keys behind it by at most ``max(n, 1)`` cycles, never past a key's
 When the commit has taken effect in both lanes and no key of an older epoch
 can still read a table, the block pushes a completion record into the
 completion FIFO and sets the completion interrupt status bit. The FIFO holds
-16 records. While it is full the update stream is not accepted after the next
-commit header. Records leave in commit order.
+16 records. While 16 commits are in flight or waiting in the completion FIFO,
+the update stream is not accepted after the next commit header. Records leave in commit order.
 
 .. list-table:: Completion record (64 bits)
    :header-rows: 1
@@ -733,7 +737,8 @@ commit header. Records leave in commit order.
    * - Bits
      - Field
    * - 15:0
-     - Epoch that the commit started
+     - Epoch that the commit started, which is the lane epoch after it (1 for
+       the first commit after reset)
    * - 19:16
      - Malformed messages in the batch, saturating at 15
    * - 23:20
@@ -764,7 +769,15 @@ last beat lacks ``upd_tlast``. The block then discards beats up to and
 including the next beat with ``upd_tlast``, counts the message, logs its
 header and error code, and sets the update error interrupt status bit. The
 batch is aborted: its commit performs none of its in-place writes and reports
-status aborted. Words of an aborted batch that were written in shadow,
+status aborted. A malformed commit (codes 7 and 8, or a length or
+``upd_tlast`` error inside it) still ends its batch, advances the epoch and
+gives an aborted record, and the logged header is the commit's header. When a
+header has several faults the lowest code is reported, and the range rule uses
+``count`` for a write too. A commit header that arrives while the block
+discards up to ``upd_tlast`` is discarded with the rest and is not a commit.
+Exact-match messages count as unsupported only when they are well formed, and
+a repair's ``addr`` is not range-checked in this release. Words of an aborted
+batch that were written in shadow,
 including those of a burst cut short, have undefined contents.
 
 .. list-table:: Update error codes
@@ -813,7 +826,8 @@ stay low, and ``res_valid`` stays low, from the first clock edge at which
 ``rst_n`` is sampled low until the status register's init-done bit is set.
 Because the reset is synchronous, outputs are undefined before that first
 edge. A transfer can be accepted in the
-first cycle in which init done is set. The AXI4-Lite port answers from the
+first cycle in which init done is set, and ``key_ready``, ``upd_tready`` and
+``live_ready`` are first high in that same cycle. The AXI4-Lite port answers from the
 first cycle after reset, also during initialisation.
 
 A zero table word is harmless: a zero node is empty, a zero binding is
@@ -932,9 +946,22 @@ map.
      - RO
      - Snapshots, each 48 bits as a low word and a high word (bits 47:32):
        keys accepted at +0x00, results taken at +0x08, wave slots at +0x10,
-       default-unit answers at +0x18, error punts at +0x20
+       default-unit answers (results taken with source 0 that are not error
+       punts) at +0x18, error punts at +0x20
 
-The indirect read waits in the lane's operation queue behind earlier
+Byte strobes are honoured, so a byte whose ``wstrb`` bit is 0 is not
+written. ``KICK_BOUND`` uses bits 7:0 and ``SCRUB_INTERVAL`` bits 15:0. A write
+of ``IND_CTRL`` without bit 31 is ignored. Writing 1 to bit 31 of ``ECC_LOG``
+clears the whole register. When both lanes report an uncorrectable error in
+one cycle, lane 0 is logged, and an error in the cycle of a clear is logged.
+The ECC counters add one for each lane that flags an error. ``CTRL`` bit 1
+also clears ``UPD_ERR_COUNT``, ``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT``, and
+with bits 0 and 1 written together the snapshot takes the values before the
+clear.
+
+The indirect read is queued once every update beat accepted before it has
+been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
+operation queue behind earlier
 operations and returns the word as stored at the time it is performed, so
 software sees its own earlier writes to that lane. A request written while
 the previous one is busy is ignored.

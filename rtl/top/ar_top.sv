@@ -79,8 +79,17 @@ module ar_top
   ar_rdret_if rdret[NUM_LANES] ();
   ar_wave_if wave[NUM_LANES] ();
 
+  logic                 ports_open;
+
   assign init_done = &lane_init_done;
   assign stat.init_done = init_done;
+
+  // The lane and liveness ports register their ready from init_done, so the
+  // update port opens one cycle later too and every port opens together.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ports_open <= 1'b0;
+    else ports_open <= init_done;
+  end
 
   // shared units
   ar_update_engine #(
@@ -88,7 +97,7 @@ module ar_top
   ) u_update (
       .clk       (clk),
       .rst_n     (rst_n),
-      .init_done (init_done),
+      .init_done (ports_open),
       .upd_tvalid(upd_tvalid),
       .upd_tready(upd_tready),
       .upd_tdata (upd_tdata),
