@@ -959,11 +959,26 @@ also clears ``UPD_ERR_COUNT``, ``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT``, and
 with bits 0 and 1 written together the snapshot takes the values before the
 clear.
 
+Each lane reports at most one table error per cycle. When several reads of a
+lane find errors in the same cycle, an uncorrectable one is reported before a
+corrected one, and otherwise the first in this order: VRF binding, IPv4 root,
+IPv6 root, search columns 1 to 8 (the LPM read before the ACL read), path
+list, ECMP group, member rows, pair copies 0 to 3, adjacency, indirect read.
+The others are neither counted nor logged, so the counters then undercount.
+The logged address of a search column word is ``{bank, row}``. A table word
+is protected in segments of at most 64 data bits. A read is uncorrectable when
+any segment is, and corrected when no segment is uncorrectable and at least
+one was corrected. The scrubber is not built in this release, so
+``SCRUB_INTERVAL`` starts no reads.
+
 The indirect read is queued once every update beat accepted before it has
 been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
 operation queue behind earlier
 operations and returns the word as stored at the time it is performed, so
-software sees its own earlier writes to that lane. A request written while
+software sees its own earlier writes to that lane. An indirect read of the
+protected pairs reads copy 0. A read of the port binding, profile, carve map,
+result configuration or fast-reroute configuration returns the register
+without error flags, and profile word 3 reads as zero. A request written while
 the previous one is busy is ignored.
 
 Planned units

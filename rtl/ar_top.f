@@ -1,4 +1,6 @@
 rtl/pkg/ar_pkg.sv
+rtl/mem/ar_tmem_pkg.sv
+rtl/update/ar_upd_pkg.sv
 rtl/if/ar_rd_if.sv
 rtl/if/ar_slot_if.sv
 rtl/if/ar_op_if.sv
@@ -14,13 +16,28 @@ rtl/mem/ar_ram_sp.sv
 rtl/mem/ar_ram_1r1w.sv
 rtl/mem/ar_secded_enc.sv
 rtl/mem/ar_secded_dec.sv
+rtl/mem/ar_tmem_ram.sv
+rtl/mem/ar_tmem_pend.sv
+rtl/mem/ar_tmem_port.sv
+rtl/mem/ar_tmem_cfg.sv
+rtl/mem/ar_tmem_wave.sv
+rtl/mem/ar_tmem_read.sv
 rtl/mem/ar_table_mem.sv
+rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv
 rtl/lane/ar_live_map.sv
+rtl/search/ar_byte_select.sv
+rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
+rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
 rtl/result/ar_result_builder.sv
 rtl/result/ar_fib_resolver.sv
+rtl/update/ar_upd_header_check.sv
+rtl/update/ar_upd_parser.sv
+rtl/update/ar_upd_commit_sort.sv
+rtl/update/ar_op_queue.sv
+rtl/update/ar_completion.sv
 rtl/update/ar_update_engine.sv
 rtl/csr/ar_csr.sv
 rtl/top/ar_top.sv

@@ -1,0 +1,20 @@
+rtl/pkg/ar_pkg.sv
+rtl/mem/ar_tmem_pkg.sv
+rtl/if/ar_rd_if.sv
+rtl/if/ar_slot_if.sv
+rtl/if/ar_op_if.sv
+rtl/if/ar_rdret_if.sv
+rtl/if/ar_wave_if.sv
+rtl/if/ar_cfg_if.sv
+rtl/mem/ar_ram_sp.sv
+rtl/mem/ar_secded_enc.sv
+rtl/mem/ar_secded_dec.sv
+rtl/mem/ar_tmem_pend.sv
+rtl/mem/ar_tmem_ram.sv
+rtl/mem/ar_tmem_port.sv
+rtl/mem/ar_tmem_cfg.sv
+rtl/mem/ar_tmem_wave.sv
+rtl/mem/ar_tmem_read.sv
+rtl/mem/ar_table_mem.sv
+rtl/check/ar_table_mem_chk.sv
+dv/unit/table_mem/tb_table_mem.sv

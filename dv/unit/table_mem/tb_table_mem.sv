@@ -1,0 +1,1366 @@
+// Unit test of ar_table_mem against a per-word reference with the epoch rule
+module tb_table_mem;
+  import ar_pkg::*;
+
+  localparam int unsigned TABLE_SHIFT = 6;
+  localparam int unsigned RING = 64;
+  localparam longint unsigned WATCHDOG = 400_000;
+
+  // Check counts that a pass needs
+  localparam int unsigned MIN_KEY_CHECKS = 20000;
+  localparam int unsigned MIN_EPOCH_CHECKS = 300;
+  localparam int unsigned MIN_CFG_CHECKS = 5000;
+  localparam int unsigned MIN_READ_CHECKS = 150;
+`ifdef SYNTHESIS
+  // Built from the macro models there is no flip task, so no error injection
+  localparam int unsigned MIN_ECC_CHECKS = 0;
+`else
+  localparam int unsigned MIN_ECC_CHECKS = 40;
+`endif
+  localparam int unsigned MIN_WAVES = 150;
+  localparam int unsigned MIN_FILL_WORDS = 500;
+
+  typedef logic [NODE_W-1:0] word_t;
+
+  // Random numbers, the same sequence in every simulator
+
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    return int'(rand64() % 64'(limit));
+  endfunction
+
+  function automatic logic chance(int unsigned percent);
+    return rand_below(100) < percent;
+  endfunction
+
+  function automatic word_t rand_word();
+    word_t value;
+    for (int part = 0; part < NODE_W / 64; part++) value[part*64+:64] = rand64();
+    return value;
+  endfunction
+
+  // Table geometry as the specification gives it
+
+  function automatic int unsigned scaled(int unsigned full_log2);
+    if (full_log2 < TABLE_SHIFT + 4) return 4;
+    return full_log2 - TABLE_SHIFT;
+  endfunction
+
+  function automatic int unsigned col_rows(int unsigned col);
+    int unsigned full[NUM_COLS] = '{9, 9, 10, 10, 11, 12, 14, 14};
+    return scaled(full[col]);
+  endfunction
+
+  function automatic logic is_col(table_e table_id);
+    return table_id >= TBL_COL1 && table_id <= TBL_COL8;
+  endfunction
+
+  function automatic int unsigned col_of(table_e table_id);
+    return int'(table_id) - int'(TBL_COL1);
+  endfunction
+
+  function automatic int unsigned table_words(table_e table_id);
+    if (is_col(table_id)) return 4 << col_rows(col_of(table_id));
+    case (table_id)
+      TBL_VRF_BIND, TBL_ROOT4, TBL_ROOT6: return 4096;
+      TBL_PORT_BIND: return 256;
+      TBL_PROFILE: return 64;
+      TBL_CARVE: return 8;
+      TBL_RESULT_CFG, TBL_FRR_CFG: return 1;
+      TBL_PATH: return 1 << scaled(16);
+      TBL_GROUP, TBL_MEMBER, TBL_PAIR, TBL_ADJ: return 1 << scaled(14);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned table_bits(table_e table_id);
+    case (table_id)
+      TBL_VRF_BIND, TBL_PORT_BIND: return 5;
+      TBL_CARVE: return 4;
+      TBL_RESULT_CFG: return 29;
+      TBL_PATH: return 15;
+      TBL_GROUP: return 18;
+      TBL_MEMBER: return 60;
+      TBL_PAIR: return 53;
+      TBL_ADJ: return 64;
+      TBL_FRR_CFG: return 2;
+      default: return 512;
+    endcase
+  endfunction
+
+  function automatic int unsigned table_stage(table_e table_id, int unsigned addr);
+    if (is_col(table_id)) return 5 + 3 * col_of(table_id);
+    case (table_id)
+      TBL_PROFILE: return 2;
+      TBL_CARVE: return 5 + 3 * (addr % 8);
+      TBL_RESULT_CFG: return 34;
+      TBL_PATH: return 35;
+      TBL_GROUP: return 38;
+      TBL_MEMBER: return 41;
+      TBL_PAIR: return 44;
+      TBL_FRR_CFG: return 47;
+      TBL_ADJ: return 48;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic word_t width_mask(table_e table_id);
+    word_t mask;
+    mask = '0;
+    for (int unsigned bit_index = 0; bit_index < table_bits(table_id); bit_index++)
+    mask[bit_index] = 1'b1;
+    return mask;
+  endfunction
+
+  // The reference keeps every write as a version in stream order, with the epoch from which
+  // it is certainly seen. Wave writes are seen from exactly that epoch, ordinary ones possibly
+  // earlier.
+
+  typedef struct packed {
+    int    prev;
+    int    cert;
+    logic  exact;
+    word_t value;
+  } version_t;
+
+  version_t versions[      $];
+  int       latest  [int];
+  int       hot     [table_e] [$];
+
+  function automatic int word_key(table_e table_id, int unsigned addr);
+    return (int'(table_id) << 20) | int'(addr);
+  endfunction
+
+  function automatic void record(table_e table_id, int unsigned addr, word_t value, int cert,
+                                 logic exact);
+    version_t version;
+    int key;
+    if (table_id == TBL_PROFILE && addr % 4 == 3) return;
+    key = word_key(table_id, addr);
+    version.prev = latest.exists(key) ? latest[key] : -1;
+    version.cert = cert;
+    version.exact = exact;
+    version.value = value & width_mask(table_id);
+    versions.push_back(version);
+    latest[key] = versions.size() - 1;
+  endfunction
+
+  function automatic word_t newest(table_e table_id, int unsigned addr);
+    int key;
+    key = word_key(table_id, addr);
+    if (!latest.exists(key)) return '0;
+    return versions[latest[key]].value;
+  endfunction
+
+  // Values a key of `epoch` may read. `sensitive` tells that a wave write decides it exactly.
+  function automatic void possible(input table_e table_id, input int unsigned addr, input int epoch,
+                                   output word_t list[$], output logic sensitive);
+    int   chain [$];
+    int   index;
+    int   key;
+    logic based;
+    key = word_key(table_id, addr);
+    list = {};
+    sensitive = 1'b0;
+    index = latest.exists(key) ? latest[key] : -1;
+    based = 1'b0;
+    while (index >= 0) begin
+      chain.push_back(index);
+      if (versions[index].cert <= epoch) begin
+        based = 1'b1;
+        break;
+      end
+      index = versions[index].prev;
+    end
+    if (based) begin
+      list.push_back(versions[chain[chain.size()-1]].value);
+      if (versions[chain[chain.size()-1]].exact && versions[chain[chain.size()-1]].cert == epoch)
+        sensitive = 1'b1;
+      void'(chain.pop_back());
+    end else begin
+      list.push_back('0);
+    end
+    for (int step = chain.size() - 1; step >= 0; step--) begin
+      if (versions[chain[step]].exact) begin
+        if (versions[chain[step]].cert == epoch + 1) sensitive = 1'b1;
+        break;
+      end
+      list.push_back(versions[chain[step]].value);
+    end
+    if (list.size() > 1) sensitive = 1'b0;
+  endfunction
+
+  // Clock, reset and the unit
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+  logic ecc_sbe;
+  logic ecc_dbe;
+  table_e ecc_table;
+  logic [ADDR_W-1:0] ecc_addr;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ar_slot_if lane_slot ();
+  ar_op_if op_bus ();
+  ar_rdret_if rdret ();
+  ar_wave_if wave ();
+  ar_cfg_if cfg ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(BIND_W)
+  ) vrf_bind_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) root4_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) root6_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(COL_ADDR_W),
+      .DATA_BITS(NODE_W)
+  ) lpm_col_rd[NUM_COLS] ();
+  ar_rd_if #(
+      .ADDR_BITS(COL_ADDR_W),
+      .DATA_BITS(NODE_W)
+  ) acl_col_rd[NUM_COLS] ();
+  ar_rd_if #(
+      .ADDR_BITS(PATH_LOG2),
+      .DATA_BITS(PATH_W)
+  ) path_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(GROUP_LOG2),
+      .DATA_BITS(GROUP_W)
+  ) group_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(MEMBER_LOG2),
+      .DATA_BITS(MEMBER_W)
+  ) member_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(PAIR_LOG2),
+      .DATA_BITS(PAIR_W)
+  ) pair_rd[PAIR_COPIES] ();
+  ar_rd_if #(
+      .ADDR_BITS(ADJ_LOG2),
+      .DATA_BITS(ADJ_DATA_W)
+  ) adj_rd ();
+
+  ar_table_mem #(
+      .LANE       (0),
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .slot          (lane_slot),
+      .op            (op_bus),
+      .rdret         (rdret),
+      .wave          (wave),
+      .cfg           (cfg),
+      .vrf_bind_rd   (vrf_bind_rd),
+      .root4_rd      (root4_rd),
+      .root6_rd      (root6_rd),
+      .lpm_col_rd    (lpm_col_rd),
+      .acl_col_rd    (acl_col_rd),
+      .path_rd       (path_rd),
+      .group_rd      (group_rd),
+      .member_rd     (member_rd),
+      .pair_rd       (pair_rd),
+      .adj_rd        (adj_rd),
+      .ecc_sbe       (ecc_sbe),
+      .ecc_dbe       (ecc_dbe),
+      .ecc_table     (ecc_table),
+      .ecc_addr      (ecc_addr),
+      .scrub_interval(16'd256)
+  );
+
+  // Read ports as one list
+
+  localparam int unsigned P_VRF_BIND = 0;
+  localparam int unsigned P_ROOT4 = 1;
+  localparam int unsigned P_ROOT6 = 2;
+  localparam int unsigned P_LPM = 3;
+  localparam int unsigned P_ACL = P_LPM + NUM_COLS;
+  localparam int unsigned P_PATH = P_ACL + NUM_COLS;
+  localparam int unsigned P_GROUP = P_PATH + 1;
+  localparam int unsigned P_MEMBER = P_GROUP + 1;
+  localparam int unsigned P_PAIR = P_MEMBER + 1;
+  localparam int unsigned P_ADJ = P_PAIR + PAIR_COPIES;
+  localparam int unsigned NUM_PORTS_TB = P_ADJ + 1;
+
+  logic  [NUM_PORTS_TB-1:0]       port_en;
+  logic  [NUM_PORTS_TB-1:0][15:0] port_addr;
+  word_t                          port_data [NUM_PORTS_TB];
+  logic  [NUM_PORTS_TB-1:0]       port_sbe;
+  logic  [NUM_PORTS_TB-1:0]       port_dbe;
+
+  function automatic table_e port_table(int unsigned port);
+    if (port == P_VRF_BIND) return TBL_VRF_BIND;
+    if (port == P_ROOT4) return TBL_ROOT4;
+    if (port == P_ROOT6) return TBL_ROOT6;
+    if (port >= P_LPM && port < P_ACL) return table_e'(int'(TBL_COL1) + port - P_LPM);
+    if (port >= P_ACL && port < P_PATH) return table_e'(int'(TBL_COL1) + port - P_ACL);
+    if (port == P_PATH) return TBL_PATH;
+    if (port == P_GROUP) return TBL_GROUP;
+    if (port == P_MEMBER) return TBL_MEMBER;
+    if (port >= P_PAIR && port < P_ADJ) return TBL_PAIR;
+    return TBL_ADJ;
+  endfunction
+
+  assign vrf_bind_rd.en = port_en[P_VRF_BIND];
+  assign vrf_bind_rd.addr = port_addr[P_VRF_BIND][VRF_W-1:0];
+  assign port_data[P_VRF_BIND] = NODE_W'(vrf_bind_rd.data);
+  assign port_sbe[P_VRF_BIND] = vrf_bind_rd.sbe;
+  assign port_dbe[P_VRF_BIND] = vrf_bind_rd.dbe;
+  assign root4_rd.en = port_en[P_ROOT4];
+  assign root4_rd.addr = port_addr[P_ROOT4][VRF_W-1:0];
+  assign port_data[P_ROOT4] = root4_rd.data;
+  assign port_sbe[P_ROOT4] = root4_rd.sbe;
+  assign port_dbe[P_ROOT4] = root4_rd.dbe;
+  assign root6_rd.en = port_en[P_ROOT6];
+  assign root6_rd.addr = port_addr[P_ROOT6][VRF_W-1:0];
+  assign port_data[P_ROOT6] = root6_rd.data;
+  assign port_sbe[P_ROOT6] = root6_rd.sbe;
+  assign port_dbe[P_ROOT6] = root6_rd.dbe;
+  for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_port
+    assign lpm_col_rd[col].en   = port_en[P_LPM+col];
+    assign lpm_col_rd[col].addr = port_addr[P_LPM+col];
+    assign port_data[P_LPM+col] = lpm_col_rd[col].data;
+    assign port_sbe[P_LPM+col]  = lpm_col_rd[col].sbe;
+    assign port_dbe[P_LPM+col]  = lpm_col_rd[col].dbe;
+    assign acl_col_rd[col].en   = port_en[P_ACL+col];
+    assign acl_col_rd[col].addr = port_addr[P_ACL+col];
+    assign port_data[P_ACL+col] = acl_col_rd[col].data;
+    assign port_sbe[P_ACL+col]  = acl_col_rd[col].sbe;
+    assign port_dbe[P_ACL+col]  = acl_col_rd[col].dbe;
+  end
+  assign path_rd.en = port_en[P_PATH];
+  assign path_rd.addr = port_addr[P_PATH][PATH_LOG2-1:0];
+  assign port_data[P_PATH] = NODE_W'(path_rd.data);
+  assign port_sbe[P_PATH] = path_rd.sbe;
+  assign port_dbe[P_PATH] = path_rd.dbe;
+  assign group_rd.en = port_en[P_GROUP];
+  assign group_rd.addr = port_addr[P_GROUP][GROUP_LOG2-1:0];
+  assign port_data[P_GROUP] = NODE_W'(group_rd.data);
+  assign port_sbe[P_GROUP] = group_rd.sbe;
+  assign port_dbe[P_GROUP] = group_rd.dbe;
+  assign member_rd.en = port_en[P_MEMBER];
+  assign member_rd.addr = port_addr[P_MEMBER][MEMBER_LOG2-1:0];
+  assign port_data[P_MEMBER] = NODE_W'(member_rd.data);
+  assign port_sbe[P_MEMBER] = member_rd.sbe;
+  assign port_dbe[P_MEMBER] = member_rd.dbe;
+  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_port
+    assign pair_rd[copy].en = port_en[P_PAIR+copy];
+    assign pair_rd[copy].addr = port_addr[P_PAIR+copy][PAIR_LOG2-1:0];
+    assign port_data[P_PAIR+copy] = NODE_W'(pair_rd[copy].data);
+    assign port_sbe[P_PAIR+copy] = pair_rd[copy].sbe;
+    assign port_dbe[P_PAIR+copy] = pair_rd[copy].dbe;
+  end
+  assign adj_rd.en = port_en[P_ADJ];
+  assign adj_rd.addr = port_addr[P_ADJ][ADJ_LOG2-1:0];
+  assign port_data[P_ADJ] = NODE_W'(adj_rd.data);
+  assign port_sbe[P_ADJ] = adj_rd.sbe;
+  assign port_dbe[P_ADJ] = adj_rd.dbe;
+
+  // Test state
+
+  longint unsigned        cycle;
+  int unsigned            errors;
+  int unsigned            key_checks;
+  int unsigned            epoch_checks;
+  int unsigned            cfg_checks;
+  int unsigned            read_checks;
+  int unsigned            ecc_checks;
+  int unsigned            waves_done;
+  int unsigned            fill_words;
+
+  // Traffic knobs, set by the phases
+  int unsigned            key_percent;
+  int unsigned            port_percent;
+  int unsigned            op_percent;
+  logic                   traffic_on;
+  logic                   waves_on;
+
+  // Lane epochs and the key rings
+  int                     epoch;
+  int                     groups_sent;
+  logic                   wave_issuing;
+  int unsigned            wave_next;
+  int unsigned            wave_total;
+  logic                   wave_was_slot;
+
+  logic                   key_ring_valid[        RING];
+  int                     key_ring_epoch[        RING];
+  int unsigned            key_ring_port [        RING];
+  int unsigned            key_ring_prof [        RING];
+
+  logic                   sched_valid   [NUM_PORTS_TB] [RING];
+  logic            [15:0] sched_addr    [NUM_PORTS_TB] [RING];
+  int                     sched_epoch   [NUM_PORTS_TB] [RING];
+  logic                   sched_probe   [NUM_PORTS_TB] [RING];
+  logic                   chk_valid     [NUM_PORTS_TB] [RING];
+  logic                   chk_probe     [NUM_PORTS_TB] [RING];
+  logic            [15:0] chk_addr      [NUM_PORTS_TB] [RING];
+  int                     chk_epoch     [NUM_PORTS_TB] [RING];
+
+  // Directed single reads, with the flags they must show
+  logic                   probe_pending;
+  int unsigned            probe_port;
+  logic            [15:0] probe_addr;
+  logic                   probe_sbe;
+  logic                   probe_dbe;
+
+  // Operations
+  op_t                    op_queue      [           $];
+  logic                   op_valid_q;
+  op_t                    op_data_q;
+
+  typedef struct {
+    logic [RTAG_W-1:0] rtag;
+    word_t             value;
+    logic              sbe;
+    logic              dbe;
+    longint unsigned   sent;
+    table_e            table_id;
+    int unsigned       addr;
+  } read_expect_t;
+  read_expect_t read_expect    [$];
+  logic         read_flags_sbe;
+  logic         read_flags_dbe;
+
+  typedef struct {
+    logic dbe;
+    table_e table_id;
+    int unsigned addr;
+  } ecc_expect_t;
+  ecc_expect_t ecc_expect[$];
+
+  assign op_bus.valid = op_valid_q;
+  assign op_bus.op    = op_data_q;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Operation generation
+
+  table_e op_tables[20] = '{
+      TBL_VRF_BIND,
+      TBL_PORT_BIND,
+      TBL_PROFILE,
+      TBL_ROOT4,
+      TBL_ROOT6,
+      TBL_COL1,
+      TBL_COL2,
+      TBL_COL3,
+      TBL_COL4,
+      TBL_COL5,
+      TBL_COL6,
+      TBL_COL7,
+      TBL_COL8,
+      TBL_CARVE,
+      TBL_RESULT_CFG,
+      TBL_PATH,
+      TBL_GROUP,
+      TBL_MEMBER,
+      TBL_PAIR,
+      TBL_ADJ
+  };
+
+  function automatic table_e pick_table();
+    if (chance(3)) return TBL_FRR_CFG;
+    return op_tables[rand_below(20)];
+  endfunction
+
+  function automatic int unsigned pick_addr(table_e table_id, int unsigned hot_percent);
+    int unsigned words;
+    words = table_words(table_id);
+    if (hot.exists(table_id) && hot[table_id].size() > 0 && chance(hot_percent))
+      return hot[table_id][rand_below(hot[table_id].size())];
+    if (table_id == TBL_PROFILE) return rand_below(16) * 4 + rand_below(3);
+    return rand_below(words);
+  endfunction
+
+  // Data above the word width is sent as noise, the unit must drop it
+  function automatic word_t pick_data(table_e table_id);
+    word_t value;
+    value = rand_word();
+    if (chance(50)) value &= width_mask(table_id);
+    if (chance(5)) value = '0;
+    return value;
+  endfunction
+
+  function automatic op_t make_op(op_e kind, table_e table_id, int unsigned addr, word_t data,
+                                  int unsigned count_m1);
+    op_t item;
+    item = '0;
+    item.kind = kind;
+    item.table_id = table_id;
+    item.addr = ADDR_W'(addr);
+    item.count_m1 = COUNT_W'(count_m1);
+    item.rtag = RTAG_W'(rand_below(16));
+    item.data = data;
+    return item;
+  endfunction
+
+  function automatic void queue_ordinary();
+    table_e table_id;
+    int unsigned addr;
+    int unsigned room;
+    int unsigned roll;
+    table_id = pick_table();
+    addr = pick_addr(table_id, 10);
+    roll = rand_below(100);
+    if (roll < 55) begin
+      op_queue.push_back(make_op(OP_WRITE, table_id, addr, pick_data(table_id), 0));
+    end else if (roll < 75) begin
+      room = table_words(table_id) - addr;
+      op_queue.push_back(
+          make_op(OP_FILL, table_id, addr, pick_data(table_id), rand_below(room < 40 ? room : 40)));
+    end else if (roll < 97) begin
+      op_queue.push_back(make_op(OP_READ, table_id, addr, '0, 0));
+    end else begin
+      // Tables of units not in this release are dropped
+      op_queue.push_back(make_op(OP_WRITE, TBL_STASH, rand_below(64), rand_word(), 0));
+    end
+  endfunction
+
+  function automatic void queue_wave();
+    op_t writes[$];
+    op_t item;
+    int unsigned size;
+    table_e table_id;
+    if (chance(10)) begin
+      item = make_op(OP_NOP, TBL_VRF_BIND, 0, '0, 0);
+      writes.push_back(item);
+    end else begin
+      size = 1 + rand_below(chance(30) ? MAX_WAVE : 4);
+      for (int unsigned index = 0; index < size; index++) begin
+        table_id = pick_table();
+        item = make_op(OP_WRITE, table_id, pick_addr(table_id, 85), pick_data(table_id), 0);
+        writes.push_back(item);
+      end
+      // Stable sort by stage, as the update engine sends them
+      for (int unsigned pass = 0; pass < size; pass++) begin
+        for (int unsigned index = 0; index + 1 < size; index++) begin
+          if (table_stage(
+                  writes[index].table_id, writes[index].addr
+              ) > table_stage(
+                  writes[index+1].table_id, writes[index+1].addr
+              )) begin
+            item = writes[index];
+            writes[index] = writes[index+1];
+            writes[index+1] = item;
+          end
+        end
+      end
+    end
+    foreach (writes[index]) begin
+      writes[index].wave = 1'b1;
+      writes[index].wave_last = index == writes.size() - 1;
+      op_queue.push_back(writes[index]);
+    end
+  endfunction
+
+  // Reference update when the unit takes an operation
+  function automatic void taken(op_t item);
+    word_t value;
+    int unsigned addr;
+    int cert;
+    cert = groups_sent + 1;
+    addr = int'(item.addr);
+    if (item.wave) begin
+      if (item.kind == OP_WRITE && table_words(item.table_id) > 0)
+        record(item.table_id, addr, item.data, cert, 1'b1);
+      if (item.wave_last) groups_sent++;
+    end else begin
+      case (item.kind)
+        OP_WRITE:
+        if (table_words(item.table_id) > 0) record(item.table_id, addr, item.data, cert, 1'b0);
+        OP_FILL: begin
+          for (int unsigned word = 0; word <= int'(item.count_m1); word++) begin
+            record(item.table_id, addr + word, item.data, cert, 1'b0);
+            fill_words++;
+          end
+        end
+        OP_READ: begin
+          value = (item.table_id == TBL_PROFILE && addr % 4 == 3) ? '0 :
+              newest(item.table_id, addr);
+          read_expect.push_back('{item.rtag, value, read_flags_sbe, read_flags_dbe, cycle,
+                                item.table_id, addr});
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Driver of what the lane, the search units and the update engine present
+
+  function automatic void schedule_read(int unsigned port, int unsigned at, logic [15:0] addr,
+                                        int key_epoch, logic is_probe);
+    sched_valid[port][at%RING] = 1'b1;
+    sched_probe[port][at%RING] = is_probe;
+    sched_addr[port][at%RING]  = addr;
+    sched_epoch[port][at%RING] = key_epoch;
+  endfunction
+
+  function automatic logic [15:0] pick_port_addr(int unsigned port);
+    table_e table_id;
+    table_id = port_table(port);
+    return 16'(pick_addr(table_id, 50));
+  endfunction
+
+  function automatic void issue_key(longint unsigned now);
+    int unsigned at;
+    int unsigned stage;
+    logic [15:0] lpm_addr;
+    logic [15:0] acl_addr;
+    int unsigned rows;
+    at = int'(now % RING);
+    key_ring_valid[at] = 1'b1;
+    key_ring_epoch[at] = epoch;
+    key_ring_port[at] = rand_below(NUM_PORTS);
+    key_ring_prof[at] = rand_below(NUM_PROFILES);
+    if (chance(30) && hot.exists(TBL_PORT_BIND)) key_ring_port[at] = hot[TBL_PORT_BIND][0];
+    for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
+      if (port >= P_ACL && port < P_PATH) continue;
+      if (!chance(port_percent)) continue;
+      stage = table_stage(port_table(port), 0);
+      if (port >= P_LPM && port < P_ACL) begin
+        // Column reads, the ACL port sometimes on the same bank
+        lpm_addr = pick_port_addr(port);
+        schedule_read(port, int'(now) + stage, lpm_addr, epoch, 1'b0);
+        if (chance(60)) begin
+          acl_addr = pick_port_addr(port + NUM_COLS);
+          if (chance(25)) begin
+            rows = col_rows(port - P_LPM);
+            acl_addr = (acl_addr & ~(16'(3) << rows)) | (lpm_addr & (16'(3) << rows));
+          end
+          schedule_read(port + NUM_COLS, int'(now) + stage, acl_addr, epoch, 1'b0);
+        end
+      end else begin
+        schedule_read(port, int'(now) + stage, pick_port_addr(port), epoch, 1'b0);
+      end
+    end
+  endfunction
+
+  function automatic void clear_rings();
+    for (int unsigned at = 0; at < RING; at++) begin
+      key_ring_valid[at] = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
+        sched_valid[port][at] = 1'b0;
+        chk_valid[port][at]   = 1'b0;
+      end
+    end
+  endfunction
+
+  logic prev_init_done;
+
+  always @(posedge clk) begin
+    int unsigned at;
+    slot_e kind;
+    logic offer;
+    cycle++;
+    at = int'(cycle % RING);
+
+    // The unit took the operation offered in the cycle that just ended
+    offer = op_valid_q;
+    if (rst_n && op_valid_q && op_bus.ready) begin
+      taken(op_data_q);
+      offer = 1'b0;
+    end
+
+    kind = SLOT_IDLE;
+    key_ring_valid[at] = 1'b0;
+    wave.slot <= 1'b0;
+    wave.last <= 1'b0;
+    if (!rst_n) begin
+      wave_issuing  = 1'b0;
+      wave_was_slot = 1'b0;
+    end else if (init_done) begin
+      // Lane: a wave once ready (never in the cycle after a wave slot), else a key or idle
+      if (!wave_issuing && !wave_was_slot && wave.ready && waves_on && chance(40)) begin
+        wave_issuing = 1'b1;
+        wave_next = 0;
+        wave_total = int'(wave.size);
+      end
+      if (wave_issuing) begin
+        kind = SLOT_WAVE;
+        wave.slot  <= 1'b1;
+        wave.index <= (WAVE_CNT_W - 1)'(wave_next);
+        wave.last  <= wave_next + 1 == wave_total;
+        if (wave_next + 1 == wave_total) begin
+          wave_issuing = 1'b0;
+          epoch++;
+          waves_done++;
+        end
+        wave_next++;
+        wave_was_slot = 1'b1;
+      end else begin
+        wave_was_slot = 1'b0;
+        if (probe_pending) begin
+          kind = SLOT_KEY;
+          key_ring_valid[at] = 1'b1;
+          key_ring_epoch[at] = epoch;
+          key_ring_port[at] = 0;
+          key_ring_prof[at] = 0;
+          schedule_read(probe_port, int'(cycle) + table_stage(port_table(probe_port), 0),
+                        probe_addr, epoch, 1'b1);
+          probe_pending = 1'b0;
+        end else if (traffic_on && chance(key_percent)) begin
+          kind = SLOT_KEY;
+          issue_key(cycle);
+        end
+      end
+    end
+    lane_slot.slot <= '{kind: kind, hdr: '0, port: '0, vrf: '0, profile: '0};
+
+    // Search reads at their stage, and their check two cycles later
+    for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
+      port_en[port]   <= rst_n && sched_valid[port][at];
+      port_addr[port] <= sched_valid[port][at] ? sched_addr[port][at] : 16'(rand64());
+      if (rst_n && sched_valid[port][at]) begin
+        chk_valid[port][(at+2)%RING] = 1'b1;
+        chk_addr[port][(at+2)%RING]  = sched_addr[port][at];
+        chk_epoch[port][(at+2)%RING] = sched_epoch[port][at];
+        chk_probe[port][(at+2)%RING] = sched_probe[port][at];
+      end
+      sched_valid[port][at] = 1'b0;
+    end
+
+    // Update engine
+    if (!rst_n) begin
+      offer = 1'b0;
+    end else if (!offer && op_queue.size() > 0 && chance(op_percent)) begin
+      op_data_q <= op_queue[0];
+      offer = 1'b1;
+      void'(op_queue.pop_front());
+    end
+    op_valid_q <= offer;
+  end
+
+  // Monitor
+
+  function automatic void check_port(int unsigned port, logic [15:0] addr, int key_epoch);
+    table_e table_id;
+    word_t words[$];
+    word_t carves[$];
+    logic sensitive;
+    logic carve_sensitive;
+    logic match;
+    int unsigned word_addr;
+    int unsigned rows;
+    int unsigned bank;
+    int unsigned col;
+    word_t seen;
+    word_t want;
+    logic acl_port;
+    table_id = port_table(port);
+    word_addr = int'(addr) % table_words(table_id);
+    seen = port_data[port] & width_mask(table_id);
+    possible(table_id, word_addr, key_epoch, words, sensitive);
+    match = 1'b0;
+    if (is_col(table_id)) begin
+      col = col_of(table_id);
+      rows = col_rows(col);
+      bank = word_addr >> rows;
+      acl_port = port >= P_ACL;
+      possible(TBL_CARVE, col, key_epoch, carves, carve_sensitive);
+      foreach (carves[carve_index]) begin
+        foreach (words[word_index]) begin
+          want = (carves[carve_index][bank] == acl_port) ? words[word_index] : '0;
+          if (seen == want) match = 1'b1;
+        end
+      end
+      if (carves.size() > 1) sensitive = 1'b0;
+    end else begin
+      foreach (words[word_index]) if (seen == words[word_index]) match = 1'b1;
+    end
+    key_checks++;
+    if (sensitive) epoch_checks++;
+    if (!match)
+      fail($sformatf(
+           "port %0d (table %0d) word %0d epoch %0d read %h, %0d candidates, first %h",
+           port,
+           table_id,
+           word_addr,
+           key_epoch,
+           seen,
+           words.size(),
+           words[0]
+           ));
+    if (port_sbe[port] || port_dbe[port])
+      fail(
+          $sformatf(
+          "port %0d word %0d flagged sbe %b dbe %b", port, word_addr, port_sbe[port], port_dbe[port]
+          ));
+  endfunction
+
+  function automatic void check_cfg(table_e table_id, int unsigned addr, int key_epoch,
+                                    word_t seen);
+    word_t words[$];
+    logic sensitive;
+    logic match;
+    possible(table_id, addr, key_epoch, words, sensitive);
+    match = 1'b0;
+    foreach (words[index]) if ((seen & width_mask(table_id)) == words[index]) match = 1'b1;
+    cfg_checks++;
+    if (sensitive) epoch_checks++;
+    if (!match)
+      fail($sformatf(
+           "config table %0d word %0d epoch %0d is %h, %0d candidates, first %h",
+           table_id,
+           addr,
+           key_epoch,
+           seen,
+           words.size(),
+           words[0]
+           ));
+  endfunction
+
+  // Directed reads with injected errors
+  function automatic void check_probe(int unsigned port, logic [15:0] addr);
+    table_e table_id;
+    word_t want;
+    int unsigned word_addr;
+    table_id = port_table(port);
+    word_addr = int'(addr) % table_words(table_id);
+    want = newest(table_id, word_addr);
+    ecc_checks++;
+    if (port_sbe[port] !== probe_sbe || port_dbe[port] !== probe_dbe)
+      fail($sformatf(
+           "probe of table %0d word %0d: sbe %b dbe %b, want %b %b",
+           table_id,
+           word_addr,
+           port_sbe[port],
+           port_dbe[port],
+           probe_sbe,
+           probe_dbe
+           ));
+    if (!probe_dbe && (port_data[port] & width_mask(table_id)) !== want)
+      fail($sformatf(
+           "probe of table %0d word %0d: data %h, want %h",
+           table_id,
+           word_addr,
+           port_data[port],
+           want
+           ));
+    if (probe_sbe || probe_dbe) ecc_expect.push_back('{probe_dbe, table_id, word_addr});
+  endfunction
+
+  logic [NUM_BANKS*NUM_COLS-1:0] carve_seen;
+  bind_t port_bind_seen[NUM_PORTS];
+  profile_t profile_seen[NUM_PROFILES];
+  result_cfg_t result_seen;
+  both_down_e frr_seen;
+
+  always @(negedge clk) begin
+    int unsigned  at;
+    int unsigned  key_at;
+    read_expect_t expect_read;
+    ecc_expect_t  expect_ecc;
+    at = int'(cycle % RING);
+
+    if (rst_n) begin
+      // Search read data
+      for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
+        if (chk_valid[port][at]) begin
+          if (chk_probe[port][at]) check_probe(port, chk_addr[port][at]);
+          else check_port(port, chk_addr[port][at], chk_epoch[port][at]);
+          chk_valid[port][at] = 1'b0;
+        end
+      end
+
+      // Configuration at its stage
+      if (key_ring_valid[at]) begin
+        check_cfg(TBL_PORT_BIND, key_ring_port[at], key_ring_epoch[at],
+                  NODE_W'(cfg.port_bind[key_ring_port[at]]));
+      end
+      key_at = int'((cycle - ST_PROFILE) % RING);
+      if (cycle >= ST_PROFILE && key_ring_valid[key_at]) begin
+        for (int unsigned word = 0; word < 3; word++)
+        check_cfg(TBL_PROFILE, key_ring_prof[key_at] * 4 + word, key_ring_epoch[key_at],
+                  cfg.profile[key_ring_prof[key_at]][word*NODE_W+:NODE_W]);
+      end
+      for (int unsigned col = 0; col < NUM_COLS; col++) begin
+        key_at = int'((cycle - col_stage(col)) % RING);
+        if (cycle >= col_stage(col) && key_ring_valid[key_at])
+          check_cfg(TBL_CARVE, col, key_ring_epoch[key_at], NODE_W'(cfg.carve[col]));
+      end
+      key_at = int'((cycle - ST_RESULT_CFG) % RING);
+      if (cycle >= ST_RESULT_CFG && key_ring_valid[key_at])
+        check_cfg(TBL_RESULT_CFG, 0, key_ring_epoch[key_at], NODE_W'(cfg.result_cfg));
+      key_at = int'((cycle - ST_FRR_CFG) % RING);
+      if (cycle >= ST_FRR_CFG && key_ring_valid[key_at])
+        check_cfg(TBL_FRR_CFG, 0, key_ring_epoch[key_at], NODE_W'(cfg.both_down));
+
+      // Read returns
+      if (rdret.valid) begin
+        if (read_expect.size() == 0) begin
+          fail("read data returned with no read sent");
+        end else begin
+          expect_read = read_expect.pop_front();
+          read_checks++;
+          if (rdret.ret.rtag !== expect_read.rtag || rdret.ret.sbe !== expect_read.sbe
+              || rdret.ret.dbe !== expect_read.dbe
+              || (!expect_read.dbe && rdret.ret.data !== expect_read.value))
+            fail($sformatf(
+                 "read tag %0d: got tag %0d sbe %b dbe %b data %h, want sbe %b dbe %b data %h",
+                 expect_read.rtag,
+                 rdret.ret.rtag,
+                 rdret.ret.sbe,
+                 rdret.ret.dbe,
+                 rdret.ret.data,
+                 expect_read.sbe,
+                 expect_read.dbe,
+                 expect_read.value
+                 ));
+          if (expect_read.sbe || expect_read.dbe)
+            ecc_expect.push_back('{expect_read.dbe, expect_read.table_id, expect_read.addr});
+        end
+      end
+      if (read_expect.size() > 0 && cycle - read_expect[0].sent > 3000)
+        fail("read operation never returned");
+
+      // Error reports
+      if (ecc_sbe || ecc_dbe) begin
+        if (ecc_sbe && ecc_dbe) fail("sbe and dbe reported together");
+        if (ecc_expect.size() == 0) begin
+          fail($sformatf(
+               "unexpected ECC report: dbe %b table %0d word %0d", ecc_dbe, ecc_table, ecc_addr));
+        end else begin
+          expect_ecc = ecc_expect.pop_front();
+          ecc_checks++;
+          if (ecc_dbe !== expect_ecc.dbe)
+            fail($sformatf("ECC report dbe %b, want %b", ecc_dbe, expect_ecc.dbe));
+          if (ecc_table != expect_ecc.table_id || int'(ecc_addr) != expect_ecc.addr)
+            fail($sformatf(
+                 "ECC report table %0d word %0d, want table %0d word %0d",
+                 ecc_table,
+                 ecc_addr,
+                 expect_ecc.table_id,
+                 expect_ecc.addr
+                 ));
+        end
+      end
+
+      // Configuration changes only where no key is at the register's stage
+      if (init_done && prev_init_done) begin
+        key_at = int'((cycle - 1) % RING);
+        if (cfg.carve != carve_seen) begin
+          for (int unsigned col = 0; col < NUM_COLS; col++) begin
+            if (cfg.carve[col] != carve_seen[col*NUM_BANKS+:NUM_BANKS]
+                && key_ring_valid[int'((cycle - 1 - col_stage(
+                    col
+                ))%RING)])
+              fail($sformatf("carve word %0d changed under a key", col));
+          end
+        end
+        if (cfg.result_cfg != result_seen && key_ring_valid[int'((cycle-1-ST_RESULT_CFG)%RING)])
+          fail("result configuration changed under a key");
+        if (cfg.both_down != frr_seen && key_ring_valid[int'((cycle-1-ST_FRR_CFG)%RING)])
+          fail("both-down policy changed under a key");
+        if (key_ring_valid[key_at]) begin
+          for (int port = 0; port < NUM_PORTS; port++)
+          if (cfg.port_bind[port] != port_bind_seen[port]) fail("port binding changed under a key");
+        end
+        if (key_ring_valid[int'((cycle-1-ST_PROFILE)%RING)]) begin
+          for (int profile = 0; profile < NUM_PROFILES; profile++)
+          if (cfg.profile[profile] != profile_seen[profile]) fail("profile changed under a key");
+        end
+      end
+    end
+
+    carve_seen = cfg.carve;
+    result_seen = cfg.result_cfg;
+    frr_seen = cfg.both_down;
+    for (int port = 0; port < NUM_PORTS; port++) port_bind_seen[port] = cfg.port_bind[port];
+    for (int profile = 0; profile < NUM_PROFILES; profile++)
+    profile_seen[profile] = cfg.profile[profile];
+    prev_init_done = init_done;
+
+    if (cycle > WATCHDOG) begin
+      fail("watchdog: the test ran too long");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // No RAM writes in a cycle in which this bench reads it
+  function automatic logic bank_read(int unsigned col, int unsigned bank);
+    int unsigned rows;
+    rows = col_rows(col);
+    return (port_en[P_LPM+col] && ((int'(port_addr[P_LPM+col]) >> rows) % 4) == bank)
+        || (port_en[P_ACL+col] && ((int'(port_addr[P_ACL+col]) >> rows) % 4) == bank);
+  endfunction
+
+  `define TB_FREE_CHECK(RAM, READ, NAME) \
+    always @(negedge clk) if (rst_n && init_done && RAM.en && RAM.we && (READ)) \
+      fail($sformatf("%s written in a cycle a key reads it", NAME));
+
+  `TB_FREE_CHECK(dut.u_vrf_bind.u_ram, port_en[P_VRF_BIND], "VRF binding")
+  `TB_FREE_CHECK(dut.u_root4.u_ram, port_en[P_ROOT4], "IPv4 root")
+  `TB_FREE_CHECK(dut.u_root6.u_ram, port_en[P_ROOT6], "IPv6 root")
+  `TB_FREE_CHECK(dut.u_path.u_ram, port_en[P_PATH], "path list")
+  `TB_FREE_CHECK(dut.u_group.u_ram, port_en[P_GROUP], "group")
+  `TB_FREE_CHECK(dut.u_member.u_ram, port_en[P_MEMBER], "member")
+  `TB_FREE_CHECK(dut.u_adj.u_ram, port_en[P_ADJ], "adjacency")
+  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_free
+    `TB_FREE_CHECK(dut.g_pair[copy].u_pair.u_ram, port_en[P_PAIR+copy], "pair copy")
+  end
+  for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_free
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_free
+      `TB_FREE_CHECK(dut.g_col[col].g_bank[bank].u_bank.u_ram, bank_read(col, bank), "column bank")
+    end
+  end
+
+  // Fault injection on the stored word
+
+  event        flip_event;
+  table_e      flip_table;
+  int unsigned flip_copy;
+  int unsigned flip_addr;
+  int unsigned flip_bits  [$];
+
+`ifndef SYNTHESIS
+  `define TB_FLIP(RAM, MATCH) \
+    always @(flip_event) if (MATCH) begin \
+      RAM.flip(flip_addr_in_ram(), flip_mask()); \
+    end
+
+  function automatic logic [1023:0] flip_mask();
+    logic [1023:0] mask;
+    mask = '0;
+    foreach (flip_bits[index]) mask[flip_bits[index]] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int unsigned flip_addr_in_ram();
+    if (is_col(flip_table)) return flip_addr % (1 << col_rows(col_of(flip_table)));
+    return flip_addr;
+  endfunction
+
+  `TB_FLIP(dut.u_vrf_bind.u_ram, flip_table == TBL_VRF_BIND)
+  `TB_FLIP(dut.u_root4.u_ram, flip_table == TBL_ROOT4)
+  `TB_FLIP(dut.u_root6.u_ram, flip_table == TBL_ROOT6)
+  `TB_FLIP(dut.u_path.u_ram, flip_table == TBL_PATH)
+  `TB_FLIP(dut.u_group.u_ram, flip_table == TBL_GROUP)
+  `TB_FLIP(dut.u_member.u_ram, flip_table == TBL_MEMBER)
+  `TB_FLIP(dut.u_adj.u_ram, flip_table == TBL_ADJ)
+  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_flip
+    `TB_FLIP(dut.g_pair[copy].u_pair.u_ram, flip_table == TBL_PAIR && flip_copy == copy)
+  end
+  for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_flip
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_flip
+      `TB_FLIP(dut.g_col[col].g_bank[bank].u_bank.u_ram,
+               flip_table == table_e'(int'(TBL_COL1) + col) && (flip_addr >> col_rows(col)) == bank)
+    end
+  end
+`endif
+
+  // Phases
+
+  // The sequence acts just after a rising edge, away from the driver and the monitor
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic run_cycles(int unsigned count);
+    repeat (count) step();
+  endtask
+
+  task automatic feed(int unsigned count, int unsigned wave_percent);
+    repeat (count) begin
+      step();
+      if (op_queue.size() < 8) begin
+        if (waves_on && chance(wave_percent)) queue_wave();
+        else queue_ordinary();
+      end
+    end
+  endtask
+
+  // Until every operation is taken and performed, with no keys in the way
+  task automatic drain();
+    traffic_on = 1'b0;
+    while (op_queue.size() > 0 || op_valid_q || read_expect.size() > 0) step();
+    run_cycles(300);
+  endtask
+
+  task automatic wait_init(longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (!init_done) begin
+      step();
+      if (cycle - start > limit) begin
+        fail("init done never rose");
+        break;
+      end
+    end
+  endtask
+
+  function automatic void reset_model();
+    versions = {};
+    latest.delete();
+    op_queue = {};
+    read_expect = {};
+    ecc_expect = {};
+    epoch = 0;
+    groups_sent = 0;
+    wave_issuing = 1'b0;
+    clear_rings();
+  endfunction
+
+  task automatic probe(table_e table_id, int unsigned copy, int unsigned addr, logic sbe,
+                       logic dbe);
+    int unsigned port;
+    case (table_id)
+      TBL_VRF_BIND: port = P_VRF_BIND;
+      TBL_ROOT4: port = P_ROOT4;
+      TBL_ROOT6: port = P_ROOT6;
+      TBL_PATH: port = P_PATH;
+      TBL_GROUP: port = P_GROUP;
+      TBL_MEMBER: port = P_MEMBER;
+      TBL_PAIR: port = P_PAIR + copy;
+      TBL_ADJ: port = P_ADJ;
+      default: port = P_LPM + col_of(table_id);
+    endcase
+    probe_port = port;
+    probe_addr = 16'(addr);
+    probe_sbe = sbe;
+    probe_dbe = dbe;
+    probe_pending = 1'b1;
+    run_cycles(60);
+    probe_sbe = 1'b0;
+    probe_dbe = 1'b0;
+  endtask
+
+  task automatic read_op(table_e table_id, int unsigned addr, logic sbe, logic dbe);
+    read_flags_sbe = sbe;
+    read_flags_dbe = dbe;
+    op_queue.push_back(make_op(OP_READ, table_id, addr, '0, 0));
+    while (op_queue.size() > 0 || op_valid_q) step();
+    read_flags_sbe = 1'b0;
+    read_flags_dbe = 1'b0;
+    while (read_expect.size() > 0) step();
+    run_cycles(8);
+  endtask
+
+  task automatic inject(table_e table_id, int unsigned copy, int unsigned addr,
+                        int unsigned bits[$]);
+    flip_table = table_id;
+    flip_copy  = copy;
+    flip_addr  = addr;
+    flip_bits  = bits;
+    ->flip_event;
+    #1;
+  endtask
+
+  // One table word through a clean read, a single error in a data bit and in a check bit, and
+  // a double error, each undone by flipping again, then an error cleared by a rewrite. Reads
+  // of the pair table go to copy 0, so an error in another copy stays out of them.
+  task automatic error_walk(table_e table_id, int unsigned copy, int unsigned addr);
+    int unsigned width;
+    int unsigned data_bit;
+    logic own_copy;
+    width = table_bits(table_id);
+    data_bit = rand_below(width);
+    own_copy = table_id != TBL_PAIR || copy == 0;
+    op_queue.push_back(make_op(OP_WRITE, table_id, addr, rand_word() & width_mask(table_id), 0));
+    drain();
+    probe(table_id, copy, addr, 1'b0, 1'b0);
+
+    inject(table_id, copy, addr, '{data_bit});
+    probe(table_id, copy, addr, 1'b1, 1'b0);
+    read_op(table_id, addr, own_copy, 1'b0);
+    inject(table_id, copy, addr, '{data_bit});
+    probe(table_id, copy, addr, 1'b0, 1'b0);
+
+    inject(table_id, copy, addr, '{width});
+    probe(table_id, copy, addr, 1'b1, 1'b0);
+    read_op(table_id, addr, own_copy, 1'b0);
+    inject(table_id, copy, addr, '{width});
+
+    inject(table_id, copy, addr, '{0, 1});
+    probe(table_id, copy, addr, 1'b0, 1'b1);
+    read_op(table_id, addr, 1'b0, own_copy);
+    inject(table_id, copy, addr, '{0, 1});
+    probe(table_id, copy, addr, 1'b0, 1'b0);
+
+    inject(table_id, copy, addr, '{data_bit});
+    op_queue.push_back(make_op(OP_WRITE, table_id, addr, rand_word() & width_mask(table_id), 0));
+    drain();
+    probe(table_id, copy, addr, 1'b0, 1'b0);
+    read_op(table_id, addr, 1'b0, 1'b0);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    longint unsigned reset_at;
+    op_t first_op;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    rng_state = {32'h7AB1_E3E3, seed} ^ 64'h9E37_79B9_7F4A_7C15;
+    $display("table_mem: seed %0d, TABLE_SHIFT %0d", seed, TABLE_SHIFT);
+
+    cycle = 0;
+    errors = 0;
+    key_checks = 0;
+    epoch_checks = 0;
+    cfg_checks = 0;
+    read_checks = 0;
+    ecc_checks = 0;
+    waves_done = 0;
+    fill_words = 0;
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    key_percent = 0;
+    port_percent = 0;
+    op_percent = 100;
+    probe_pending = 1'b0;
+    probe_port = 0;
+    probe_addr = '0;
+    probe_sbe = 1'b0;
+    probe_dbe = 1'b0;
+    read_flags_sbe = 1'b0;
+    read_flags_dbe = 1'b0;
+    op_valid_q = 1'b0;
+    op_data_q = '0;
+    port_en = '0;
+    port_addr = '0;
+    prev_init_done = 1'b0;
+    wave.slot = 1'b0;
+    wave.index = '0;
+    wave.last = 1'b0;
+    wave.retire = 1'b0;
+    wave.epoch = '0;
+    lane_slot.slot = '0;
+    reset_model();
+
+    // Hot words that waves and keys favour
+    foreach (op_tables[index]) begin
+      for (int unsigned count = 0; count < 4; count++) begin
+        if (op_tables[index] == TBL_PROFILE)
+          hot[op_tables[index]].push_back(rand_below(16) * 4 + rand_below(3));
+        else hot[op_tables[index]].push_back(rand_below(table_words(op_tables[index])));
+      end
+    end
+    hot[TBL_FRR_CFG].push_back(0);
+
+    // Reset from a random state
+    rst_n = 1'b0;
+    run_cycles(5);
+    rst_n = 1'b1;
+    wait_init(4096 + 16 + 4);
+
+    // Clear after reset: every sampled word reads zero
+    traffic_on   = 1'b1;
+    key_percent  = 90;
+    port_percent = 80;
+    run_cycles(600);
+    for (int unsigned count = 0; count < 20; count++) begin
+      table_e table_id;
+      table_id = pick_table();
+      op_queue.push_back(make_op(OP_READ, table_id, pick_addr(table_id, 0), '0, 0));
+    end
+    run_cycles(400);
+
+    // Random traffic: shadow operations and waves under keys
+    waves_on = 1'b1;
+    key_percent = 70;
+    port_percent = 60;
+    op_percent = 70;
+    feed(15000, 25);
+    key_percent  = 95;
+    port_percent = 90;
+    feed(10000, 35);
+    key_percent = 30;
+    feed(5000, 20);
+
+    // Errors, one word at a time
+    drain();
+`ifndef SYNTHESIS
+    waves_on = 1'b0;
+    op_queue.push_back(make_op(OP_FILL, TBL_CARVE, 0, '0, NUM_COLS - 1));
+    drain();
+    error_walk(TBL_VRF_BIND, 0, rand_below(4096));
+    error_walk(TBL_ROOT4, 0, rand_below(4096));
+    error_walk(TBL_ROOT6, 0, rand_below(4096));
+    error_walk(TBL_COL3, 0, rand_below(table_words(TBL_COL3)));
+    error_walk(TBL_COL8, 0, rand_below(table_words(TBL_COL8)));
+    error_walk(TBL_PATH, 0, rand_below(table_words(TBL_PATH)));
+    error_walk(TBL_GROUP, 0, rand_below(table_words(TBL_GROUP)));
+    error_walk(TBL_MEMBER, 0, rand_below(table_words(TBL_MEMBER)));
+    error_walk(TBL_PAIR, 2, rand_below(table_words(TBL_PAIR)));
+    error_walk(TBL_ADJ, 0, rand_below(table_words(TBL_ADJ)));
+`else
+    $display("table_mem: RAMs built from macro models, error injection left out");
+`endif
+
+    // Reset in mid-traffic, then an operation in the first cycle after init
+    waves_on = 1'b1;
+    traffic_on = 1'b1;
+    key_percent = 80;
+    port_percent = 70;
+    feed(2000 + rand_below(500), 30);
+    rst_n = 1'b0;
+    reset_model();
+    traffic_on = 1'b0;
+    run_cycles(3);
+    rst_n = 1'b1;
+    first_op = make_op(OP_WRITE, TBL_ADJ, rand_below(table_words(TBL_ADJ)), rand_word(), 0);
+    op_queue.push_back(first_op);
+    op_percent = 100;
+    reset_at   = cycle;
+    step();
+    step();
+    while (!init_done) begin
+      if (!op_valid_q) fail("first operation not offered during init");
+      if (cycle - reset_at > 4096 + 16 + 4) begin
+        fail("init done never rose after the reset");
+        break;
+      end
+      step();
+    end
+    @(negedge clk);
+    if (!(op_bus.valid && op_bus.ready))
+      fail("first operation not taken in the first cycle of init done");
+    traffic_on = 1'b1;
+    run_cycles(300);
+    read_op(TBL_ADJ, int'(first_op.addr), 1'b0, 1'b0);
+    op_percent = 70;
+    feed(8000, 25);
+    drain();
+
+    // Verdict
+    $display("table_mem: %0d key reads (%0d decided by a wave), %0d config samples, %0d reads,",
+             key_checks, epoch_checks, cfg_checks, read_checks);
+    $display("table_mem: %0d error checks, %0d waves, %0d fill words, %0d errors", ecc_checks,
+             waves_done, fill_words, errors);
+    if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
+    if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
+    if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
+    if (cfg_checks < MIN_CFG_CHECKS) fail("too few configuration samples");
+    if (read_checks < MIN_READ_CHECKS) fail("too few read operations");
+    if (ecc_checks < MIN_ECC_CHECKS) fail("too few error checks");
+    if (waves_done < MIN_WAVES) fail("too few waves");
+    if (fill_words < MIN_FILL_WORDS) fail("too few fill words");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+# Table memory unit tests
+TESTS += secded ram_map ram_map_macros table_mem table_mem_macros
+
+secded_FILES := dv/unit/table_mem/secded.f
+secded_TOP := tb_secded
+secded_DUT := ar_secded_dec
+secded_SEEDS := $(shell cat dv/tests/cases/table_mem/secded.seeds)
+# The run rules expand PLUSARGS where $(2) is the seed
+secded_PLUSARGS = +seed=$(2)
+
+ram_map_FILES := dv/unit/table_mem/ram_map.f
+ram_map_TOP := tb_ram_map
+ram_map_DUT := ar_ram_sp
+ram_map_SEEDS := $(shell cat dv/tests/cases/table_mem/ram_map.seeds)
+ram_map_PLUSARGS = +seed=$(2)
+
+ram_map_macros_FILES := dv/unit/table_mem/ram_map_macros.f
+ram_map_macros_TOP := tb_ram_map
+ram_map_macros_DUT := ar_ram_sp
+ram_map_macros_SEEDS := $(shell cat dv/tests/cases/table_mem/ram_map.seeds)
+ram_map_macros_PLUSARGS = +seed=$(2)
+
+table_mem_FILES := dv/unit/table_mem/table_mem.f
+table_mem_TOP := tb_table_mem
+table_mem_DUT := ar_table_mem
+table_mem_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
+table_mem_PLUSARGS = +seed=$(2)
+
+table_mem_macros_FILES := dv/unit/table_mem/table_mem_macros.f
+table_mem_macros_TOP := tb_table_mem
+table_mem_macros_DUT := ar_table_mem
+table_mem_macros_SEEDS := $(shell cat dv/tests/cases/table_mem/macros.seeds)
+table_mem_macros_PLUSARGS = +seed=$(2)

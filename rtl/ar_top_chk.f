@@ -1,0 +1,7 @@
+rtl/check/ar_csr_chk.sv
+rtl/check/ar_fib_resolver_chk.sv
+rtl/check/ar_lane_ctrl_chk.sv
+rtl/check/ar_lpm_pipe_chk.sv
+rtl/check/ar_result_builder_chk.sv
+rtl/check/ar_table_mem_chk.sv
+rtl/check/ar_update_engine_chk.sv

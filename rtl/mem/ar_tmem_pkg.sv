@@ -1,0 +1,118 @@
+// Table memory geometry, SECDED layout and memory target numbering
+package ar_tmem_pkg;
+  import ar_pkg::*;
+
+  // A stored word is {check bits of every segment, data}, in segments of at most 64 data bits
+  localparam int unsigned ECC_SEG_MAX = 64;
+  localparam int unsigned ECC_CHECK_MAX = 8;
+
+  function automatic int unsigned ecc_seg_w(int unsigned data_w);
+    return (data_w < ECC_SEG_MAX) ? data_w : ECC_SEG_MAX;
+  endfunction
+
+  function automatic int unsigned ecc_segments(int unsigned data_w);
+    return (data_w + ecc_seg_w(data_w) - 1) / ecc_seg_w(data_w);
+  endfunction
+
+  // Fewest check bits whose odd-weight columns of weight 3 and up cover the segment
+  function automatic int unsigned ecc_check_w(int unsigned data_w);
+    int unsigned check_w;
+    check_w = 4;
+    while (((1 << (check_w - 1)) - check_w) < ecc_seg_w(data_w)) check_w++;
+    return check_w;
+  endfunction
+
+  function automatic int unsigned ecc_code_w(int unsigned data_w);
+    return data_w + ecc_segments(data_w) * ecc_check_w(data_w);
+  endfunction
+
+  // Hsiao column of data bit `index`, taking odd weights from 3 up, each in ascending order
+  function automatic logic [ECC_CHECK_MAX-1:0] hsiao_column(int unsigned check_w,
+                                                            int unsigned index);
+    int unsigned found;
+    found = 0;
+    for (int unsigned weight = 3; weight <= check_w; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_w); value++) begin
+        if ($countones(value) == weight) begin
+          if (found == index) return ECC_CHECK_MAX'(value);
+          found++;
+        end
+      end
+    end
+    return '0;
+  endfunction
+
+  // Stored word widths
+  localparam int unsigned BIND_CODE_W = ecc_code_w(BIND_W);
+  localparam int unsigned NODE_CODE_W = ecc_code_w(NODE_W);
+  localparam int unsigned PATH_CODE_W = ecc_code_w(PATH_W);
+  localparam int unsigned GROUP_CODE_W = ecc_code_w(GROUP_W);
+  localparam int unsigned MEMBER_CODE_W = ecc_code_w(MEMBER_W);
+  localparam int unsigned PAIR_CODE_W = ecc_code_w(PAIR_W);
+  localparam int unsigned ADJ_CODE_W = ecc_code_w(ADJ_DATA_W);
+  localparam int unsigned CODE_MAX_W = NODE_CODE_W;
+
+  // Memory targets, each with its own pending-operation register
+  localparam int unsigned TGT_VRF_BIND = 0;
+  localparam int unsigned TGT_ROOT4 = 1;
+  localparam int unsigned TGT_ROOT6 = 2;
+  localparam int unsigned TGT_COL_FIRST = 3;
+  localparam int unsigned TGT_PATH = TGT_COL_FIRST + NUM_COLS * NUM_BANKS;
+  localparam int unsigned TGT_GROUP = TGT_PATH + 1;
+  localparam int unsigned TGT_MEMBER = TGT_GROUP + 1;
+  localparam int unsigned TGT_PAIR_FIRST = TGT_MEMBER + 1;
+  localparam int unsigned TGT_ADJ = TGT_PAIR_FIRST + PAIR_COPIES;
+  localparam int unsigned NUM_RAMS = TGT_ADJ + 1;
+
+  localparam int unsigned CFG_PORT_BIND = 0;
+  localparam int unsigned CFG_PROFILE = 1;
+  localparam int unsigned CFG_CARVE = 2;
+  localparam int unsigned CFG_RESULT = 3;
+  localparam int unsigned CFG_FRR = 4;
+  localparam int unsigned NUM_CFG = 5;
+
+  localparam int unsigned NUM_TARGETS = NUM_RAMS + NUM_CFG;
+
+  typedef logic [NUM_TARGETS-1:0] targets_t;
+
+  function automatic int unsigned col_target(int unsigned col, int unsigned bank);
+    return TGT_COL_FIRST + col * NUM_BANKS + bank;
+  endfunction
+
+  // Depths at a given TABLE_SHIFT, log2 of words per RAM
+  function automatic int unsigned deepest_ram_log2(int unsigned shift);
+    int unsigned deepest;
+    deepest = VRF_W > ROOT_LOG2 ? VRF_W : ROOT_LOG2;
+    for (int unsigned col = 0; col < NUM_COLS; col++)
+    if (scaled_log2(COL_ROWS_LOG2[col], shift) > deepest)
+      deepest = scaled_log2(COL_ROWS_LOG2[col], shift);
+    if (scaled_log2(PATH_LOG2, shift) > deepest) deepest = scaled_log2(PATH_LOG2, shift);
+    if (scaled_log2(GROUP_LOG2, shift) > deepest) deepest = scaled_log2(GROUP_LOG2, shift);
+    if (scaled_log2(MEMBER_LOG2, shift) > deepest) deepest = scaled_log2(MEMBER_LOG2, shift);
+    if (scaled_log2(PAIR_LOG2, shift) > deepest) deepest = scaled_log2(PAIR_LOG2, shift);
+    if (scaled_log2(ADJ_LOG2, shift) > deepest) deepest = scaled_log2(ADJ_LOG2, shift);
+    return deepest;
+  endfunction
+
+  // Stage at which a table is read, for the tables this release holds
+  localparam int unsigned STAGE_W = 6;
+
+  function automatic logic [STAGE_W-1:0] table_stage(table_e table_id, logic [2:0] carve_word);
+    unique case (table_id)
+      TBL_VRF_BIND, TBL_PORT_BIND, TBL_ROOT4, TBL_ROOT6: return STAGE_W'(ST_ROOT);
+      TBL_PROFILE: return STAGE_W'(ST_PROFILE);
+      TBL_COL1, TBL_COL2, TBL_COL3, TBL_COL4, TBL_COL5, TBL_COL6, TBL_COL7, TBL_COL8:
+      return STAGE_W'(col_stage(int'(table_id) - int'(TBL_COL1)));
+      TBL_CARVE: return STAGE_W'(col_stage(int'(carve_word)));
+      TBL_RESULT_CFG: return STAGE_W'(ST_RESULT_CFG);
+      TBL_PATH: return STAGE_W'(ST_PATH);
+      TBL_GROUP: return STAGE_W'(ST_GROUP);
+      TBL_MEMBER: return STAGE_W'(ST_MEMBER);
+      TBL_PAIR: return STAGE_W'(ST_PAIR);
+      TBL_FRR_CFG: return STAGE_W'(ST_FRR_CFG);
+      TBL_ADJ: return STAGE_W'(ST_ADJ);
+      default: return '0;
+    endcase
+  endfunction
+
+endpackage
