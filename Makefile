@@ -57,7 +57,8 @@ RAM_MACROS := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -o
 RAM_MACROS_MODELLED := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -oE '^\s*module\s+($(RAM_MACRO_PATTERN))\b' | awk '{print $$2}'))
 RAM_MACROS_STUBBED := $(filter-out $(RAM_MACROS_MODELLED),$(RAM_MACROS))
 RAM_MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
-RAM_MACRO_STUBS := $(if $(RAM_MACROS_STUBBED),$(BUILD)/elab/ram_macros.v)
+RAM_MACRO_MODELS := $(shell grep -lE '^\s*module\s+($(RAM_MACRO_PATTERN))\b' $(RTL_SOURCES) /dev/null)
+RAM_MACRO_STUBS := $(if $(RAM_MACROS_STUBBED),$(BUILD)/elab/ram_macros.v) $(RAM_MACRO_MODELS)
 
 # Elaboration
 ELAB_BLACKBOXES ?= $(RAM_MACROS)
