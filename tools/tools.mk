@@ -28,7 +28,22 @@ SYNTH_THREADS ?= $(JOBS)
 synth_command = $(SYNTH) --top $(1) $(addprefix --lib ,$(2)) \
   --threads $(SYNTH_THREADS) $(foreach pattern,$(3),--dont-use '$(pattern)') \
   --sdc $(4) --same-polarity --reset rst_n $(addprefix --blackbox ,$(5)) \
-  --stat $(8) -o $(7) -f $(6)
+  --mem-max-bits $(SYNTH_MEMORY_BITS) --stat $(8) -o $(7) -f $(6)
+
+# Largest array built from flip-flops. The profile table (24,576 bits) and the
+# wave buffer (9,216 bits) are register arrays outside the RAM wrappers.
+SYNTH_MEMORY_BITS ?= 32768
+
+# The same synthesis with each unit kept as a module, and a report per unit
+# instance (cells, registers, worst path) and per FROM=TO instance pair.
+# $(call synth_units_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,UNITS,PATHS,OUT_DIR)
+synth_units_command = $(SYNTH) tools/synth_units.tcl -top $(1) $(addprefix -lib ,$(2)) \
+  $(foreach pattern,$(3),-dont_use '$(pattern)') -sdc $(4) $(addprefix -blackbox ,$(5)) \
+  -list $(6) $(addprefix -keep ,$(7)) $(foreach pair,$(8),-path '$(pair)') \
+  -mem_bits $(SYNTH_MEMORY_BITS) -threads $(SYNTH_THREADS) -out $(9)
+
+# The summary line of each unit instance in that report
+SYNTH_UNIT_PATTERN := ^unit .* registers
 
 # The timing summary line, and its form when the clock is missed
 SYNTH_TIMING_PATTERN := \[FLOW-040\]
