@@ -16,7 +16,7 @@ CHECK_LIST := rtl/ar_top_chk.f
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth mutants mutants-baseline mutants-draw tools-check clean FORCE
+  model synth synth-units mutants mutants-baseline mutants-draw tools-check clean FORCE
 
 all: lint test elab
 
@@ -185,6 +185,18 @@ $(BUILD)/murphi/%.result: model/%.m FORCE
 	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(@D)/$*.log; then \
 	  tail -n 40 $(@D)/$*.log; echo "model $*: failed, see $(@D)/$*.log"; exit 1; fi; \
 	echo "model $*: no error found" > $@
+
+# Synthesis with each unit kept as a module, reported unit by unit
+SYNTH_UNITS_DIR := $(BUILD)/synth-units
+SYNTH_UNITS := ar_lane_ctrl ar_key_builder ar_lpm_pipe ar_result_builder ar_fib_resolver \
+  ar_table_mem ar_update_engine ar_csr ar_live_map
+SYNTH_UNIT_PATHS := g_lane[0].u_table_mem=g_lane[0].u_lpm g_lane[0].u_lpm=g_lane[0].u_table_mem
+
+synth-units: $(RTL_LIST) $(SYNTH_SDC)
+	$(need_flow_home)
+	@mkdir -p $(SYNTH_UNITS_DIR)
+	$(call synth_units_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_UNITS),$(SYNTH_UNIT_PATHS),$(SYNTH_UNITS_DIR)) 2>&1 | tee $(SYNTH_UNITS_DIR)/synth.log
+	@grep -E '$(SYNTH_UNIT_PATTERN)|$(SYNTH_TIMING_PATTERN)' $(SYNTH_UNITS_DIR)/synth.log
 
 # Mutants: one-line RTL faults, each run against its catching test
 MUTANT_TABLE := dv/mutants/mutants.tsv
