@@ -236,6 +236,18 @@ module ar_csr_tb;
     endcase
   endfunction
 
+  // Gives up after 200 cycles of one wait
+  int unsigned stall_cycles;
+  function automatic bit cycle_count_stall(input int unsigned progress);
+    static int unsigned last_progress;
+    if (progress != last_progress) begin
+      last_progress = progress;
+      stall_cycles = 0;
+    end
+    stall_cycles++;
+    return stall_cycles > 200;
+  endfunction
+
   // AXI4-Lite master, transfers are sampled before the edge
   int unsigned order_counts[3];
 
@@ -586,6 +598,56 @@ module ar_csr_tb;
     init_done <= 1'b1;
     repeat (3) @(posedge clk);
     check_read(STATUS);
+
+    // A second write offered while the first response is held back must wait
+    // for that response and get one of its own
+    begin
+      int unsigned responses;
+      awvalid <= 1'b1;
+      awaddr  <= KICK_BOUND;
+      wvalid  <= 1'b1;
+      wdata   <= 32'h0000_0033;
+      wstrb   <= 4'hF;
+      fork
+        begin
+          do @(posedge clk); while (!(awvalid && awready));
+          awvalid <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!(wvalid && wready));
+          wvalid <= 1'b0;
+        end
+      join
+      do @(posedge clk); while (!bvalid);
+      awvalid <= 1'b1;
+      awaddr  <= KICK_BOUND;
+      wvalid  <= 1'b1;
+      wdata   <= 32'h0000_0044;
+      responses = 0;
+      repeat (20) begin
+        @(posedge clk);
+        if (awvalid && awready) awvalid <= 1'b0;
+        if (wvalid && wready) wvalid <= 1'b0;
+        checks++;
+        if (stat_bus.kick_bound !== 8'h33) fail("second write performed before the first response");
+      end
+      bready <= 1'b1;
+      while (responses < 2) begin
+        @(posedge clk);
+        if (awvalid && awready) awvalid <= 1'b0;
+        if (wvalid && wready) wvalid <= 1'b0;
+        if (bvalid && bready) responses++;
+        checks++;
+        if (cycle_count_stall(responses)) break;
+      end
+      bready <= 1'b0;
+      repeat (3) @(posedge clk);
+      checks++;
+      if (responses != 2) fail("two writes did not get two responses");
+      checks++;
+      if (stat_bus.kick_bound !== 8'h44) fail("second write lost");
+      model_kick = 8'h44;
+    end
 
     // Read-write registers with random strobes, then writes that must be ignored
     repeat (40) begin
