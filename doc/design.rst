@@ -129,6 +129,16 @@ every key issued after it reads it later. Because both ``k`` and ``S`` rise
 through the sorted group, the deliveries fall in distinct cycles and one
 delivery path per lane suffices.
 
+Wave writes do not use the pending-operation registers. They go straight to
+their RAM in their own cycle, and an ordinary operation on a RAM waits while
+the wave buffer still holds a write for that RAM, so a shadow write of the
+next batch can never overtake the wave. The barrier of a commit also waits
+until the previous wave has left the buffer. Both rules came out of the
+commit protocol model (``doc/commit_model.rst``). Note that a ready wave can
+wait for the whole of a key burst without gaps, because keys have priority
+within their slack, so under a long burst a commit takes effect late but
+never stops a key.
+
 For example, a commit that rewrites an IPv4 root word (stage 0) and a
 path-list entry (stage 35) becomes a two-slot wave. If the first wave slot is
 issued in cycle 1000, the root write lands in cycle 1000 and the path-list
@@ -162,12 +172,12 @@ Sizes
 -----
 
 At full size a lane holds search columns of 512, 512, 1K, 1K, 2K, 4K, 16K and
-16K rows per bank, four banks each, which is 165,888 node words. Columns 7 and
+16K rows per bank, four banks each, which is 167,936 node words. Columns 7 and
 8 are twice the depth of the original plan so that two full IPv4 trees fit at
 once: adding or removing a covering prefix in a full table changes intervals
 in nearly every leaf, and the only atomic way to do it is to build the second
 tree in shadow and switch the root word in the commit. With one bank per
-column given to the ACL, 124,416 words remain for the LPM, against about
+column given to the ACL, 125,952 words remain for the LPM, against about
 83,000 for two IPv4 trees with leaves 90% full.
 
 The ``TABLE_SHIFT`` parameter shrinks the big tables by a power of two for

@@ -25,7 +25,8 @@ module ar_table_mem_chk
     input targets_t                  key_busy,
     input targets_t                  op_write,
     input targets_t                  op_read,
-    input targets_t                  wave_deliver
+    input targets_t                  wave_deliver,
+    input targets_t                  wave_hold
 );
 
   // Where a write to a table lands, worked out again from the package
@@ -255,6 +256,11 @@ module ar_table_mem_chk
   ) >= entry_stage[accept_group][accept_count-1])
   else $error("lane %0d: wave writes not sorted by stage", LANE);
 
+  // An ordinary operation never overtakes a wave write still held for its target
+  a_wave_not_overtaken :
+  assert property (@(posedge clk) disable iff (!rst_n) ((op_write | op_read) & wave_hold) == '0)
+  else $error("lane %0d: ordinary operation on a target with a wave write held", LANE);
+
 endmodule
 
 bind ar_table_mem ar_table_mem_chk #(
@@ -280,5 +286,6 @@ bind ar_table_mem ar_table_mem_chk #(
     .key_busy     (key_busy),
     .op_write     (op_write),
     .op_read      (op_read),
-    .wave_deliver (wave_deliver)
+    .wave_deliver (wave_deliver),
+    .wave_hold    (wave_hold)
 );

@@ -1,0 +1,185 @@
+Design review
+=============
+
+Each row is a case that broke the architecture when worked through step by
+step, with the fix the design now carries and the test or run that covers it.
+Rows R1 to R10 come from the first review of the architecture, and rows S1 to
+S5 from the second. Where a unit is not built yet, the test named is the one
+planned for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - R1
+     - Wave admission looked at slip FIFO occupancy instead of wait. A key
+       accepted during a 16-slot wave and followed by an 8-slot wave, with 8
+       keys still waiting, waits 23 cycles against a slack of 16 and misses
+       its release cycle. Back-to-back single-write commits do the same.
+     - high
+     - Every slip FIFO entry keeps its acceptance cycle. A wave of ``W``
+       slots starts only when the oldest key's wait so far plus ``W`` is at
+       most ``B``, and the lane checker asserts that no key is issued more
+       than ``B`` cycles after acceptance.
+     - ``top_upd_adjacent`` (two and three adjacent waves on a sparse key
+       stream), ``top_upd_b2b`` (back-to-back single-write commits under
+       256-key bursts), ``lane_ctrl``, and the wait assertion in every test.
+       ``make model`` checks the rule at small size.
+   * - R2
+     - Clears of exact-match slots were not locked. When a batch deletes A
+       and then inserts X, the insert's walk can move A to an empty slot while
+       the commit clears only A's old slot, so the deleted A still hits. With
+       the insert first, the delete clears one copy of A and the other
+       survives. An aborted batch left moved entries in two slots for good.
+     - high
+     - Every slot with a pending publish or clear is locked until its commit
+       lands. An entry with a pending delete is never moved, and a delete
+       clears every live copy. On abort, ordinary writes clear the stale
+       copies that executed moves left behind.
+     - Not built yet (exact match, cuckoo insert). Planned: delete then insert
+       and insert then delete in one batch at 85 to 95% fill with both lanes
+       looking up the keys, an aborted batch after moves, and the case in the
+       cuckoo move model.
+   * - R3
+     - A double-width entry had two placements (tables 0 and 1, or 2 and 3, at
+       one index) and could not displace singles. Random IPv6 5-tuples stop
+       near 50% fill, and a mixed table fails once singles pass about 50%.
+     - high
+     - The two halves sit in any two of the four tables, each at its own
+       table's hash index, which gives six placements with one read per
+       table. Each half names its partner's table and index. A double may
+       displace singles, and each displaced entry counts against the bound.
+     - Not built yet (exact match, cuckoo insert). Planned: fill runs with
+       single, double and mixed random keys at the default bound, the single
+       run against the 90% target, and a directed test of two double keys
+       that share one half.
+   * - R4
+     - LPM capacity is set by tree depth. At 70% node fill, six IPv4 levels
+       hold about 30K to 42K intervals and eight IPv6 levels about 4K to 8K,
+       far below the 256K and 64K intervals that 128K IPv4 and 32K IPv6
+       disjoint prefixes need.
+     - high
+     - The root table word is itself a node, which adds a level of fan-out
+       without a column. The table builder keeps internal nodes full with
+       slack only in leaves, and splits a leaf block in shadow with a single
+       parent rewrite in the commit.
+     - ``make capacity``: 128K random IPv4 prefixes in one VRF, then 32K
+       random IPv6 prefixes, every interval checked against the model.
+   * - R5
+     - The scrubber wrote back a word whose read had a double-bit error with
+       fresh check bits, so later keys got a wrong result with no punt. A
+       cuckoo move could copy such an entry in the same way.
+     - high
+     - Data flagged uncorrectable is never written back or moved. The word
+       stays flagged and logged until software rewrites it, and the walk
+       treats its slot as occupied.
+     - Not built yet (scrubber, cuckoo insert). Planned: a double-bit error
+       injected in a node, then a full scrub pass, after which keys that read
+       the node must still be punted, and the same for an exact-match slot on
+       a walk path.
+   * - R6
+     - One operation slot served any bank, so two banks written together got
+       0.15 writes per cycle each, and cuckoo, scrub and indirect reads shared
+       the remaining 0.05.
+     - medium
+     - Each RAM has its own pending-operation register and performs it in any
+       cycle in which no key reads that RAM, so every bank gets all of its own
+       free cycles. Waves are barriers, with their writes delivered in stage
+       order. A fill expands at the RAM.
+     - ``top_rate`` (fills on several banks at once, each bank landing a write
+       at least every four cycles with no key stall), ``table_mem``, and the
+       table memory checker's free-cycle assertion in every test. ``make
+       model`` checks free cycles and per-RAM order at small size.
+   * - R7
+     - The 64-bit update channel delivers an IPv6 node only every seven to
+       eight beats, and an IPv4 node burst needs four beats per node plus a
+       header, so stream-fed node writes cannot reach one every four cycles
+       for wide nodes.
+     - medium
+     - None is possible within the channel width that the requirements set.
+       The documents state the conflict, and burst writes carry each word only
+       to its used length, zero-extended.
+     - ``top_rate`` reports the stream-fed rate for IPv4 and IPv6 node bursts
+       beside the per-bank figure, and the known-issues list carries the IPv6
+       figure.
+   * - R8
+     - The third cycle of a search column (128-bit compare, field select, base
+       add, macro decode and drive) needs about 2.85 ns against 2.35 ns, and a
+       fourth cycle per column would push the latency to 76 cycles.
+     - high
+     - Children sit in aligned blocks, so the next address is the base with
+       the child index appended. The parent carries the child's field
+       selector, so operand muxing and hashing run during the read cycles.
+     - ``make synth`` of the full design, reporting the column's worst path.
+   * - R9
+     - Hit counters at one hit per cycle per lane. A read-modify-write whose
+       write lands several cycles later reads a stale count when the same rule
+       hits again within that window.
+     - medium
+     - The counter RAM is 1R1W, and the read-modify-write pipeline forwards
+       from every write still in flight.
+     - Not built yet (ACL). Planned unit test: the same rule hit in every
+       cycle of a 256-key burst, and hits one to five cycles apart, against
+       the model's counts.
+   * - R10
+     - A single-width walk that follows one victim at a time fails with a
+       probability near 0.9\ :sup:`34` at 90% fill, which means about 47
+       stash entries in expectation, too close to 64.
+     - medium
+     - Each walk step reads the alternative slots of every occupant found in
+       the step before, so a step fails only when about nine slots are full.
+     - Not built yet (cuckoo insert). Planned: the single-only fill run
+       against the 90% target, reporting stash use at the first failure.
+   * - S1
+     - A 64-member ECMP group spans 16 rows. With the four members of the
+       hashed row all dead, the selector sees only that row and applies the
+       both-down policy, and traffic is dropped while 60 members are alive.
+     - high
+     - The candidates are the hashed row and its partner row (the hashed row
+       XOR half the group's row count), read from a second copy of the member
+       table in the same cycle, eight in all. The both-down policy applies
+       only when all eight are dead. Eight dead candidates across two rows
+       still fall to the policy, so software spreads the members of one line
+       card over rows.
+     - Not built yet (fast-reroute selector). The rule is in the
+       specification. Planned directed test: row 0's four members dead and 60
+       alive, every flow of row 0 must move to a live member.
+   * - S2
+     - A 296-bit key does not fit in two 160-bit entries once each half also
+       carries its partner link.
+     - high
+     - The 160-bit entries hold key data only. The partner link, key class,
+       valid bits and result sit in a side RAM at the same index, protected by
+       SECDED and read and written in the same quad operation.
+     - Not built yet (exact match). The format is in the specification.
+   * - S3
+     - Adding or removing a covering prefix in a full IPv4 table changes
+       nearly every leaf, so it needs a second full tree in shadow, which the
+       planned column depths cannot hold.
+     - high
+     - Search columns 7 and 8 have 16K rows per bank (512, 512, 1K, 1K, 2K,
+       4K, 16K and 16K rows per bank for columns 1 to 8). Two full IPv4 trees,
+       with leaves in columns 7 and 8, then fit beside one ACL bank per
+       column.
+     - ``make capacity`` with the covering-prefix rebuild.
+   * - S4
+     - An insert moves entry A and will publish the new key in A's old slot.
+       A delete of A in the same batch then clears that slot and erases the
+       new key.
+     - high
+     - A delete never queues a clear for a slot with a pending publish.
+     - Not built yet (cuckoo insert). The rule is in the specification and
+       the case in the test plan.
+   * - S5
+     - An exact-match slot with a double-bit error stays locked and cannot be
+       repaired without a reset.
+     - medium
+     - A repair update message names a table and a slot. The insert engine
+       clears the slot, and its partner half, in both lanes through the
+       commit.
+     - Not built yet (cuckoo insert). The rule is in the specification.

@@ -60,7 +60,7 @@ fast-reroute selector and the scrubber are not built yet (see Known issues).
 | `rtl/` | The design, one module per file, with `ar_top.f` (shipped build) and `ar_top_chk.f` (bound checkers) |
 | `dv/` | Unit testbenches, the top-level testbench, the C++ reference model and table builder, mutants |
 | `doc/` | Interface specification, design notes, design review, commit protocol model |
-| `model/` | Murphi model of the commit protocol |
+| `model/` | Murphi models of the commit protocol, cycle by cycle and by messages |
 | `syn/` | Clock constraints |
 | `sw/` | Register header for software |
 | `tools/` | Everything specific to the team's synthesis, router, simulator and equivalence tools |
