@@ -14,7 +14,12 @@ The table builder is control-plane code in the harness. It turns prefix
 changes into range trees, allocates aligned child blocks per column and bank,
 writes a changed VRF's new tree in shadow with bursts and switches its root
 word in the commit. Old blocks are freed once the commit's completion record
-has been read. The model never sees node images.
+has been read. The model never sees node images. The builder keeps the image
+of each committed tree instead, so the harness can walk it and tell which
+column words a key reads, and whether the walk runs into a carved bank.
+
+The harness also mirrors every word written through the update stream, which
+gives the expected data of indirect reads.
 
 Every top-level test checks, for every result, all fields against the model
 at the result's epoch, that epochs never decrease in a lane, that no result is
@@ -43,7 +48,8 @@ Top-level tests
      - Random profiles, IPv4 and IPv6, VRFs across the 4,096 range, prefix
        lengths 0 to 128 with a /0 and a host route in one VRF, deletion of a
        more specific prefix, ECMP groups of 1 to 64 members, each default
-       mode, bursts and backpressure, batches and commits during traffic
+       mode, bursts and backpressure, batches and commits during traffic,
+       liveness events at 0.05, 0.5 or 1 per cycle
    * - ``top_reset``
      - Reset in mid-traffic, in the middle of a batch and in the middle of a
        commit, then a register read in the first cycle after reset and a key,
@@ -68,9 +74,32 @@ Top-level tests
      - Both lanes at 0.7 keys per cycle in bursts of up to 256, fills on four
        banks at once, and IPv4 and IPv6 node bursts fed by the stream (R6,
        R7)
+   * - ``top_ecc``
+     - Corrected and uncorrectable errors in a VRF binding, both roots, a leaf
+       and an internal node of IPv4 and IPv6 trees, a path-list entry, a
+       group, a member row, a pair in every copy and an adjacency, one lane
+       at a time. Each word is then rewritten in place, in shadow or by a
+       tree rebuild. Checks the punts, ``ECC_SBE_COUNT``, ``ECC_DBE_COUNT``,
+       ``ECC_LOG``, ``IRQ_STATUS`` bits 2 and 3, indirect reads of the
+       damaged words, and that pair copy 0 alone answers an indirect read
+       (R5 as far as it can be tested without the scrubber)
+   * - ``top_indirect``
+     - Indirect reads of every table in both lanes under traffic, including
+       the register-backed ones and profile word 3, reads right after a
+       shadow write, burst or fill, reads after in-place writes, and a second
+       request written while the first waits behind a long fill
+   * - ``top_live``
+     - A liveness event on every cycle from init done, half of them on bits
+       the pairs name, with each both-down policy and table changes under
+       traffic. No result may change.
+   * - ``top_carve``
+     - A bank without nodes given to the ACL, then a bank with nodes of one
+       VRF, whose walks must miss until the bank is given back
    * - ``capacity``
-     - Full size: 128K random IPv4 prefixes in one VRF, then 32K IPv6, every
-       interval checked (R4, outside CI, ``make capacity``)
+     - Full size: 128K random IPv4 prefixes in one VRF, then 0.0.0.0/0
+       added in one commit and removed in another (second-review case S3),
+       then 32K IPv6, every interval checked after each step, and the peak
+       node words per column logged (R4, outside CI, ``make capacity``)
 
 Unit tests
 ----------
@@ -135,13 +164,74 @@ today nothing counts them.
    * - A full operation queue and a full completion FIFO
      - ``update``
    * - A corrected and an uncorrectable error on a read
-     - ``table_mem``, ``fib``
+     - ``table_mem``, ``fib``, ``top_ecc``
+   * - An uncorrectable error in a non-chosen candidate's pair
+     - ``top_ecc``
+   * - An indirect read right after a shadow write
+     - ``top_indirect``
+   * - A walk that reaches a carved bank
+     - ``top_carve``
+   * - A liveness event accepted on every cycle
+     - ``top_live``
+
+Test hooks
+----------
+
+The behavioural model of every table RAM has a simulation-only task
+``flip(word, mask)`` that XORs the stored word with ``mask``. The data bits
+sit in the low bits of the mask and the check bits above them. A word is
+protected in segments of at most 64 data bits, where data bits
+``[64k+63:64k]`` form segment ``k``. Flipping one data bit therefore gives a
+corrected error and flipping two data bits of one segment an uncorrectable
+one. One bit in each of two segments is still corrected.
+
+``tb_top`` calls the task on the falling edge, away from the RAM writes, at
+these paths, where ``l`` is the lane, ``c`` the column 0 to 7, ``b`` the bank
+and ``p`` the pair copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Instance under ``u_dut.g_lane[l].u_table_mem``
+     - Word index
+   * - VRF binding, IPv4 and IPv6 roots
+     - ``u_vrf_bind.u_ram``, ``u_root4.u_ram``, ``u_root6.u_ram``
+     - VRF
+   * - Path list, ECMP group, member rows, adjacency
+     - ``u_path.u_ram``, ``u_group.u_ram``, ``u_member.u_ram``,
+       ``u_adj.u_ram``
+     - Table address
+   * - Protected pairs
+     - ``g_pair[p].u_pair.u_ram``
+     - Pair index
+   * - Search columns
+     - ``g_col[c].g_bank[b].u_bank.u_ram``
+     - Row, the column address without its bank bits
+
+We only flip while no key is in flight, so every later key sees the damage.
+The harness keeps each damaged word with the epochs it is damaged for. Any
+write to the word, in shadow or in place, ends the damage at the epoch of the
+batch's commit, and a tree rebuild makes a damaged node unreachable from that
+epoch. A key is expected to be an error punt when its VRF binding, either
+root word, a column word its walk visits, or a FIB word its walk uses is
+uncorrectable at the key's epoch. The model lists the FIB words, and the
+builder's image gives the column words.
+
+Each such read is also expected to add one to ``ECC_SBE_COUNT`` or
+``ECC_DBE_COUNT``. The counts are exact only while one word per lane is
+damaged, because reports of two reads in one cycle merge. With several words
+damaged the test checks bounds. Which pair copy serves which candidate is not
+specified, so a pair is damaged in every copy alike. A key whose only damaged
+pair is a non-chosen candidate may or may not be counted, and the test
+accepts either.
 
 Not covered yet
 ---------------
 
 The exact-match engine, the cuckoo insert engine, the ACL pipeline, the
 fast-reroute selector and the scrubber are not built, so their tests (review
-findings R2, R3, R5, R9, R10 and the second-review cases S1, S2, S4 and S5)
-wait for them. At the top level no test injects a table error yet, and the
-carve map and the indirect read are exercised only in the unit tests.
+findings R2, R3, R9, R10 and the second-review cases S1, S2, S4 and S5) wait
+for them. For R5 we can only check today that a damaged word stays punted
+until software rewrites it. The full scrub pass over a damaged node waits for
+the scrubber.

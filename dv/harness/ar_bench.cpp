@@ -57,6 +57,22 @@ void Bench::start(const std::string& test, uint32_t seed, int shift) {
   rng_.seed(seed);
   model_ = std::make_unique<Model>(shift);
   builder_ = std::make_unique<Builder>(geometry_);
+  store_ = std::make_unique<Store>(geometry_);
+  Hooks hooks;
+  hooks.lpm_miss = [this](const Key& key, const Reads& reads, const TableState& state,
+                          uint64_t epoch) {
+    bool carved = false;
+    for (const auto& node : lpm_nodes(key.vrf, reads, state, epoch, carved)) {
+      bank_visits_[node.column - 1][node.addr >> geometry_.column_row_bits(node.column)]++;
+    }
+    if (carved) carved_walks_++;
+    return carved;
+  };
+  hooks.punt = [this](int lane, const Key& key, const Reads& reads, const TableState& state,
+                      uint64_t epoch) {
+    return uncorrectable_read(lane, key, reads, state, epoch);
+  };
+  model_->set_hooks(hooks);
   reset_left_ = 8;
   log("test " + test + " seed " + std::to_string(seed) + " TABLE_SHIFT " + std::to_string(shift));
   try {
@@ -148,13 +164,17 @@ bool Bench::random_key(int lane, Key& key) {
   key.port = static_cast<int>(random(kPorts));
   key.profile = static_cast<int>(random(kProfiles));
   for (auto& byte : key.header) byte = static_cast<uint8_t>(rng_());
+  aim(key);
+  return true;
+}
 
+void Bench::aim(Key& key) {
   const Word& word0 = newest().profile[effective_profile(key) * 4];
-  if (!word0.get(444, 1)) return true;
+  if (!word0.get(444, 1)) return;
   bool v6 = word0.get(445, 1);
   int offset = static_cast<int>(word0.get(446, 6));
   auto routes = model_->routes(key.vrf, v6);
-  if (!routes || routes->routes().empty() || !chance(0.9)) return true;
+  if (!routes || routes->routes().empty() || !chance(0.9)) return;
 
   const Route& route = routes->routes()[random(routes->routes().size())];
   int width = v6 ? 128 : 32;
@@ -170,7 +190,6 @@ bool Bench::random_key(int lane, Key& key) {
     default: break;
   }
   place_address(key, offset, v6, addr);
-  return true;
 }
 
 bool Bench::keys_idle() const {
@@ -230,7 +249,9 @@ bool Bench::drive_update(uint64_t& data, bool& last) {
 bool Bench::drive_live(int& index, int& state) {
   if (!live_offered_ && chance(live_rate_)) {
     live_offered_ = true;
-    live_index_ = static_cast<int>(random(4096));
+    live_index_ = !live_targets_.empty() && chance(0.5)
+                      ? live_targets_[random(live_targets_.size())]
+                      : static_cast<int>(random(4096));
     live_state_ = static_cast<int>(random(2));
   }
   index = live_index_;
@@ -375,7 +396,7 @@ void Bench::check_counters() {
           {0x08, "results taken", taken_[lane], true},
           {0x10, "wave slots", 0, false},
           {0x18, "default-unit answers", model_->default_answers(lane), true},
-          {0x20, "error punts", 0, true}};
+          {0x20, "error punts", model_->punts(lane), true}};
       for (const auto& counter : counters) {
         auto low = std::make_shared<uint32_t>(0);
         axi_read(base + counter.offset, [low](uint32_t value) { *low = value; });
@@ -404,6 +425,12 @@ void Bench::check_counters() {
 
 void Bench::queue_beats(const std::vector<Beat>& beats) {
   stream_.insert(stream_.end(), beats.begin(), beats.end());
+  for (const auto& beat : beats) store_->feed(beat);
+}
+
+void Bench::mark_last(int mark) {
+  if (stream_.empty()) throw std::runtime_error("harness: mark with no beat queued");
+  stream_.back().mark = mark;
 }
 
 void Bench::route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
@@ -423,6 +450,17 @@ void Bench::word(int table, int addr, const Word& value, bool in_place, int beat
     beats = used + static_cast<int>(random(full - used + 1));
   }
   model_->set_word(open_epoch(), table, addr, value);
+  WordWrite write{table, addr, value, beats};
+  if (in_place) {
+    batch_in_place_.push_back(write);
+  } else {
+    std::vector<Beat> message;
+    msg_write(message, write);
+    queue_beats(message);
+  }
+}
+
+void Bench::rewrite(int table, int addr, const Word& value, bool in_place, int beats) {
   WordWrite write{table, addr, value, beats};
   if (in_place) {
     batch_in_place_.push_back(write);
@@ -541,6 +579,7 @@ void Bench::clear_for_reset() {
   polling_ = false;
   model_->reset();
   builder_->reset();
+  store_->reset();
   init_done_ = false;
   status_zero_seen_ = false;
   status_zero_ar_ = 0;
@@ -583,6 +622,67 @@ void Bench::check_result(int lane, Pending& pending, const ResultSample& sample)
   uint64_t floor = lane_floor(0);
   for (int other = 1; other < kLanes; other++) floor = std::min(floor, lane_floor(other));
   model_->release_below(floor);
+  builder_->release_images(floor);
+}
+
+// Column words of the LPM walk, up to the first node in a carved bank, which
+// reads as an empty node and ends the walk with a miss
+std::vector<NodeRead> Bench::lpm_nodes(int vrf, const Reads& reads, const TableState& state,
+                                       uint64_t epoch, bool& carved) const {
+  carved = false;
+  std::vector<NodeRead> nodes;
+  if (!reads.lpm) return nodes;
+  nodes = builder_->walk(vrf, reads.v6, reads.addr, epoch);
+  for (size_t i = 0; i < nodes.size(); i++) {
+    int bank = nodes[i].addr >> geometry_.column_row_bits(nodes[i].column);
+    if ((state.carve[nodes[i].column - 1] >> bank) & 1) {
+      carved = true;
+      nodes.resize(i);
+      break;
+    }
+  }
+  return nodes;
+}
+
+// Also counts the error reports the key's reads should make in its lane
+bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
+                               const TableState& state, uint64_t epoch) {
+  if (!store_->damaged()) return false;
+  Severity worst = kClean;
+  auto read = [&](int table, int addr) {
+    Severity found = store_->read({lane, table, addr, 0}, epoch);
+    store_->count(lane, found);
+    worst = std::max(worst, found);
+  };
+
+  read(kTabVrfBind, key.vrf);
+  read(kTabRoot4, key.vrf);
+  read(kTabRoot6, key.vrf);
+  bool carved = false;
+  for (const auto& node : lpm_nodes(key.vrf, reads, state, epoch, carved)) {
+    read(kTabColumn1 + node.column - 1, node.addr);
+  }
+
+  // All candidate pairs are read in one cycle and make at most one report
+  Severity chosen = kClean;
+  Severity others = kClean;
+  for (const auto& [table, addr] : reads.fib) {
+    if (table == kTabPair) {
+      chosen = store_->read_pair(lane, addr, epoch);
+    } else {
+      read(table, addr);
+    }
+  }
+  for (int pair : reads.other_pairs) {
+    others = std::max(others, store_->pair_severity(lane, pair, epoch));
+  }
+  if (others <= chosen) {
+    store_->count(lane, chosen);
+  } else {
+    store_->count_uncertain(lane);
+  }
+  worst = std::max(worst, chosen);
+  return worst == kUncorrectable;
 }
 
 void Bench::sample_result(int lane, const ResultSample& sample) {
@@ -727,7 +827,10 @@ int Bench::cycle(const CycleSample& sample) {
         beat_offered_ = false;
         last_progress_ = cycle_;
       }
-      if (sample.live_valid && sample.live_ready) live_offered_ = false;
+      if (sample.live_valid && sample.live_ready) {
+        live_offered_ = false;
+        live_accepted_++;
+      }
 
       // Script and register polling
       poll_completions();

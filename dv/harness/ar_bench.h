@@ -15,6 +15,7 @@
 #include "ar_model.h"
 #include "ar_msg.h"
 #include "ar_spec.h"
+#include "ar_store.h"
 
 namespace ar {
 
@@ -76,6 +77,7 @@ class Bench {
   bool drive_update(uint64_t& data, bool& last);
   bool drive_live(int& index, int& state);
   bool drive_axi(AxiOp& op);
+  bool drive_flip(FlipRequest& request) { return store_->next_flip(request); }
 
   // Checks
   void fail(const std::string& what);
@@ -103,8 +105,11 @@ class Bench {
   void set_key_source(KeySource source) { key_source_ = std::move(source); }
   void set_update_gaps(double gap) { update_gap_ = gap; }
   void set_live_rate(double rate) { live_rate_ = rate; }
+  void set_live_targets(std::vector<int> bits) { live_targets_ = std::move(bits); }
+  uint64_t live_accepted() const { return live_accepted_; }
   void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
   bool random_key(int lane, Key& key);
+  void aim(Key& key);  // LPM address inside one of the VRF's prefixes, most of the time
   void place_address(Key& key, int offset, bool v6, u128 addr) const;
   int effective_profile(const Key& key) const;
   const TableState& newest() const;
@@ -114,15 +119,22 @@ class Bench {
   void route_add(int vrf, bool v6, u128 addr, int len, uint32_t result);
   void route_delete(int vrf, bool v6, u128 addr, int len);
   void word(int table, int addr, const Word& word, bool in_place, int beats = 0);
+  // A node or root word the builder owns, written again as it is
+  void rewrite(int table, int addr, const Word& word, bool in_place, int beats);
   void burst(int table, int addr, const std::vector<Word>& words);
   void inject(const std::vector<Beat>& beats, int error_code, uint64_t header);
   void unsupported(const std::vector<Beat>& beats);
   void commit(const CommitOptions& options = CommitOptions());
   void queue_beats(const std::vector<Beat>& beats);
+  void mark_last(int mark);  // on the last beat queued so far
   size_t stream_backlog() const { return stream_.size(); }
   int in_place_open() const { return static_cast<int>(batch_in_place_.size()); }
   Builder& builder() { return *builder_; }
   Model& model() { return *model_; }
+  Store& store() { return *store_; }
+  uint64_t current_epoch() const { return commits_queued_; }
+  uint64_t carved_walks() const { return carved_walks_; }
+  uint64_t bank_visits(int column, int bank) const { return bank_visits_[column - 1][bank]; }
   const Geometry& geometry() const { return geometry_; }
 
   // Registers
@@ -173,6 +185,10 @@ class Bench {
   void read_record();
   void finish_checks();
   uint64_t lane_floor(int lane) const;
+  std::vector<NodeRead> lpm_nodes(int vrf, const Reads& reads, const TableState& state,
+                                  uint64_t epoch, bool& carved) const;
+  bool uncorrectable_read(int lane, const Key& key, const Reads& reads, const TableState& state,
+                          uint64_t epoch);
 
   std::string test_;
   uint32_t seed_ = 0;
@@ -180,6 +196,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<Model> model_;
   std::unique_ptr<Builder> builder_;
+  std::unique_ptr<Store> store_;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
@@ -224,6 +241,8 @@ class Bench {
   std::array<uint64_t, kLanes> accepted_{};
   std::array<uint64_t, kLanes> taken_{};
   uint64_t results_checked_ = 0;
+  uint64_t carved_walks_ = 0;
+  std::array<std::array<uint64_t, kBanks>, kColumns> bank_visits_{};
 
   // Update stream and batches
   std::deque<Beat> stream_;
@@ -251,6 +270,8 @@ class Bench {
   bool live_offered_ = false;
   int live_index_ = 0;
   int live_state_ = 0;
+  std::vector<int> live_targets_;
+  uint64_t live_accepted_ = 0;
 
   // Registers
   std::deque<AxiOp> axi_ops_;

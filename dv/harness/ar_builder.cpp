@@ -30,6 +30,8 @@ int ColumnSpace::find_in_bank(int bank, int units, int align) {
     if (!free) continue;
     for (int i = 0; i < units; i++) used[unit + i] = 1;
     cursor_[bank] = (unit + units) % total;
+    used_units_ += units;
+    peak_units_ = std::max(peak_units_, used_units_);
     return unit;
   }
   return -1;
@@ -59,7 +61,14 @@ void ColumnSpace::release(int addr, int size) {
   for (int i = 0; i < (size + 3) / 4; i++) {
     if (!used_[bank][unit + i]) throw std::runtime_error("builder: block freed twice");
     used_[bank][unit + i] = 0;
+    used_units_--;
   }
+}
+
+int ColumnSpace::bank_words(int bank) const {
+  int units = 0;
+  for (uint8_t used : used_[bank]) units += used;
+  return 4 * units;
 }
 
 int ColumnSpace::free_blocks(int size) const {
@@ -132,6 +141,7 @@ void Builder::reset() {
   trees_.clear();
   saved_.clear();
   pending_free_.clear();
+  images_.clear();
 }
 
 void Builder::touch(const TreeKey& key) {
@@ -218,7 +228,8 @@ int node_beats(bool leaf, bool v6) {
 }  // namespace
 
 void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shadow,
-                         std::vector<WordWrite>& roots, std::vector<Block>& made) {
+                         std::vector<WordWrite>& roots, std::vector<Block>& made,
+                         TreeImage& image) {
   bool v6 = key.second != 0;
   int width = v6 ? 128 : 32;
   int fanout = v6 ? 4 : 8;
@@ -311,7 +322,10 @@ void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shad
     int column = column_of[depth];
     bool leaf = depth == height;
     std::map<int, Word> words;
-    for (const auto& node : levels[depth]) words[node.addr] = encode(node, v6);
+    for (const auto& node : levels[depth]) {
+      words[node.addr] = encode(node, v6);
+      image.nodes[{column, node.addr}] = words[node.addr];
+    }
     std::vector<Word> run;
     int run_start = -1;
     int next = -1;
@@ -340,7 +354,8 @@ void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shad
 
   tree.height = height;
   const Node& root = levels[0][0];
-  roots.push_back({root_table, key.first, encode(root, v6), node_beats(root.leaf, v6)});
+  image.root = encode(root, v6);
+  roots.push_back({root_table, key.first, image.root, node_beats(root.leaf, v6)});
 }
 
 void Builder::build(uint64_t epoch, bool aborted, std::vector<Beat>& shadow,
@@ -351,7 +366,9 @@ void Builder::build(uint64_t epoch, bool aborted, std::vector<Beat>& shadow,
     tree.blocks.clear();
     std::vector<Block> made;
     int old_height = tree.height;
-    build_tree(key, tree, shadow, roots, made);
+    auto image = std::make_shared<TreeImage>();
+    build_tree(key, tree, shadow, roots, made, *image);
+    if (!aborted) images_[key][epoch] = image;
     if (aborted) {
       for (const auto& block : made) pending_free_.insert({epoch, block});
       tree.blocks = old_blocks;
@@ -362,6 +379,51 @@ void Builder::build(uint64_t epoch, bool aborted, std::vector<Beat>& shadow,
     }
   }
   saved_.clear();
+}
+
+std::shared_ptr<const TreeImage> Builder::image(int vrf, bool v6, uint64_t epoch) const {
+  auto tree = images_.find(TreeKey(vrf, v6 ? 1 : 0));
+  if (tree == images_.end()) return nullptr;
+  auto found = tree->second.upper_bound(epoch);
+  if (found == tree->second.begin()) return nullptr;
+  return std::prev(found)->second;
+}
+
+std::vector<NodeRead> Builder::walk(int vrf, bool v6, u128 addr, uint64_t epoch) const {
+  std::vector<NodeRead> reads;
+  auto tree = image(vrf, v6, epoch);
+  if (!tree) return reads;
+  Word node = tree->root;
+  int column = 0;
+  for (;;) {
+    int kind = static_cast<int>(node.get(0, 2));
+    if (kind != 1 && kind != 2) break;
+    int count = static_cast<int>(node.get(2, 3));
+    if (v6) count = std::min(count, 3);
+    int index = 0;
+    for (int j = 0; j < count; j++) {
+      u128 bound = v6 ? node.get128(128 * j + 32) : node.get(32 * j + 32, 32);
+      if (bound <= addr) index++;
+    }
+    if (kind == 2) break;
+    column += 1 + static_cast<int>(node.get(5, 3));
+    if (column > kColumns) break;
+    int next = (static_cast<int>(node.get(8, 16)) | index) &
+               (kBanks * geometry_.column_rows(column) - 1);
+    reads.push_back({column, next});
+    auto found = tree->nodes.find({column, next});
+    node = found == tree->nodes.end() ? Word() : found->second;
+  }
+  return reads;
+}
+
+// Keeps the newest image at or below `epoch`, which keys may still read
+void Builder::release_images(uint64_t epoch) {
+  for (auto& [key, history] : images_) {
+    auto keep = history.upper_bound(epoch);
+    if (keep == history.begin()) continue;
+    history.erase(history.begin(), std::prev(keep));
+  }
 }
 
 void Builder::completed(uint64_t epoch) {

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <map>
+#include <memory>
 #include <set>
 #include <utility>
 #include <vector>
@@ -30,6 +31,9 @@ class ColumnSpace {
   int free_blocks(int size) const;
   void set_carved(int bank, bool carved) { carved_[bank] = carved; }
   int column() const { return column_; }
+  int used_words() const { return 4 * used_units_; }
+  int peak_words() const { return 4 * peak_units_; }
+  int bank_words(int bank) const;
 
  private:
   int find_in_bank(int bank, int units, int align);
@@ -41,6 +45,8 @@ class ColumnSpace {
   std::vector<int> cursor_;
   bool carved_[kBanks] = {false, false, false, false};
   int next_bank_ = 0;
+  int used_units_ = 0;
+  int peak_units_ = 0;
 };
 
 using PrefixMap = std::map<std::pair<u128, int>, uint32_t>;
@@ -51,6 +57,18 @@ struct Intervals {
 };
 
 Intervals make_intervals(const PrefixMap& prefixes, int width);
+
+// Node words of one tree as committed: the root word and every column word
+struct TreeImage {
+  Word root;
+  std::map<std::pair<int, int>, Word> nodes;  // column and column address
+};
+
+// A column word a walk reads: column 1..8 and column address
+struct NodeRead {
+  int column = 0;
+  int addr = 0;
+};
 
 class Builder {
  public:
@@ -77,6 +95,16 @@ class Builder {
   int tree_height(int vrf, bool v6) const;
   uint64_t node_words_written() const { return node_words_; }
 
+  // Column words that the walk for `addr` reads in the tree committed at
+  // `epoch`, decoded from the node images as the interface specifies
+  std::vector<NodeRead> walk(int vrf, bool v6, u128 addr, uint64_t epoch) const;
+  std::shared_ptr<const TreeImage> image(int vrf, bool v6, uint64_t epoch) const;
+  void release_images(uint64_t epoch);
+  const ColumnSpace& column_space(int column) const { return columns_[column - 1]; }
+  void set_carved(int column, int bank, bool carved) {
+    columns_[column - 1].set_carved(bank, carved);
+  }
+
  private:
   struct Tree {
     PrefixMap prefixes;
@@ -87,13 +115,14 @@ class Builder {
 
   void touch(const TreeKey& key);
   void build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shadow,
-                  std::vector<WordWrite>& roots, std::vector<Block>& made);
+                  std::vector<WordWrite>& roots, std::vector<Block>& made, TreeImage& image);
 
   Geometry geometry_;
   std::vector<ColumnSpace> columns_;
   std::map<TreeKey, Tree> trees_;
   std::map<TreeKey, PrefixMap> saved_;
   std::multimap<uint64_t, Block> pending_free_;
+  std::map<TreeKey, std::map<uint64_t, std::shared_ptr<const TreeImage>>> images_;
   uint64_t node_words_ = 0;
 };
 

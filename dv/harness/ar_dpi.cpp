@@ -104,6 +104,23 @@ svBit ar_tb_live(svBitVecVal* index, svBit* state) {
   return valid;
 }
 
+svBit ar_tb_flip(int* ram, int* lane, int* copy, int* column, int* bank, int* row,
+                 svBitVecVal* mask) {
+  ar::FlipRequest request;
+  if (!Bench::get().drive_flip(request)) return 0;
+  *ram = request.ram;
+  *lane = request.lane;
+  *copy = request.copy;
+  *column = request.column;
+  *bank = request.bank;
+  *row = request.row;
+  for (int part = 0; part < 8; part++) {
+    mask[2 * part] = static_cast<uint32_t>(request.mask.part[part]);
+    mask[2 * part + 1] = static_cast<uint32_t>(request.mask.part[part] >> 32);
+  }
+  return 1;
+}
+
 svBit ar_tb_axi_next(svBit* write, svBitVecVal* addr, svBitVecVal* data) {
   ar::AxiOp op;
   if (!Bench::get().drive_axi(op)) return 0;

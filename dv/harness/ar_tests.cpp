@@ -1,6 +1,8 @@
 // Top-level test scenarios
 
 #include <algorithm>
+#include <cstdio>
+#include <functional>
 #include <memory>
 #include <set>
 #include <stdexcept>
@@ -469,6 +471,8 @@ void test_random(Bench& bench) {
   bench.set_backpressure(0.6 + 0.1 * static_cast<double>(bench.random(4)),
                          1 + static_cast<int>(bench.random(40)));
   bench.set_update_gaps(0.2);
+  const double live_rates[] = {0.05, 0.5, 1.0};
+  bench.set_live_rate(live_rates[bench.random(3)]);
 
   open_test(bench, [&bench, universe, vrfs]() {
     universe->setup();
@@ -1046,16 +1050,9 @@ void test_capacity(Bench& bench) {
     return true;
   });
 
-  auto load = [&bench, universe, addresses, next, checked, vrf](bool v6) {
-    int count = v6 ? 32768 : 131072;
+  // Both ends of every interval of the VRF's tree
+  auto targets = [&bench, addresses, next, checked, vrf](bool v6) {
     int width = v6 ? 128 : 32;
-    while (static_cast<int>(bench.builder().prefixes(vrf, v6)
-                                ? bench.builder().prefixes(vrf, v6)->size()
-                                : 0) < count) {
-      int len =
-          v6 ? 24 + static_cast<int>(bench.random(105)) : 12 + static_cast<int>(bench.random(21));
-      bench.route_add(vrf, v6, random_bits(bench) & width_mask(v6), len, universe->random_result());
-    }
     Intervals intervals = make_intervals(*bench.builder().prefixes(vrf, v6), width);
     addresses->clear();
     *next = 0;
@@ -1066,8 +1063,31 @@ void test_capacity(Bench& bench) {
     }
     *checked += addresses->size();
     bench.set_min_results(*checked);
-    bench.log("capacity: " + std::to_string(count) + (v6 ? " IPv6" : " IPv4") + " prefixes, " +
-              std::to_string(intervals.results.size()) + " intervals");
+    bench.log("capacity: " + std::to_string(bench.builder().prefixes(vrf, v6)->size()) +
+              (v6 ? " IPv6" : " IPv4") + " prefixes, " + std::to_string(intervals.results.size()) +
+              " intervals");
+  };
+
+  auto load = [&bench, universe, targets, vrf](bool v6) {
+    int count = v6 ? 32768 : 131072;
+    while (static_cast<int>(bench.builder().prefixes(vrf, v6)
+                                ? bench.builder().prefixes(vrf, v6)->size()
+                                : 0) < count) {
+      int len =
+          v6 ? 24 + static_cast<int>(bench.random(105)) : 12 + static_cast<int>(bench.random(21));
+      bench.route_add(vrf, v6, random_bits(bench) & width_mask(v6), len, universe->random_result());
+    }
+    targets(v6);
+  };
+
+  auto columns = [&bench](const std::string& when) {
+    std::string text = "capacity: node words per column " + when + ", peak/now/size:";
+    for (int column = 1; column <= kColumns; column++) {
+      const ColumnSpace& space = bench.builder().column_space(column);
+      text += " " + std::to_string(space.peak_words()) + "/" + std::to_string(space.used_words()) +
+              "/" + std::to_string(kBanks * bench.geometry().column_rows(column));
+    }
+    bench.log(text);
   };
 
   open_test(bench, [&bench, universe, load]() {
@@ -1077,11 +1097,35 @@ void test_capacity(Bench& bench) {
     load(false);
   });
   bench.then([&bench, addresses, next]() { return *next >= addresses->size(); });
-  bench.then_do([&bench]() {
+  bench.then_do([&bench, columns]() {
     bench.log("capacity: IPv4 tree height " +
               std::to_string(bench.builder().tree_height(77, false)));
+    columns("after the IPv4 load");
   });
   bench.wait_drained();
+
+  // A covering /0 changes the result of every gap interval. It is added in
+  // one commit and removed in another, and each time the builder writes the
+  // whole new tree in shadow beside the old one (second-review case S3).
+  for (int step = 0; step < 2; step++) {
+    bench.then_do([&bench, universe, step, vrf]() {
+      if (step == 0) {
+        uint32_t path = static_cast<uint32_t>(bench.random(universe->paths));
+        bench.route_add(vrf, false, 0, 0, make_result(kKindPath, path));
+      } else {
+        bench.route_delete(vrf, false, 0, 0);
+      }
+      bench.commit();
+    });
+    bench.wait_completions();
+    bench.then_do([&bench, targets, columns, step]() {
+      columns(step == 0 ? "after adding 0.0.0.0/0" : "after removing 0.0.0.0/0");
+      targets(false);
+      bench.set_keys(true);
+    });
+    bench.then([&bench, addresses, next]() { return *next >= addresses->size(); });
+    bench.wait_drained();
+  }
   bench.then_do([&bench, load]() {
     load(true);
     CommitOptions options;
@@ -1089,12 +1133,1175 @@ void test_capacity(Bench& bench) {
     bench.commit(options);
   });
   bench.wait_completions();
-  bench.then_do([&bench]() {
+  bench.then_do([&bench, columns]() {
     bench.log("capacity: IPv6 tree height " +
               std::to_string(bench.builder().tree_height(77, true)));
+    columns("after the IPv6 load");
     bench.set_keys(true);
   });
   bench.then([&bench, addresses, next]() { return *next >= addresses->size(); });
+  close_test(bench);
+}
+
+// Indirect reads
+
+struct Indirect {
+  uint32_t ctrl = 0;
+  uint32_t status = 0;
+  Word data;
+};
+
+uint32_t indirect_request(int lane, int table, int addr) {
+  return (1u << 31) | (static_cast<uint32_t>(lane) << 30) | (static_cast<uint32_t>(table) << 25) |
+         (static_cast<uint32_t>(addr) & 0xFFFFF);
+}
+
+// Polls IND_CTRL until busy clears, then reads IND_STATUS and the data words.
+// Nothing else may write IND_CTRL before `done` runs.
+void indirect_collect(Bench& bench, std::function<void(const Indirect&)> done, int polls) {
+  bench.axi_read(kRegIndCtrl, [&bench, done, polls](uint32_t ctrl) {
+    if (ctrl >> 31) {
+      if (polls == 0) {
+        bench.fail("indirect read still busy after 4000 polls");
+        return;
+      }
+      indirect_collect(bench, done, polls - 1);
+      return;
+    }
+    auto result = std::make_shared<Indirect>();
+    result->ctrl = ctrl;
+    bench.axi_read(kRegIndStatus, [result](uint32_t status) { result->status = status; });
+    for (int i = 0; i < 16; i++) {
+      bench.axi_read(kRegIndData + 4 * i, [result, i, done](uint32_t value) {
+        result->data.part[i / 2] |= static_cast<uint64_t>(value) << (32 * (i & 1));
+        if (i == 15) done(*result);
+      });
+    }
+  });
+}
+
+void indirect_read(Bench& bench, int lane, int table, int addr,
+                   std::function<void(const Indirect&)> done) {
+  bench.axi_write(kRegIndCtrl, indirect_request(lane, table, addr));
+  indirect_collect(bench, std::move(done), 4000);
+}
+
+std::string word_text(const Word& word) {
+  std::string text;
+  for (int part = 7; part >= 0; part--) {
+    char chunk[20];
+    snprintf(chunk, sizeof chunk, "%016llx", static_cast<unsigned long long>(word.part[part]));
+    text += chunk;
+  }
+  return text;
+}
+
+// The word the store holds now, or zero for profile word 3
+Word stored_word(Bench& bench, int table, int addr) {
+  if (table == kTabProfile && (addr & 3) == 3) return Word();
+  return bench.store().word(table, addr);
+}
+
+// Compares one indirect read with the expected word and status flags
+void check_indirect(Bench& bench, const Indirect& seen, int lane, int table, int addr,
+                    const Word& expected, uint32_t status, const std::string& what) {
+  char where[96];
+  snprintf(where, sizeof where, "indirect read lane %d table %d word %d (%s)", lane, table, addr,
+           what.c_str());
+  uint32_t request = indirect_request(lane, table, addr) & 0x7FFFFFFF;
+  if (seen.ctrl != request) {
+    char text[200];
+    snprintf(text, sizeof text, "%s: IND_CTRL %08x, expected %08x", where, seen.ctrl, request);
+    bench.fail(text);
+  }
+  if (seen.status != status) {
+    bench.fail(std::string(where) + ": IND_STATUS " + std::to_string(seen.status) + ", expected " +
+               std::to_string(status));
+  }
+  if (seen.data != expected) {
+    bench.fail(std::string(where) + ": data " + word_text(seen.data) + ", expected " +
+               word_text(expected));
+  }
+}
+
+// One indirect read as a script step, checked against the store when it is
+// issued. `pick` names the table and word then.
+void expect_indirect(Bench& bench, std::shared_ptr<int> checks, int lane,
+                     std::function<std::pair<int, int>()> pick, const std::string& what) {
+  auto done = std::make_shared<bool>(false);
+  bench.then_do([&bench, checks, done, lane, pick, what]() {
+    auto [table, addr] = pick();
+    Word expected = stored_word(bench, table, addr);
+    indirect_read(bench, lane, table, addr,
+                  [&bench, checks, done, lane, table, addr, expected, what](const Indirect& seen) {
+                    check_indirect(bench, seen, lane, table, addr, expected, 1, what);
+                    (*checks)++;
+                    *done = true;
+                  });
+  });
+  bench.then([done]() { return *done; });
+}
+
+// Small FIB: paths 0..7 to groups p % 4, groups of four member rows, and
+// pairs 0..15 whose primary adjacency is the pair's own index. Rows of groups
+// 0 to 2 have one valid slot, rows of group 3 all four.
+struct SmallFib {
+  static constexpr int kPaths = 8;
+  static constexpr int kGroups = 4;
+  static constexpr int kPairs = 16;
+
+  static void write(Bench& bench) {
+    std::vector<Word> words;
+    for (int i = 0; i < kPairs; i++) words.push_back(word_of(bench.next()));
+    bench.burst(kTabAdj, 0, words);
+    words.clear();
+    for (int i = 0; i < kPairs; i++) {
+      uint64_t value = bench.random(1ULL << 12) | (static_cast<uint64_t>(i) << 12) |
+                       (bench.random(2) << 26) | (bench.random(1ULL << 12) << 27) |
+                       (bench.random(kPairs) << 39);
+      words.push_back(word_of(value));
+    }
+    bench.burst(kTabPair, 0, words);
+    words.clear();
+    for (int row = 0; row < 4 * kGroups; row++) {
+      std::array<int, 4> slots = {-1, -1, -1, -1};
+      if (row < 12) {
+        slots[bench.random(4)] = row;
+      } else {
+        std::array<int, 4> pairs = {12, 13, 14, 15};
+        std::shuffle(pairs.begin(), pairs.end(), bench.rng());
+        slots = pairs;
+      }
+      words.push_back(member_word(slots));
+    }
+    bench.burst(kTabMember, 0, words);
+    for (int group = 0; group < kGroups; group++) {
+      bench.word(kTabGroup, group, group_word(true, 4 * group, 2), false);
+    }
+    for (int path = 0; path < kPaths; path++) {
+      bench.word(kTabPath, path, path_word(true, path % kGroups), false);
+    }
+  }
+
+  static uint32_t result(Bench& bench) {
+    switch (bench.random(10)) {
+      case 0: return make_result(kKindDrop, static_cast<uint32_t>(bench.next()));
+      case 1: return make_result(kKindReceive, static_cast<uint32_t>(bench.next()));
+      case 2: return make_result(kKindMiss, static_cast<uint32_t>(bench.next()));
+      default: return make_result(kKindPath, static_cast<uint32_t>(bench.random(kPaths)));
+    }
+  }
+};
+
+// Table errors
+
+struct EccPlan {
+  int vrf = 7;
+  std::vector<int> others = {300, 4000};
+  std::vector<std::pair<u128, bool>> focus;
+
+  // Hardware counters and the store's expected totals at the last sync
+  uint64_t sbe_base = 0;
+  uint64_t dbe_base = 0;
+  uint64_t store_sbe = 0;
+  uint64_t store_dbe = 0;
+  uint64_t store_uncertain = 0;
+  uint64_t punts = 0;
+  int phases = 0;
+};
+
+struct EccPhase {
+  enum Repair { kInPlace, kShadow, kRebuild };
+
+  std::string name;
+  std::vector<std::pair<Site, Word>> flips;
+  bool exact = true;   // one damaged word, so every report is counted
+  bool probe = false;  // indirect read of the first site before the keys
+  Repair repair = kInPlace;  // set by ecc_phase
+  uint64_t min_punts = 0;
+  uint64_t min_corrected = 0;
+};
+
+Word bits_mask(std::initializer_list<int> bits) {
+  Word mask;
+  for (int bit : bits) mask.set(bit, 1, 1);
+  return mask;
+}
+
+uint64_t store_total(Bench& bench, Severity severity) {
+  uint64_t total = 0;
+  for (int lane = 0; lane < kLanes; lane++) total += bench.store().expected(lane, severity);
+  return total;
+}
+
+uint64_t store_uncertain(Bench& bench) {
+  uint64_t total = 0;
+  for (int lane = 0; lane < kLanes; lane++) total += bench.store().uncertain(lane);
+  return total;
+}
+
+uint64_t model_punts(Bench& bench) {
+  return bench.model().punts(0) + bench.model().punts(1);
+}
+
+// Addresses in `vrf` whose longest match is a walk from one of `paths`
+std::vector<std::pair<u128, bool>> addresses_to_paths(Bench& bench, int vrf,
+                                                      const std::set<int>& paths) {
+  std::vector<std::pair<u128, bool>> found;
+  for (int v6 = 0; v6 < 2; v6++) {
+    auto routes = bench.model().routes(vrf, v6 != 0);
+    if (!routes) continue;
+    int width = v6 ? 128 : 32;
+    for (const auto& route : routes->routes()) {
+      for (int sample = 0; sample < 4; sample++) {
+        u128 span = route.len == 0 ? width_mask(v6 != 0)
+                                   : ((static_cast<u128>(1) << (width - route.len)) - 1);
+        u128 addr = route.addr | (random_bits(bench) & span);
+        uint32_t result = 0;
+        if (!routes->lookup(addr, result)) continue;
+        if (result_kind(result) == kKindPath && paths.count(result_value(result))) {
+          found.push_back({addr, v6 != 0});
+        }
+      }
+    }
+  }
+  return found;
+}
+
+// Addresses whose walk reads column word `addr` of `column`
+std::vector<std::pair<u128, bool>> addresses_through(Bench& bench, int vrf, bool v6, int column,
+                                                     int addr) {
+  std::vector<std::pair<u128, bool>> found;
+  auto routes = bench.model().routes(vrf, v6);
+  if (!routes) return found;
+  int width = v6 ? 128 : 32;
+  for (const auto& route : routes->routes()) {
+    for (int sample = 0; sample < 8; sample++) {
+      u128 span =
+          route.len == 0 ? width_mask(v6) : ((static_cast<u128>(1) << (width - route.len)) - 1);
+      u128 value = route.addr | (random_bits(bench) & span);
+      for (const auto& node : bench.builder().walk(vrf, v6, value, bench.current_epoch())) {
+        if (node.column == column && node.addr == addr) found.push_back({value, v6});
+      }
+    }
+  }
+  return found;
+}
+
+// A node of the VRF's tree in its shallowest or deepest column
+std::pair<int, int> tree_node(Bench& bench, int vrf, bool v6, bool deepest) {
+  auto image = bench.builder().image(vrf, v6, bench.current_epoch());
+  if (!image || image->nodes.empty()) throw std::runtime_error("test: the tree has no column node");
+  int column = deepest ? 0 : kColumns + 1;
+  for (const auto& [place, word] : image->nodes) {
+    column = deepest ? std::max(column, place.first) : std::min(column, place.first);
+  }
+  std::vector<int> addrs;
+  for (const auto& [place, word] : image->nodes) {
+    if (place.first == column) addrs.push_back(place.second);
+  }
+  return {column, addrs[bench.random(addrs.size())]};
+}
+
+void rewrite_site(Bench& bench, const Site& site, bool in_place) {
+  Word value = bench.store().word(site.table, site.addr);
+  if (site.table == kTabRoot4 || site.table == kTabRoot6 ||
+      (site.table >= kTabColumn1 && site.table < kTabColumn1 + kColumns)) {
+    bench.rewrite(site.table, site.addr, value, in_place, 8);
+  } else {
+    bench.word(site.table, site.addr, value, in_place);
+  }
+}
+
+// Damage, keys, a rewrite, keys again, then the counters, the log and the
+// interrupt bits against the reads the harness counted
+void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair repair,
+               std::function<EccPhase()> make) {
+  auto phase = std::make_shared<EccPhase>();
+  bench.wait_drained();
+  bench.then_do([&bench, plan, phase, make, repair]() {
+    *phase = make();
+    phase->repair = repair;
+    plan->phases++;
+    bench.log("ecc phase " + phase->name);
+    bench.axi_write(kRegEccLog, 1u << 31);
+    bench.axi_write(kRegIrqStatus, 0xC);
+    bench.expect_register(kRegEccLog, 0, "ECC_LOG after its clear");
+    bench.axi_read(kRegIrqStatus, [&bench](uint32_t status) {
+      if (status & 0xC) bench.fail("IRQ_STATUS table error bits still set after the W1C write");
+    });
+    plan->punts = model_punts(bench);
+    for (const auto& [site, mask] : phase->flips) {
+      bench.store().flip(site, mask, bench.current_epoch());
+    }
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0 && bench.axi_idle(); });
+  bench.wait_cycles(4);
+
+  // Probe before any key, so the probe's report is the first of the phase
+  auto probed = std::make_shared<bool>(false);
+  bench.then_do([&bench, phase, probed]() {
+    if (!phase->probe) {
+      *probed = true;
+      return;
+    }
+    Site site = phase->flips.front().first;
+    Site copy0 = site;
+    copy0.copy = 0;
+    Severity severity = bench.store().severity(copy0, bench.current_epoch());
+    bench.store().count(site.lane, severity);
+    Word expected = bench.store().word(site.table, site.addr);
+    indirect_read(bench, site.lane, site.table, site.addr,
+                  [&bench, site, severity, expected, probed](const Indirect& seen) {
+                    uint32_t flags = seen.status & 6;
+                    uint32_t want = severity == kUncorrectable ? 4u
+                                    : severity == kCorrected   ? 2u
+                                                               : 0u;
+                    if (flags != want) {
+                      bench.fail("indirect read of a damaged word: IND_STATUS " +
+                                 std::to_string(seen.status) + ", expected error flags " +
+                                 std::to_string(want));
+                    }
+                    if (severity != kUncorrectable) {
+                      check_indirect(bench, seen, site.lane, site.table, site.addr, expected,
+                                     1 | want, "damaged word");
+                    }
+                    *probed = true;
+                  });
+  });
+  bench.then([probed]() { return *probed; });
+
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(1500);
+
+  bench.then_do([&bench, plan, phase]() {
+    if (phase->repair == EccPhase::kInPlace) {
+      std::set<std::pair<int, int>> done;
+      for (const auto& [site, mask] : phase->flips) {
+        if (done.insert({site.table, site.addr}).second) rewrite_site(bench, site, true);
+      }
+      bench.commit();
+    } else if (phase->repair == EccPhase::kRebuild) {
+      Site site = phase->flips.front().first;
+      auto image = bench.builder().image(plan->vrf, false, bench.current_epoch());
+      bool v6 = !(image && image->nodes.count({site.table - kTabColumn1 + 1, site.addr}));
+      bench.route_add(plan->vrf, v6, random_bits(bench) & width_mask(v6), v6 ? 48 : 24,
+                      SmallFib::result(bench));
+      bench.commit();
+    }
+  });
+  if (repair == EccPhase::kShadow) {
+    bench.wait_drained();
+    bench.then_do([&bench, phase]() {
+      std::set<std::pair<int, int>> done;
+      for (const auto& [site, mask] : phase->flips) {
+        if (done.insert({site.table, site.addr}).second) rewrite_site(bench, site, false);
+      }
+      bench.commit();
+    });
+    bench.wait_completions();
+    bench.then_do([&bench]() { bench.set_keys(true); });
+  }
+  bench.wait_cycles(1200);
+  bench.wait_drained();
+
+  // Counters, log and interrupt bits
+  auto seen = std::make_shared<std::array<uint32_t, 4>>();
+  bench.then_do([&bench, seen]() {
+    bench.axi_read(kRegEccSbeCount, [seen](uint32_t value) { (*seen)[0] = value; });
+    bench.axi_read(kRegEccDbeCount, [seen](uint32_t value) { (*seen)[1] = value; });
+    bench.axi_read(kRegEccLog, [seen](uint32_t value) { (*seen)[2] = value; });
+    bench.axi_read(kRegIrqStatus, [seen](uint32_t value) { (*seen)[3] = value; });
+  });
+  bench.then([&bench]() { return bench.axi_idle(); });
+  bench.then_do([&bench, plan, phase, seen]() {
+    uint64_t sbe = store_total(bench, kCorrected);
+    uint64_t dbe = store_total(bench, kUncorrectable);
+    uint64_t uncertain = store_uncertain(bench) - plan->store_uncertain;
+    uint64_t new_sbe = sbe - plan->store_sbe;
+    uint64_t new_dbe = dbe - plan->store_dbe;
+    uint64_t want_sbe = plan->sbe_base + new_sbe;
+    uint64_t want_dbe = plan->dbe_base + new_dbe;
+    uint64_t seen_sbe = (*seen)[0];
+    uint64_t seen_dbe = (*seen)[1];
+    uint32_t log = (*seen)[2];
+    uint32_t irq = (*seen)[3];
+    uint64_t punts = model_punts(bench) - plan->punts;
+    char text[400];
+    snprintf(text, sizeof text,
+             "ecc phase %s: reports expected corrected %llu uncorrectable %llu uncertain %llu, "
+             "counters seen %llu and %llu (base %llu and %llu), punts %llu, ECC_LOG %08x, "
+             "IRQ_STATUS %x",
+             phase->name.c_str(), static_cast<unsigned long long>(new_sbe),
+             static_cast<unsigned long long>(new_dbe), static_cast<unsigned long long>(uncertain),
+             static_cast<unsigned long long>(seen_sbe), static_cast<unsigned long long>(seen_dbe),
+             static_cast<unsigned long long>(plan->sbe_base),
+             static_cast<unsigned long long>(plan->dbe_base),
+             static_cast<unsigned long long>(punts), log, irq);
+    bench.log(text);
+
+    bool counts_ok;
+    if (phase->exact) {
+      counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
+                  seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
+    } else {
+      // Reports of two damaged words in one cycle merge, so only bounds hold
+      counts_ok = seen_sbe <= want_sbe + uncertain && seen_dbe <= want_dbe + uncertain &&
+                  seen_sbe >= plan->sbe_base + (new_sbe > 0 ? 1 : 0) &&
+                  seen_dbe >= plan->dbe_base + (new_dbe > 0 ? 1 : 0);
+    }
+    if (!counts_ok) {
+      bench.fail("ECC_SBE_COUNT or ECC_DBE_COUNT does not match: " + std::string(text));
+    }
+
+    // Log: the first uncorrectable report, which names one of the damaged words
+    bool any_dbe = new_dbe > 0;
+    bool maybe_dbe = any_dbe || uncertain > 0;
+    bool log_valid = (log >> 31) & 1;
+    if (any_dbe && !log_valid) bench.fail("ECC_LOG not valid after uncorrectable errors");
+    if (!maybe_dbe && log != 0) bench.fail("ECC_LOG set with no uncorrectable error");
+    if (log_valid) {
+      int lane = (log >> 30) & 1;
+      int table = (log >> 25) & 0x1F;
+      int addr = log & 0xFFFFF;
+      bool named = false;
+      for (const auto& [site, mask] : phase->flips) {
+        if (site.lane == lane && site.table == table && site.addr == addr) named = true;
+      }
+      if (!named || ((log >> 20) & 0x1F) != 0) {
+        bench.fail("ECC_LOG " + std::to_string(log) + " names no uncorrectably damaged word");
+      }
+    }
+
+    // A report that is uncertain may or may not have set its bit
+    bool irq_dbe = (irq >> 2) & 1;
+    bool irq_sbe = (irq >> 3) & 1;
+    bool dbe_ok = any_dbe ? irq_dbe : (uncertain > 0 || !irq_dbe);
+    bool sbe_ok = new_sbe > 0 ? irq_sbe : (uncertain > 0 || !irq_sbe);
+    if (!dbe_ok || !sbe_ok) {
+      bench.fail("IRQ_STATUS table error bits " + std::to_string((irq >> 2) & 3) +
+                 " do not match the reports: " + std::string(text));
+    }
+
+    // The phase must have exercised what it claims
+    if (punts < phase->min_punts) {
+      bench.fail("ecc phase " + phase->name + ": only " + std::to_string(punts) +
+                 " punts, at least " + std::to_string(phase->min_punts) + " needed");
+    }
+    if (new_sbe < phase->min_corrected) {
+      bench.fail("ecc phase " + phase->name + ": only " + std::to_string(new_sbe) +
+                 " corrected reads, at least " + std::to_string(phase->min_corrected) + " needed");
+    }
+    uint64_t healed = 0;
+    for (const auto& [site, mask] : phase->flips) healed += bench.store().healed_reads(site);
+    if (phase->repair != EccPhase::kRebuild && healed < 10) {
+      bench.fail("ecc phase " + phase->name + ": only " + std::to_string(healed) +
+                 " reads of the rewritten word");
+    }
+
+    plan->sbe_base = seen_sbe;
+    plan->dbe_base = seen_dbe;
+    plan->store_sbe = sbe;
+    plan->store_dbe = dbe;
+    plan->store_uncertain = store_uncertain(bench);
+    plan->focus.clear();
+  });
+}
+
+// The design's answers never feed the expected punts. The store holds each
+// damaged word and the epochs it is damaged for, the model lists the FIB words
+// a key's walk uses, and the builder's node images give the column words it
+// visits. A key is a punt when its binding, either root, or one of those words
+// is uncorrectable at its epoch.
+void test_ecc(Bench& bench) {
+  auto plan = std::make_shared<EccPlan>();
+  bench.set_min_results(15000);
+  bench.set_max_cycles(1200000);
+  bench.set_rate(0.7, 16);
+  bench.set_key_source([&bench, plan](int lane, Key& key) {
+    (void)lane;
+    for (auto& byte : key.header) byte = static_cast<uint8_t>(bench.next());
+    key.port = static_cast<int>(bench.random(kPorts));
+    if (!plan->focus.empty() && bench.chance(0.5)) {
+      auto [addr, v6] = plan->focus[bench.random(plan->focus.size())];
+      key.vrf = plan->vrf;
+      key.profile = v6 ? 1 : (bench.chance(0.8) ? 0 : 3);
+      bench.place_address(key, v6 ? 8 : 16, v6, addr);
+      return true;
+    }
+    key.vrf = bench.chance(0.6) ? plan->vrf : plan->others[bench.random(plan->others.size())];
+    key.profile = static_cast<int>(bench.random(4));
+    bench.aim(key);
+    return true;
+  });
+
+  open_test(bench, [&bench, plan]() {
+    SmallFib::write(bench);
+    write_profile(bench, 0, {true, false, 16, {kSrcLpm, 0, 0}}, false);
+    write_profile(bench, 1, {true, true, 8, {kSrcLpm, kSrcAcl, 0}}, false);
+    write_profile(bench, 2, {false, false, 16, {kSrcLpm, 0, 0}}, false);
+    write_profile(bench, 3, {true, false, 16, {kSrcExact, 0, 0}}, false);
+    // Round robin over 16 queues shows whether a punt advanced the count
+    bench.word(kTabResultCfg, 0, result_cfg_word(1, 0, 4, 0), false);
+    std::vector<int> vrfs = plan->others;
+    vrfs.push_back(plan->vrf);
+    for (int vrf : vrfs) {
+      bench.route_add(vrf, false, 0, 0, make_result(kKindPath, 1));
+      bench.route_add(vrf, true, 0, 0, make_result(kKindPath, 2));
+      for (int i = 0; i < 48; i++) {
+        bench.route_add(vrf, false, random_bits(bench) & width_mask(false),
+                        8 + static_cast<int>(bench.random(25)), SmallFib::result(bench));
+      }
+      for (int i = 0; i < 16; i++) {
+        bench.route_add(vrf, true, random_bits(bench), 16 + static_cast<int>(bench.random(100)),
+                        SmallFib::result(bench));
+      }
+    }
+  });
+
+  // The scrubber is not built, so a short interval must leave damage in place
+  bench.then_do([&bench]() {
+    bench.axi_write(kRegScrubInterval, 16);
+    bench.expect_register(kRegScrubInterval, 16, "SCRUB_INTERVAL");
+  });
+  bench.wait_cycles(400);
+
+  const int vrf = plan->vrf;
+  ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
+    EccPhase phase;
+    phase.name = "VRF binding, uncorrectable, lane 0";
+    phase.flips = {{{0, kTabVrfBind, vrf, 0}, bits_mask({0, 3})}};
+    phase.min_punts = 100;
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
+    EccPhase phase;
+    phase.name = "IPv4 root, uncorrectable in segment 1, lane 1, probed";
+    phase.flips = {{{1, kTabRoot4, vrf, 0}, bits_mask({70, 100})}};
+    phase.probe = true;
+    phase.min_punts = 100;
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
+    EccPhase phase;
+    phase.name = "IPv6 root, one bit in each of two segments, both lanes, probed";
+    phase.flips = {{{0, kTabRoot6, vrf, 0}, bits_mask({5, 200})},
+                   {{1, kTabRoot6, vrf, 0}, bits_mask({5, 200})}};
+    phase.exact = true;
+    phase.probe = true;
+    phase.min_corrected = 200;
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kRebuild, [&bench, plan]() {
+    EccPhase phase;
+    auto [column, addr] = tree_node(bench, plan->vrf, false, true);
+    phase.name = "IPv4 leaf in column " + std::to_string(column) +
+                 ", uncorrectable, lane 0, rebuilt";
+    phase.flips = {{{0, kTabColumn1 + column - 1, addr, 0}, bits_mask({300, 301})}};
+    phase.min_punts = 20;
+    plan->focus = addresses_through(bench, plan->vrf, false, column, addr);
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kShadow, [&bench, plan]() {
+    EccPhase phase;
+    auto [column, addr] = tree_node(bench, plan->vrf, false, false);
+    phase.name = "IPv4 node in column " + std::to_string(column) +
+                 ", corrected boundary bit, lane 1, rewritten in shadow";
+    phase.flips = {{{1, kTabColumn1 + column - 1, addr, 0}, bits_mask({40})}};
+    phase.min_corrected = 20;
+    plan->focus = addresses_through(bench, plan->vrf, false, column, addr);
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    auto [column, addr] = tree_node(bench, plan->vrf, true, true);
+    phase.name = "IPv6 node in column " + std::to_string(column) + ", uncorrectable, lane 1";
+    phase.flips = {{{1, kTabColumn1 + column - 1, addr, 0}, bits_mask({130, 170})}};
+    phase.min_punts = 20;
+    plan->focus = addresses_through(bench, plan->vrf, true, column, addr);
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    phase.name = "path-list entry 5, uncorrectable, lane 1, probed";
+    phase.flips = {{{1, kTabPath, 5, 0}, bits_mask({2, 9})}};
+    phase.probe = true;
+    phase.min_punts = 20;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {5});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kShadow, [&bench, plan]() {
+    EccPhase phase;
+    phase.name = "ECMP group 2, uncorrectable, lane 0, rewritten in shadow";
+    phase.flips = {{{0, kTabGroup, 2, 0}, bits_mask({0, 17})}};
+    phase.min_punts = 20;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {2, 6});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    int row = 4 + static_cast<int>(bench.random(4));
+    phase.name = "member row " + std::to_string(row) + ", uncorrectable, lane 1";
+    phase.flips = {{{1, kTabMember, row, 0}, bits_mask({3, 59})}};
+    phase.min_punts = 10;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {1, 5});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    int pair = static_cast<int>(bench.random(4));
+    phase.name = "pair " + std::to_string(pair) + " in every copy, uncorrectable, lane 0";
+    for (int copy = 0; copy < kPairCopies; copy++) {
+      phase.flips.push_back({{0, kTabPair, pair, copy}, bits_mask({12, 40})});
+    }
+    phase.min_punts = 10;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {0, 4});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    int pair = 12 + static_cast<int>(bench.random(4));
+    phase.name = "pair " + std::to_string(pair) +
+                 " in every copy of four-slot rows, uncorrectable, lane 1";
+    for (int copy = 0; copy < kPairCopies; copy++) {
+      phase.flips.push_back({{1, kTabPair, pair, copy}, bits_mask({0, 52})});
+    }
+    phase.min_punts = 10;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {3, 7});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    int adjacency = 8 + static_cast<int>(bench.random(4));
+    phase.name = "adjacency " + std::to_string(adjacency) + ", uncorrectable, lane 1";
+    phase.flips = {{{1, kTabAdj, adjacency, 0}, bits_mask({0, 63})}};
+    phase.min_punts = 10;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {2, 6});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    phase.name = "corrected errors on many tables, both lanes";
+    auto [column, addr] = tree_node(bench, plan->vrf, false, true);
+    for (int lane = 0; lane < kLanes; lane++) {
+      phase.flips.push_back({{lane, kTabVrfBind, plan->others[0], 0}, bits_mask({1})});
+      phase.flips.push_back({{lane, kTabRoot4, plan->vrf, 0}, bits_mask({400})});
+      phase.flips.push_back({{lane, kTabColumn1 + column - 1, addr, 0}, bits_mask({270})});
+      phase.flips.push_back({{lane, kTabPath, 1, 0}, bits_mask({14})});
+      phase.flips.push_back({{lane, kTabGroup, 1, 0}, bits_mask({5})});
+      phase.flips.push_back({{lane, kTabAdj, 3, 0}, bits_mask({33})});
+    }
+    phase.exact = false;
+    phase.min_corrected = 200;
+    return phase;
+  });
+
+  // Pair copy 0 alone answers an indirect read, whatever copies 1 to 3 hold
+  auto checks = std::make_shared<int>(0);
+  bench.wait_drained();
+  auto pair = std::make_shared<int>(0);
+  bench.then_do([&bench, pair]() {
+    *pair = 12 + static_cast<int>(bench.random(4));
+    uint64_t epoch = bench.current_epoch();
+    bench.store().flip({1, kTabPair, *pair, 2}, bits_mask({7, 30}), epoch);
+    bench.store().flip({1, kTabPair, *pair, 3}, bits_mask({1}), epoch);
+    bench.store().flip({0, kTabPair, *pair, 0}, bits_mask({44}), epoch);
+    bench.store().count(0, kCorrected);
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0; });
+  bench.wait_cycles(4);
+  for (int lane = 0; lane < kLanes; lane++) {
+    auto done = std::make_shared<bool>(false);
+    bench.then_do([&bench, pair, lane, done, checks]() {
+      Word expected = bench.store().word(kTabPair, *pair);
+      indirect_read(bench, lane, kTabPair, *pair,
+                    [&bench, pair, lane, done, expected, checks](const Indirect& seen) {
+                      check_indirect(bench, seen, lane, kTabPair, *pair, expected,
+                                     lane == 0 ? 3 : 1, "pair copy 0");
+                      (*checks)++;
+                      *done = true;
+                    });
+    });
+    bench.then([done]() { return *done; });
+  }
+  bench.then_do([&bench, pair]() {
+    bench.word(kTabPair, *pair, bench.store().word(kTabPair, *pair), false);
+    bench.commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plan]() {
+    uint64_t sbe = plan->sbe_base + store_total(bench, kCorrected) - plan->store_sbe;
+    uint64_t dbe = plan->dbe_base + store_total(bench, kUncorrectable) - plan->store_dbe;
+    bench.expect_register(kRegEccSbeCount, static_cast<uint32_t>(sbe), "ECC_SBE_COUNT");
+    bench.expect_register(kRegEccDbeCount, static_cast<uint32_t>(dbe), "ECC_DBE_COUNT");
+  });
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(800);
+  bench.then_do([&bench, plan, checks]() {
+    if (plan->phases != 13) {
+      bench.fail("only " + std::to_string(plan->phases) + " of 13 phases ran");
+    }
+    if (*checks != 2) bench.fail("pair copy reads: " + std::to_string(*checks) + " of 2");
+  });
+  close_test(bench);
+}
+
+// Indirect reads of every table in both lanes, under traffic
+
+Word random_word(Bench& bench, int bits) {
+  Word word;
+  for (auto& part : word.part) part = bench.next();
+  for (int bit = bits; bit < 512; bit++) word.set(bit, 1, 0);
+  return word;
+}
+
+void test_indirect(Bench& bench) {
+  auto universe = std::make_shared<Universe>(bench);
+  auto vrfs = std::make_shared<std::vector<int>>(pick_vrfs(bench, 4));
+  auto checks = std::make_shared<int>(0);
+  auto planned = std::make_shared<int>(0);
+  bench.set_min_results(4000);
+  bench.set_rate(0.5, 16);
+
+  // Keys stay in the active VRFs, so the words of the others are free to write
+  bench.set_key_source([&bench, vrfs](int lane, Key& key) {
+    (void)lane;
+    for (auto& byte : key.header) byte = static_cast<uint8_t>(bench.next());
+    key.vrf = (*vrfs)[bench.random(vrfs->size())];
+    key.port = static_cast<int>(bench.random(kPorts));
+    key.profile = static_cast<int>(bench.random(kProfiles));
+    bench.aim(key);
+    return true;
+  });
+
+  open_test(bench, [&bench, universe, vrfs]() {
+    universe->setup();
+    for (int profile = 0; profile < kProfiles; profile++) {
+      write_profile(bench, profile, random_profile(bench, 50), false);
+    }
+    for (int port = 0; port < kPorts; port++) {
+      if (bench.chance(0.2))
+        bench.word(kTabPortBind, port,
+                   binding_word(true, static_cast<int>(bench.random(kProfiles))), false);
+    }
+    for (int vrf : *vrfs) {
+      if (bench.chance(0.3))
+        bench.word(kTabVrfBind, vrf, binding_word(true, static_cast<int>(bench.random(kProfiles))),
+                   false);
+    }
+    write_result_cfg(bench, *universe, false);
+    bench.word(kTabFrr, 0, word_of(bench.random(3)), false);
+
+    // Two banks go to the ACL before any tree is built
+    bench.builder().set_carved(1, 3, true);
+    bench.word(kTabCarve, 0, word_of(0x8), false);
+    bench.builder().set_carved(6, 1, true);
+    bench.word(kTabCarve, 5, word_of(0x2), false);
+
+    for (int vrf : *vrfs) {
+      for (int k = 0; k < 24; k++) universe->add_random_route(vrf, bench.chance(0.5));
+    }
+  });
+  bench.wait_cycles(300);
+
+  using Place = std::pair<int, int>;
+  auto any_node = [&bench, vrfs]() -> Place {
+    int vrf = (*vrfs)[bench.random(vrfs->size())];
+    bool v6 = bench.chance(0.5);
+    auto image = bench.builder().image(vrf, v6, bench.current_epoch());
+    if (!image || image->nodes.empty()) return {kTabColumn1 + 7, 0};
+    auto it = image->nodes.begin();
+    std::advance(it, bench.random(image->nodes.size()));
+    return {kTabColumn1 + it->first.first - 1, it->first.second};
+  };
+  auto below = [&bench](int table, int limit) {
+    return [&bench, table, limit]() -> Place {
+      return {table, static_cast<int>(bench.random(limit))};
+    };
+  };
+  auto active = [&bench, vrfs](int table) {
+    return [&bench, vrfs, table]() -> Place {
+      return {table, (*vrfs)[bench.random(vrfs->size())]};
+    };
+  };
+  auto fixed = [](int table, int addr) {
+    return [table, addr]() -> Place { return {table, addr}; };
+  };
+  const Geometry& geometry = bench.geometry();
+
+  // Words written before the traffic, and the register-backed tables
+  for (int lane = 0; lane < kLanes; lane++) {
+    std::vector<std::pair<std::string, std::function<Place()>>> reads = {
+        {"VRF binding", active(kTabVrfBind)},
+        {"port binding", below(kTabPortBind, kPorts)},
+        {"profile",
+         [&bench]() -> Place {
+           return {kTabProfile, static_cast<int>(4 * bench.random(kProfiles) + bench.random(3))};
+         }},
+        {"profile word 3",
+         [&bench]() -> Place {
+           return {kTabProfile, static_cast<int>(4 * bench.random(kProfiles) + 3)};
+         }},
+        {"IPv4 root", active(kTabRoot4)},
+        {"IPv6 root", active(kTabRoot6)},
+        {"tree node", any_node},
+        {"tree node", any_node},
+        {"column word never written", below(kTabColumn1 + 1, geometry.depth(kTabColumn1 + 1))},
+        {"carve map", fixed(kTabCarve, lane == 0 ? 0 : 5)},
+        {"result configuration", fixed(kTabResultCfg, 0)},
+        {"fast-reroute configuration", fixed(kTabFrr, 0)},
+        {"path list", below(kTabPath, universe->paths)},
+        {"ECMP group", below(kTabGroup, universe->groups)},
+        {"member row", below(kTabMember, geometry.depth(kTabMember))},
+        {"protected pair", below(kTabPair, geometry.depth(kTabPair))},
+        {"adjacency", below(kTabAdj, geometry.depth(kTabAdj))}};
+    for (const auto& [what, pick] : reads) {
+      expect_indirect(bench, checks, lane, pick, what);
+      (*planned)++;
+    }
+  }
+
+  // A read right after a shadow write must see it, in both lanes. Each word
+  // lies outside what keys can reach.
+  auto unused_path = [&bench, universe](int count) {
+    int free = bench.geometry().depth(kTabPath) - universe->paths - count;
+    return universe->paths + static_cast<int>(bench.random(free));
+  };
+  auto unused_vrf = [&bench, vrfs]() {
+    int vrf;
+    do {
+      vrf = static_cast<int>(bench.random(kVrfs));
+    } while (std::find(vrfs->begin(), vrfs->end(), vrf) != vrfs->end());
+    return vrf;
+  };
+  int mark = 100;
+  for (int lane = 0; lane < kLanes; lane++) {
+    std::vector<std::string> kinds = {"path list", "member rows", "column word",
+                                      "IPv4 root", "VRF binding", "path list fill"};
+    for (const auto& kind : kinds) {
+      auto target = std::make_shared<Place>();
+      mark++;
+      bench.then_do([&bench, universe, target, kind, mark, unused_path, unused_vrf]() {
+        if (kind == "path list") {
+          int addr = unused_path(1);
+          int group = static_cast<int>(bench.random(1 << 14));
+          bench.word(kTabPath, addr, path_word(bench.chance(0.5), group), false);
+          *target = {kTabPath, addr};
+        } else if (kind == "member rows") {
+          int base = universe->allocate_rows(2);
+          if (base < 0) throw std::runtime_error("test: member rows ran out");
+          std::vector<Word> rows;
+          for (int row = 0; row < 4; row++) rows.push_back(random_word(bench, 60));
+          bench.burst(kTabMember, base, rows);
+          *target = {kTabMember, base + 3};
+        } else if (kind == "column word") {
+          Block block;
+          int bank = static_cast<int>(bench.random(kBanks));
+          if (!bench.builder().reserve_run(5, bank, 4, block)) {
+            throw std::runtime_error("test: no free run in column 5");
+          }
+          int addr = block.addr + static_cast<int>(bench.random(4));
+          bench.rewrite(kTabColumn1 + 4, addr, random_word(bench, 512), false, 8);
+          bench.builder().release_later(bench.open_epoch(), block);
+          *target = {kTabColumn1 + 4, addr};
+        } else if (kind == "IPv4 root") {
+          int vrf = unused_vrf();
+          bench.rewrite(kTabRoot4, vrf, random_word(bench, 512), false, 8);
+          *target = {kTabRoot4, vrf};
+        } else if (kind == "VRF binding") {
+          int vrf = unused_vrf();
+          int profile = static_cast<int>(bench.random(kProfiles));
+          bench.word(kTabVrfBind, vrf, binding_word(true, profile), false);
+          *target = {kTabVrfBind, vrf};
+        } else {
+          int count = 64;
+          int addr = unused_path(count);
+          Word value = path_word(true, static_cast<int>(bench.random(1 << 14)));
+          for (int i = 0; i < count; i++) {
+            bench.model().set_word(bench.open_epoch(), kTabPath, addr + i, value);
+          }
+          std::vector<Beat> fill;
+          msg_fill(fill, kTabPath, addr, count, value, 1);
+          bench.queue_beats(fill);
+          *target = {kTabPath, addr + count - 1};
+        }
+        bench.mark_last(mark);
+      });
+      bench.then([&bench, mark]() { return bench.mark_cycle(mark) != 0; });
+      expect_indirect(
+          bench, checks, lane, [target]() { return *target; }, "right after a " + kind + " write");
+      (*planned)++;
+    }
+  }
+  bench.then_do([&bench]() { bench.commit(); });
+  bench.wait_completions();
+
+  // In-place writes, read once the commit's record is back
+  auto in_place = std::make_shared<std::vector<std::pair<int, int>>>();
+  bench.then_do([&bench, universe, in_place]() {
+    int profile = static_cast<int>(bench.random(kProfiles));
+    int part = static_cast<int>(bench.random(3));
+    auto words = profile_words(bench, random_profile(bench, 50));
+    bench.word(kTabProfile, profile * 4 + part, words[part], true);
+    write_result_cfg(bench, *universe, true);
+    int port = static_cast<int>(bench.random(kPorts));
+    int profile_bound = static_cast<int>(bench.random(kProfiles));
+    bench.word(kTabPortBind, port, binding_word(bench.chance(0.5), profile_bound), true);
+    bench.builder().set_carved(1, 2, true);
+    bench.word(kTabCarve, 0, word_of(0xC), true);
+    bench.word(kTabFrr, 0, word_of(bench.random(3)), true);
+    int adjacency = static_cast<int>(bench.random(universe->adjacencies));
+    bench.word(kTabAdj, adjacency, word_of(bench.next()), true);
+    int pair = static_cast<int>(bench.random(universe->pairs));
+    bench.word(kTabPair, pair, universe->random_pair(), true);
+    *in_place = {{kTabProfile, profile * 4 + part}, {kTabResultCfg, 0}, {kTabPortBind, port},
+                 {kTabCarve, 0}, {kTabFrr, 0}, {kTabAdj, adjacency}, {kTabPair, pair}};
+    bench.commit();
+  });
+  bench.wait_completions();
+  for (int lane = 0; lane < kLanes; lane++) {
+    for (int i = 0; i < 7; i++) {
+      expect_indirect(bench, checks, lane, [in_place, i]() { return (*in_place)[i]; },
+                      "after an in-place write");
+      (*planned)++;
+    }
+  }
+
+  // A request written while one is busy is ignored. The first request reads
+  // the last word of a long fill, so it waits behind the fill.
+  for (int lane = 0; lane < kLanes; lane++) {
+    auto block = std::make_shared<Block>();
+    auto value = std::make_shared<Word>();
+    auto busy = std::make_shared<int>(-1);
+    auto done = std::make_shared<bool>(false);
+    int fill_mark = 200 + lane;
+    int words = bench.geometry().column_rows(8) / 2;
+    bench.then_do([&bench, block, value, fill_mark, words]() {
+      int bank = static_cast<int>(bench.random(kBanks));
+      if (!bench.builder().reserve_run(8, bank, words, *block)) {
+        throw std::runtime_error("test: no free run in column 8");
+      }
+      *value = random_word(bench, 512);
+      std::vector<Beat> fill;
+      msg_fill(fill, kTabColumn1 + 7, block->addr, words, *value, 8);
+      bench.queue_beats(fill);
+      bench.mark_last(fill_mark);
+      bench.builder().release_later(bench.open_epoch(), *block);
+    });
+    bench.then([&bench, fill_mark]() { return bench.mark_cycle(fill_mark) != 0; });
+    bench.then_do([&bench, lane, block, value, busy, done, checks, words]() {
+      int addr = block->addr + words - 1;
+      bench.axi_write(kRegIndCtrl, indirect_request(lane, kTabColumn1 + 7, addr));
+      bench.axi_read(kRegIndCtrl, [busy](uint32_t ctrl) { *busy = static_cast<int>(ctrl >> 31); });
+      bench.axi_write(kRegIndCtrl, indirect_request(1 - lane, kTabAdj, 0));
+      indirect_collect(bench,
+                       [&bench, lane, addr, value, busy, done, checks](const Indirect& seen) {
+                         if (*busy != 1) {
+                           bench.fail("IND_CTRL not busy while the read waits behind a fill, so "
+                                      "the ignored second request could not be tested");
+                         }
+                         check_indirect(bench, seen, lane, kTabColumn1 + 7, addr, *value, 1,
+                                        "behind a fill, with a second request while busy");
+                         (*checks)++;
+                         *done = true;
+                       },
+                       4000);
+    });
+    bench.then([done]() { return *done; });
+    bench.wait_cycles(100);
+    bench.then_do([&bench, lane, block, words]() {
+      uint32_t request = indirect_request(lane, kTabColumn1 + 7, block->addr + words - 1);
+      bench.expect_register(kRegIndCtrl, request & 0x7FFFFFFF, "IND_CTRL after an ignored request");
+      bench.commit();
+    });
+    bench.wait_completions();
+    (*planned)++;
+  }
+
+  bench.wait_cycles(300);
+  bench.then_do([&bench, checks, planned]() {
+    bench.log("indirect reads checked " + std::to_string(*checks));
+    if (*checks != *planned) {
+      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
+                 std::to_string(*planned));
+    }
+  });
+  close_test(bench);
+}
+
+// Liveness events on every cycle, many of them on the bits the pairs name
+
+void test_live(Bench& bench) {
+  auto universe = std::make_shared<Universe>(bench);
+  auto vrfs = std::make_shared<std::vector<int>>(pick_vrfs(bench, 12));
+  bench.set_active_vrfs(*vrfs);
+  bench.set_min_results(8000);
+  bench.set_rate(0.8, 32);
+  bench.set_backpressure(0.9, 8);
+  bench.set_live_rate(1.0);
+  open_test(bench, [&bench, universe, vrfs]() {
+    universe->setup();
+    for (int profile = 0; profile < kProfiles; profile++) {
+      write_profile(bench, profile, random_profile(bench, 50), false);
+    }
+    write_result_cfg(bench, *universe, false);
+    bench.word(kTabFrr, 0, word_of(1), false);
+    for (int vrf : *vrfs) {
+      for (int k = 0; k < 20; k++) universe->add_random_route(vrf, bench.chance(0.5));
+    }
+  });
+  bench.then_do([&bench, universe]() {
+    std::vector<int> bits;
+    for (int pair = 0; pair < universe->pairs; pair++) {
+      Word word = bench.store().word(kTabPair, pair);
+      bits.push_back(static_cast<int>(word.get(0, 12)));
+      bits.push_back(static_cast<int>(word.get(27, 12)));
+    }
+    bench.set_live_targets(bits);
+  });
+
+  // Every both-down policy, and table changes, while the events go on
+  for (int round = 0; round < 12; round++) {
+    bench.wait_cycles(500 + static_cast<int>(bench.random(400)));
+    bench.then_do([&bench, universe, vrfs, round]() {
+      if (round % 3 == 0) bench.word(kTabFrr, 0, word_of(round / 3 % 3), true);
+      random_round(bench, *universe, *vrfs);
+    });
+  }
+  bench.wait_cycles(500);
+  bench.then_do([&bench]() {
+    uint64_t cycles = bench.now() - bench.init_cycle();
+    bench.log("liveness events accepted " + std::to_string(bench.live_accepted()) + " in " +
+              std::to_string(cycles) + " cycles since init done");
+    if (bench.live_accepted() + 2 < cycles) {
+      bench.fail("liveness port took " + std::to_string(bench.live_accepted()) + " events in " +
+                 std::to_string(cycles) + " cycles, not one per cycle");
+    }
+  });
+  close_test(bench);
+}
+
+// Carve map: a bank without nodes, then a bank with nodes of one tree
+
+void test_carve(Bench& bench) {
+  auto universe = std::make_shared<Universe>(bench);
+  auto vrfs = std::make_shared<std::vector<int>>(std::vector<int>{11, 2000});
+  auto carve = std::make_shared<std::array<int, kColumns>>();
+  auto target = std::make_shared<std::pair<int, int>>(0, 0);
+  auto before = std::make_shared<uint64_t>(0);
+  auto spare = std::make_shared<int>(static_cast<int>(bench.random(kBanks)));
+  carve->fill(0);
+  bench.set_min_results(6000);
+  bench.set_rate(0.7, 16);
+  bench.set_key_source([&bench, vrfs](int lane, Key& key) {
+    (void)lane;
+    for (auto& byte : key.header) byte = static_cast<uint8_t>(bench.next());
+    key.vrf = (*vrfs)[bench.random(vrfs->size())];
+    key.port = static_cast<int>(bench.random(kPorts));
+    key.profile = static_cast<int>(bench.random(2));
+    bench.aim(key);
+    return true;
+  });
+  open_test(bench, [&bench, universe, vrfs, spare]() {
+    universe->setup();
+    write_profile(bench, 0, {true, false, 16, {kSrcLpm, 0, 0}}, false);
+    write_profile(bench, 1, {true, true, 8, {kSrcLpm, 0, 0}}, false);
+    bench.word(kTabResultCfg, 0, result_cfg_word(0, 0, 4, 0), false);
+
+    // The builder round-robins blocks over the banks, so one bank of column 8
+    // is kept free of nodes to be given away later
+    bench.builder().set_carved(8, *spare, true);
+    for (int vrf : *vrfs) {
+      for (int k = 0; k < 60; k++) universe->add_random_route(vrf, false);
+      for (int k = 0; k < 20; k++) universe->add_random_route(vrf, true);
+    }
+  });
+  bench.wait_cycles(600);
+
+  // Banks in use: column and bank to the trees with nodes there
+  auto owners = [&bench, vrfs]() {
+    std::map<std::pair<int, int>, std::set<int>> found;
+    for (int vrf : *vrfs) {
+      for (int v6 = 0; v6 < 2; v6++) {
+        auto image = bench.builder().image(vrf, v6 != 0, bench.current_epoch());
+        if (!image) continue;
+        for (const auto& [place, word] : image->nodes) {
+          int bank = place.second >> bench.geometry().column_row_bits(place.first);
+          found[{place.first, bank}].insert(vrf);
+        }
+      }
+    }
+    return found;
+  };
+
+  // A bank that holds no node changes nothing, also across a rebuild
+  bench.then_do([&bench, owners, carve, spare]() {
+    const int column = 8;
+    int bank = *spare;
+    if (owners().count({column, bank}) || bench.builder().column_space(column).bank_words(bank)) {
+      throw std::runtime_error("test: the spare bank holds nodes");
+    }
+    if (bench.builder().column_space(column).used_words() == 0) {
+      throw std::runtime_error("test: no tree reaches column 8");
+    }
+    bench.log("carve: column " + std::to_string(column) + " bank " + std::to_string(bank) +
+              " holds no node");
+    (*carve)[column - 1] |= 1 << bank;
+    bench.word(kTabCarve, column - 1, word_of((*carve)[column - 1]), true);
+    bench.commit();
+  });
+  bench.wait_cycles(1200);
+  bench.then_do([&bench, universe, vrfs]() {
+    for (int vrf : *vrfs) {
+      universe->add_random_route(vrf, false);
+      universe->add_random_route(vrf, true);
+    }
+    bench.commit();
+  });
+  bench.wait_cycles(1200);
+
+  // A bank with nodes of one VRF: its walks now miss
+  bench.then_do([&bench, owners, carve, target, before]() {
+    auto used = owners();
+    bool found = false;
+    for (const auto& [place, trees] : used) {
+      if (trees.size() != 1 || ((*carve)[place.first - 1] >> place.second) & 1) continue;
+      if (!found || place.first > target->first) *target = place;
+      found = true;
+    }
+    if (!found) throw std::runtime_error("test: no bank holds the nodes of exactly one VRF");
+    bench.log("carve: column " + std::to_string(target->first) + " bank " +
+              std::to_string(target->second) + " holds nodes of one VRF");
+    bench.builder().set_carved(target->first, target->second, true);
+    (*carve)[target->first - 1] |= 1 << target->second;
+    bench.word(kTabCarve, target->first - 1, word_of((*carve)[target->first - 1]), true);
+    bench.commit();
+    *before = bench.carved_walks();
+  });
+  bench.wait_cycles(1500);
+
+  // Given back, the same walks hit again
+  bench.then_do([&bench, carve, target, before]() {
+    uint64_t carved = bench.carved_walks() - *before;
+    bench.log("carve: " + std::to_string(carved) + " walks ended in the carved bank");
+    if (carved < 50) {
+      bench.fail("carve: only " + std::to_string(carved) + " walks reached the carved bank");
+    }
+    bench.builder().set_carved(target->first, target->second, false);
+    (*carve)[target->first - 1] &= ~(1 << target->second);
+    bench.word(kTabCarve, target->first - 1, word_of((*carve)[target->first - 1]), true);
+    bench.commit();
+    *before = bench.bank_visits(target->first, target->second);
+  });
+  bench.wait_cycles(1500);
+  bench.then_do([&bench, target, before]() {
+    uint64_t visits = bench.bank_visits(target->first, target->second) - *before;
+    bench.log("carve: " + std::to_string(visits) + " walks read the bank once given back");
+    if (visits < 50) {
+      bench.fail("carve: only " + std::to_string(visits) +
+                 " walks read the bank after it was given back");
+    }
+  });
   close_test(bench);
 }
 
@@ -1112,6 +2319,10 @@ void run_test(Bench& bench, const std::string& name) {
   if (name == "upd_malformed") return test_malformed(bench);
   if (name == "rate") return test_rate(bench);
   if (name == "capacity") return test_capacity(bench);
+  if (name == "ecc") return test_ecc(bench);
+  if (name == "indirect") return test_indirect(bench);
+  if (name == "live") return test_live(bench);
+  if (name == "carve") return test_carve(bench);
   throw std::runtime_error("no test named " + name);
 }
 

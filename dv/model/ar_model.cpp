@@ -144,6 +144,7 @@ void Model::reset() {
   next_epoch_ = 1;
   round_robin_.fill(0);
   default_answers_.fill(0);
+  punts_.fill(0);
 }
 
 void Model::check_open(uint64_t epoch) const {
@@ -230,7 +231,8 @@ std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
 
 // Lookup
 
-Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int source) const {
+Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int source,
+                       Reads& reads) const {
   Answer answer;
   answer.source = source;
   answer.path = path;
@@ -240,12 +242,14 @@ Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int sou
   }
 
   uint32_t entry = state.path[path];
+  reads.fib.push_back({kTabPath, path});
   if (!((entry >> 14) & 1)) {
     answer.reason = kRsBadPath;
     return answer;
   }
 
   uint32_t group = state.group[entry & 0x3FFF];
+  reads.fib.push_back({kTabGroup, static_cast<int>(entry & 0x3FFF)});
   if (!((group >> 17) & 1)) {
     answer.reason = kRsBadGroup;
     return answer;
@@ -260,11 +264,17 @@ Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int sou
     throw std::runtime_error("model: member row " + std::to_string(row) + " past the table");
   }
   uint64_t slots = state.member[row];
+  reads.fib.push_back({kTabMember, row});
   int first = (hash >> 7) & 3;
   int chosen = -1;
-  for (int k = 0; k < 4 && chosen < 0; k++) {
+  for (int k = 0; k < 4; k++) {
     int slot = (first + k) & 3;
-    if ((slots >> (15 * slot + 14)) & 1) chosen = slot;
+    if (!((slots >> (15 * slot + 14)) & 1)) continue;
+    if (chosen < 0) {
+      chosen = slot;
+    } else {
+      reads.other_pairs.push_back(static_cast<int>((slots >> (15 * slot)) & 0x3FFF));
+    }
   }
   if (chosen < 0) {
     answer.reason = kRsBadMember;
@@ -273,6 +283,8 @@ Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int sou
 
   int pair = (slots >> (15 * chosen)) & 0x3FFF;
   int primary = (state.pair[pair] >> 12) & 0x3FFF;
+  reads.fib.push_back({kTabPair, pair});
+  reads.fib.push_back({kTabAdj, primary});
   answer.status = kStForward;
   answer.reason = kRsNone;
   answer.adj_index = primary;
@@ -287,7 +299,25 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
     throw std::runtime_error("model: no table state for epoch " + std::to_string(epoch));
   }
   const TableState& state = *found->second;
+  Reads reads;
+  bool round_robin = false;
+  Answer answer = answer_of(state, key, epoch, lane, reads, round_robin);
 
+  // An uncorrectable read overrides everything and leaves the default unit alone
+  if (hooks_.punt && hooks_.punt(lane, key, reads, state, epoch)) {
+    punts_[lane]++;
+    Answer punt;
+    punt.status = kStPunt;
+    punt.reason = kRsEccError;
+    return punt;
+  }
+  if (answer.source == kSrcDefault) default_answers_[lane]++;
+  if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
+  return answer;
+}
+
+Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
+                        Reads& reads, bool& round_robin) const {
   // Profile choice
   int profile = key.profile & 0xF;
   uint32_t vrf_binding = state.vrf_bind[key.vrf];
@@ -323,11 +353,15 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
       int index = offset + i;
       addr = (addr << 8) | (index < kHeaderBytes ? key.header[index] : 0);
     }
+    reads.lpm = true;
+    reads.v6 = v6;
+    reads.addr = addr;
     auto routes = state.routes.find(std::make_pair(key.vrf, v6 ? 1 : 0));
     if (routes != state.routes.end()) {
       uint32_t result;
       if (routes->second->lookup(addr, result)) lpm_result = result;
     }
+    if (hooks_.lpm_miss && hooks_.lpm_miss(key, reads, state, epoch)) lpm_result = 0;
   }
 
   // Merge, where only the LPM can decide in this release
@@ -340,7 +374,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
     answer.source = kSrcLpm;
     uint32_t value = result_value(lpm_result);
     switch (result_kind(lpm_result)) {
-      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm);
+      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads);
       case kKindDrop:
         answer.status = kStDrop;
         answer.reason = kRsRouteDrop;
@@ -354,7 +388,6 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
   }
 
   // Default unit
-  default_answers_[lane]++;
   uint32_t config = state.result_cfg;
   int mode = config & 3;
   int queue_base = (config >> 2) & 0xF;
@@ -373,11 +406,11 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
     case 1:
       answer.status = kStCpu;
       answer.queue = queue_base | (round_robin_[lane] & queue_mask);
-      round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
+      round_robin = true;
       break;
     case 2:
       switch (result_kind(action)) {
-        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault);
+        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads);
         case kKindReceive:
           answer.status = kStCpu;
           answer.queue = result_value(action) & 0xF;

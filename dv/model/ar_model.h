@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -90,6 +91,23 @@ struct TableState {
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
 };
 
+// Table words a key reads, apart from its VRF binding and both root words,
+// which every key reads. The column nodes of the walk come from the builder.
+struct Reads {
+  bool lpm = false;
+  bool v6 = false;
+  u128 addr = 0;
+  std::vector<std::pair<int, int>> fib;  // table and address, in walk order
+  std::vector<int> other_pairs;          // pairs of the other valid candidate slots
+};
+
+// Answers from outside the model, which never sees node images: whether the
+// LPM walk ends early in a carved bank, and whether a read is uncorrectable
+struct Hooks {
+  std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
+  std::function<bool(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
+};
+
 class Model {
  public:
   explicit Model(int shift);
@@ -112,6 +130,8 @@ class Model {
 
   Answer lookup(int lane, const Key& key, uint64_t epoch);
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
+  uint64_t punts(int lane) const { return punts_[lane]; }
+  void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
 
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
@@ -120,7 +140,10 @@ class Model {
  private:
   void check_open(uint64_t epoch) const;
   RouteSet& own_routes(int vrf, bool v6);
-  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source) const;
+  Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
+                   bool& round_robin) const;
+  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
+                  Reads& reads) const;
 
   Geometry geometry_;
   TableState pending_;
@@ -129,6 +152,8 @@ class Model {
   uint64_t next_epoch_ = 1;
   std::array<int, kLanes> round_robin_{};
   std::array<uint64_t, kLanes> default_answers_{};
+  std::array<uint64_t, kLanes> punts_{};
+  Hooks hooks_;
 };
 
 }  // namespace ar

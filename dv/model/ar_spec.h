@@ -93,6 +93,14 @@ enum Register : uint32_t {
   kRegUpdErrCode = 0x034,
   kRegUpdErrHdrLo = 0x038,
   kRegUpdErrHdrHi = 0x03C,
+  kRegEccSbeCount = 0x040,
+  kRegEccDbeCount = 0x044,
+  kRegEccLog = 0x048,
+  kRegKickBound = 0x050,
+  kRegScrubInterval = 0x054,
+  kRegIndCtrl = 0x060,
+  kRegIndStatus = 0x064,
+  kRegIndData = 0x080,
   kRegLaneCounters = 0x100
 };
 

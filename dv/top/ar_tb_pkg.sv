@@ -70,6 +70,16 @@ package ar_tb_pkg;
     output bit state
   );
 
+  import "DPI-C" function bit ar_tb_flip(
+    output int ram,
+    output int lane,
+    output int copy,
+    output int column,
+    output int bank,
+    output int row,
+    output bit [511:0] mask
+  );
+
   import "DPI-C" function bit ar_tb_axi_next(
     output bit write,
     output bit [11:0] addr,

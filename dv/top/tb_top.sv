@@ -10,6 +10,17 @@ module tb_top;
 
   localparam int unsigned TableShift = `AR_TABLE_SHIFT;
 
+  // RAM codes of the harness's flip requests
+  localparam int FlipVrfBind = 0;
+  localparam int FlipRoot4 = 1;
+  localparam int FlipRoot6 = 2;
+  localparam int FlipPath = 3;
+  localparam int FlipGroup = 4;
+  localparam int FlipMember = 5;
+  localparam int FlipAdj = 6;
+  localparam int FlipPair = 7;
+  localparam int FlipBank = 8;
+
   typedef enum logic [1:0] {
     AxiIdle,
     AxiRead,
@@ -78,6 +89,15 @@ module tb_top;
 
   axi_state_e                                   axi_state;
   logic                                         reset_seen;
+
+  logic                                         flip_valid;
+  int                                           flip_ram;
+  int                                           flip_lane;
+  int                                           flip_copy;
+  int                                           flip_column;
+  int                                           flip_bank;
+  int                                           flip_row;
+  logic       [        511:0]                   flip_mask;
 
   ar_top #(
       .TABLE_SHIFT(TableShift)
@@ -174,6 +194,7 @@ module tb_top;
     s_axil_rready = 1'b0;
     axi_state = AxiIdle;
     reset_seen = 1'b0;
+    flip_valid = 1'b0;
     ar_tb_start(test_name, seed, TableShift);
   end
 
@@ -196,6 +217,13 @@ module tb_top;
     bit write;
     bit [11:0] addr;
     bit [31:0] wdata;
+    int ram;
+    int target_lane;
+    int copy;
+    int column;
+    int bank;
+    int row;
+    bit [511:0] mask;
 
     // Results, sampled before this edge updates them
     unknown = 0;
@@ -313,6 +341,16 @@ module tb_top;
     end
     axi_state <= axi_next;
 
+    // Next flip request
+    flip_valid <= ar_tb_flip(ram, target_lane, copy, column, bank, row, mask);
+    flip_ram <= ram;
+    flip_lane <= target_lane;
+    flip_copy <= copy;
+    flip_column <= column;
+    flip_bank <= bank;
+    flip_row <= row;
+    flip_mask <= mask;
+
     if (finish) begin
       if (failed) begin
         $display("TEST FAILED");
@@ -323,4 +361,46 @@ module tb_top;
       $finish;
     end
   end
+
+  // Fault injection on the falling edge, away from the RAM models' writes.
+  // The mask is cut or zero-extended to each RAM's stored width, which is
+  // safe because the harness sets data bits only.
+  // verilator lint_off WIDTH
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_flip
+    always @(negedge clk) begin
+      if (flip_valid && flip_lane == lane) begin
+        case (flip_ram)
+          FlipVrfBind: u_dut.g_lane[lane].u_table_mem.u_vrf_bind.u_ram.flip(flip_row, flip_mask);
+          FlipRoot4: u_dut.g_lane[lane].u_table_mem.u_root4.u_ram.flip(flip_row, flip_mask);
+          FlipRoot6: u_dut.g_lane[lane].u_table_mem.u_root6.u_ram.flip(flip_row, flip_mask);
+          FlipPath: u_dut.g_lane[lane].u_table_mem.u_path.u_ram.flip(flip_row, flip_mask);
+          FlipGroup: u_dut.g_lane[lane].u_table_mem.u_group.u_ram.flip(flip_row, flip_mask);
+          FlipMember: u_dut.g_lane[lane].u_table_mem.u_member.u_ram.flip(flip_row, flip_mask);
+          FlipAdj: u_dut.g_lane[lane].u_table_mem.u_adj.u_ram.flip(flip_row, flip_mask);
+          default: ;
+        endcase
+      end
+    end
+
+    for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
+      always @(negedge clk) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
+          u_dut.g_lane[lane].u_table_mem.g_pair[copy].u_pair.u_ram.flip(flip_row, flip_mask);
+        end
+      end
+    end
+
+    for (genvar column = 0; column < NUM_COLS; column++) begin : g_col
+      for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+        always @(negedge clk) begin
+          if (flip_valid && flip_lane == lane && flip_ram == FlipBank && flip_column == column &&
+              flip_bank == bank) begin
+            u_dut.g_lane[lane].u_table_mem.g_col[column].g_bank[bank].u_bank.u_ram.flip(flip_row,
+                                                                                        flip_mask);
+          end
+        end
+      end
+    end
+  end
+  // verilator lint_on WIDTH
 endmodule

@@ -1,7 +1,7 @@
 # Top-level tests of ar_top against the reference model
 
 TOP_TESTS := smoke random reset upd_commit16 upd_adjacent upd_b2b upd_repoint upd_shrink \
-  upd_malformed rate
+  upd_malformed rate ecc indirect live carve
 TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
@@ -28,6 +28,9 @@ top_capacity_CXX := $(TOP_CXX)
 top_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
 top_capacity_PLUSARGS := +test=capacity
 CAPACITY_TIMEOUT ?= 14400
+# For a Verilator run by name, make TESTS=top_capacity test-verilator
+top_capacity_SEEDS := 1
+top_capacity_TIMEOUT = $(CAPACITY_TIMEOUT)
 CAPACITY_DIR = $(BUILD)/top_capacity/sim
 
 .PHONY: capacity
