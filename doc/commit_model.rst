@@ -256,9 +256,9 @@ Counterexamples
 
 Both counterexamples came from the protocol as first stated, in which the
 barrier looked at the pending registers alone and wave writes were delivered
-through them. Each becomes a directed top-level test. Neither the idle-lane
-round of ``top_upd_b2b`` nor ``top_upd_behind_wave`` below is in the
-testbench yet.
+through them. Each became a directed top-level test, the idle-lane round of
+``top_upd_b2b`` and ``top_upd_behind_wave`` below, and both pass on the
+design.
 
 **Back-to-back commits.** Commit 1 with one write to RAM 1 is pushed in cycle
 1, loaded in cycle 2, and its wave starts in cycle 3 with the write due in

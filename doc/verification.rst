@@ -60,7 +60,20 @@ Top-level tests
      - Two and three adjacent commits on a sparse key stream (review finding
        R1)
    * - ``top_upd_b2b``
-     - Back-to-back one-write commits under a burst (R1)
+     - Back-to-back one-write commits under a burst (R1), then two to four
+       such commits to distinct adjacencies on lanes that carry no key, and
+       again under a sparse key stream. Every written adjacency is read back
+       in both lanes once its completion record is in (commit protocol
+       model, first counterexample).
+   * - ``top_upd_behind_wave``
+     - 40 commits of one in-place adjacency write under sparse keys, each
+       followed at once by a shadow write to an adjacency that no pair names
+       and an indirect read of the committed entry, first in one lane and
+       then in the other. The first read must be written while the wave is
+       in flight (within 40 cycles of the commit's last beat, as the
+       adjacency is read at stage 48) in at least 30 of the 40 commits, and
+       every read must return the committed word (commit protocol model,
+       second counterexample).
    * - ``top_upd_repoint``
      - A path-list entry repointed while both lanes look up every prefix that
        uses it
@@ -169,6 +182,10 @@ today nothing counts them.
      - ``top_ecc``
    * - An indirect read right after a shadow write
      - ``top_indirect``
+   * - An indirect read queued behind a wave's write to the same RAM
+     - ``top_upd_behind_wave``
+   * - One-write commits back to back on lanes with no key
+     - ``top_upd_b2b``
    * - A walk that reaches a carved bank
      - ``top_carve``
    * - A liveness event accepted on every cycle

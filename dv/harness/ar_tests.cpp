@@ -628,6 +628,9 @@ void test_adjacent(Bench& bench) {
   close_test(bench);
 }
 
+void expect_indirect(Bench& bench, std::shared_ptr<int> checks, int lane,
+                     std::function<std::pair<int, int>()> pick, const std::string& what);
+
 void test_b2b(Bench& bench) {
   auto universe = std::make_shared<Universe>(bench);
   auto focus = std::make_shared<Focus>();
@@ -648,7 +651,66 @@ void test_b2b(Bench& bench) {
       }
     });
   }
+
+  // Idle lanes, then sparse keys: two to four one-write commits back to
+  // back, each to its own adjacency, read back in both lanes afterwards
+  auto checks = std::make_shared<int>(0);
+  auto planned = std::make_shared<int>(0);
+  for (int round = 0; round < 8; round++) {
+    bool idle = round < 4;
+    int commits = 2 + static_cast<int>(bench.random(3));
+    auto entries = std::make_shared<std::vector<int>>();
+    if (idle) {
+      bench.then_do([&bench]() { bench.set_keys(false); });
+      bench.then([&bench]() { return bench.keys_idle(); });
+    } else if (round == 4) {
+      bench.then_do([&bench]() {
+        bench.set_rate(0.05, 2);
+        bench.set_keys(true);
+      });
+    }
+    bench.wait_cycles(20 + static_cast<int>(bench.random(60)));
+    bench.then_do([&bench, entries, commits]() {
+      std::vector<int> order(16);
+      for (int i = 0; i < 16; i++) order[i] = i;
+      std::shuffle(order.begin(), order.end(), bench.rng());
+      for (int commit = 0; commit < commits; commit++) {
+        int entry = order[commit];
+        Word value;
+        do {
+          value = word_of(bench.next());
+        } while (value == bench.store().word(kTabAdj, entry));
+        bench.word(kTabAdj, entry, value, true);
+        bench.commit();
+        entries->push_back(entry);
+      }
+    });
+    bench.wait_completions();
+    for (int lane = 0; lane < kLanes; lane++) {
+      for (int i = 0; i < commits; i++) {
+        expect_indirect(
+            bench, checks, lane, [entries, i]() { return std::make_pair(kTabAdj, (*entries)[i]); },
+            idle ? "after back-to-back commits on idle lanes"
+                 : "after back-to-back commits under sparse keys");
+        (*planned)++;
+      }
+    }
+    if (idle) {
+      bench.then_do([&bench]() {
+        bench.set_rate(0.5, 16);
+        bench.set_keys(true);
+      });
+      bench.wait_cycles(300);
+    }
+  }
   bench.wait_cycles(600);
+  bench.then_do([&bench, checks, planned]() {
+    bench.log("indirect reads checked " + std::to_string(*checks));
+    if (*checks != *planned) {
+      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
+                 std::to_string(*planned));
+    }
+  });
   close_test(bench);
 }
 
@@ -2129,6 +2191,107 @@ void test_indirect(Bench& bench) {
   close_test(bench);
 }
 
+// Commits of one adjacency write, each followed at once by a shadow write to
+// an adjacency no pair names and an indirect read of the committed entry
+
+void test_behind_wave(Bench& bench) {
+  auto universe = std::make_shared<Universe>(bench);
+  auto focus = std::make_shared<Focus>();
+  auto spare = std::make_shared<std::vector<int>>();
+  auto checks = std::make_shared<int>(0);
+  auto racing = std::make_shared<int>(0);
+  auto latest = std::make_shared<uint64_t>(0);
+  const int rounds = 40;
+  bench.set_min_results(3000);
+  bench.set_rate(0.2, 4);
+  bench.set_key_source(focus_source(bench, focus));
+  open_test(bench, [&bench, universe, focus]() {
+    focus_tables(bench, *universe, *focus, 3, 16);
+    bench.word(kTabPath, 3, path_word(true, 1), false);
+    universe->write_group(1, 2, 1.0, false);
+  });
+
+  // Adjacencies above 15 that no pair names as primary or backup
+  bench.then_do([&bench, universe, spare]() {
+    std::set<int> named;
+    for (int pair = 0; pair < universe->pairs; pair++) {
+      Word word = bench.store().word(kTabPair, pair);
+      named.insert(static_cast<int>(word.get(12, 14)));
+      named.insert(static_cast<int>(word.get(39, 14)));
+    }
+    for (int entry = 16; entry < universe->adjacencies; entry++) {
+      if (!named.count(entry)) spare->push_back(entry);
+    }
+    if (spare->empty()) throw std::runtime_error("test: every adjacency is named by a pair");
+  });
+
+  for (int round = 0; round < rounds; round++) {
+    int first = round & 1;
+    int commit_mark = 1000 + 2 * round;
+    int shadow_mark = commit_mark + 1;
+    auto entry = std::make_shared<int>(0);
+    auto value = std::make_shared<Word>();
+    bench.wait_cycles(60 + static_cast<int>(bench.random(300)));
+    bench.then_do([&bench, spare, entry, value, commit_mark, shadow_mark]() {
+      *entry = static_cast<int>(bench.random(16));
+      do {
+        *value = word_of(bench.next());
+      } while (*value == bench.store().word(kTabAdj, *entry));
+      bench.word(kTabAdj, *entry, *value, true);
+      bench.commit();
+      bench.mark_last(commit_mark);
+      int shadow = (*spare)[bench.random(spare->size())];
+      bench.word(kTabAdj, shadow, word_of(bench.next()), false);
+      bench.mark_last(shadow_mark);
+    });
+    bench.then([&bench, shadow_mark]() { return bench.mark_cycle(shadow_mark) != 0; });
+
+    for (int turn = 0; turn < kLanes; turn++) {
+      int lane = turn == 0 ? first : 1 - first;
+      auto done = std::make_shared<bool>(false);
+      bench.then_do([&bench, checks, racing, latest, entry, value, done, lane, turn,
+                     commit_mark]() {
+        bench.axi_write(kRegIndCtrl, indirect_request(lane, kTabAdj, *entry),
+                        [&bench, racing, latest, turn, commit_mark](uint32_t) {
+                          if (turn != 0) return;
+                          // A request written within 40 cycles of the commit's
+                          // last beat is queued before the wave's adjacency
+                          // write, which lands at stage 48 or later.
+                          uint64_t delay = bench.now() - bench.mark_cycle(commit_mark);
+                          *latest = std::max(*latest, delay);
+                          if (delay <= 40) (*racing)++;
+                        });
+        indirect_collect(
+            bench,
+            [&bench, checks, entry, value, done, lane, turn](const Indirect& seen) {
+              check_indirect(bench, seen, lane, kTabAdj, *entry, *value, 1,
+                             turn == 0 ? "right behind the wave" : "after the wave");
+              (*checks)++;
+              *done = true;
+            },
+            4000);
+      });
+      bench.then([done]() { return *done; });
+    }
+  }
+
+  bench.wait_cycles(400);
+  bench.then_do([&bench, checks, racing, latest, rounds]() {
+    bench.log("indirect reads checked " + std::to_string(*checks) + ", " +
+              std::to_string(*racing) + " written while the wave was in flight, at most " +
+              std::to_string(*latest) + " cycles after the commit");
+    if (*checks != kLanes * rounds) {
+      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
+                 std::to_string(kLanes * rounds));
+    }
+    if (*racing < rounds * 3 / 4) {
+      bench.fail("only " + std::to_string(*racing) + " of " + std::to_string(rounds) +
+                 " reads were written while the wave was in flight");
+    }
+  });
+  close_test(bench);
+}
+
 // Liveness events on every cycle, many of them on the bits the pairs name
 
 void test_live(Bench& bench) {
@@ -2314,6 +2477,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (name == "upd_commit16") return test_commit16(bench);
   if (name == "upd_adjacent") return test_adjacent(bench);
   if (name == "upd_b2b") return test_b2b(bench);
+  if (name == "upd_behind_wave") return test_behind_wave(bench);
   if (name == "upd_repoint") return test_repoint(bench);
   if (name == "upd_shrink") return test_shrink(bench);
   if (name == "upd_malformed") return test_malformed(bench);

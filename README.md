@@ -94,7 +94,7 @@ Every figure below was measured on this tree with the target named beside it.
 | Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.763 writes per bank per cycle (target 0.25) |
 | IPv4 node burst fed by the update stream | `make test` (`top_rate`) | 0.242 node writes per cycle |
 | IPv6 node burst fed by the update stream | `make test` (`top_rate`) | 0.123 node writes per cycle |
-| LPM capacity at full size, one VRF | `make capacity` | 131,072 IPv4 prefixes (230,009 intervals, tree height 5), then 32,768 IPv6 prefixes (65,537 intervals, height 8), 591,090 results checked |
+| LPM capacity at full size, one VRF | `make capacity` | 131,072 IPv4 prefixes (230,009 intervals, tree height 5), 0.0.0.0/0 added and removed in one commit each with two full trees in the columns (column 8 peak 57,504 of 65,536 words), then 32,768 IPv6 prefixes (65,537 intervals, height 8), about 1.51M results checked, 92 s |
 | Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +126 ps by the synthesis estimate, 845,449 cells, 9.62 mm2 (9.49 mm2 macros) |
 | Mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent |
 
@@ -114,4 +114,3 @@ Details are in `doc/timing.rst` and `doc/verification.rst`.
 | Place and route, equivalence check, netlist simulation | Not run. They belong to a release (`make pnr` is not written yet). |
 | Coverage and formal in CI | The coverage target is not written. `make formal` runs outside CI. |
 | Second-review cases S1, S2, S4 and S5 | Rules are in the specification, but their units are not built (`doc/design_review.rst`). |
-| Carve map at the top level | Exercised only in the table memory's unit test. |
