@@ -59,19 +59,19 @@ The whole design, from ``make synth``:
    * - Figure
      - Value
    * - Cells
-     - 845,449, of which 4,004 are macros
+     - 841,562, of which 4,004 are macros
    * - Registers
-     - 200,088
+     - 202,444
    * - Area
-     - 9,619,891 um2, of which the macros take 9,493,276 um2 and the
-       standard cells 126,615 um2
+     - 9,619,823 um2, of which the macros take 9,493,276 um2 and the
+       standard cells 126,547 um2
    * - Macros
      - 2,544 fakeram7_2048x39, 1,376 fakeram_256x64, 32 fakeram_512x8,
        24 fakeregfile_128x64, 28 fakeregfile_32x46
    * - Setup slack
-     - +126 ps by the layout estimate, so the clock is met
+     - +134 ps by the layout estimate, so the clock is met
    * - Latest path
-     - search column 4 of lane 1, from the bank select of the LPM read
+     - search column 2 of lane 1, from the segment select of the LPM read
        port to the next column address
 
 Each unit, from ``make synth-units``. The slack is that of the worst path
@@ -87,86 +87,92 @@ ending in the unit. Cells include the unit's macros.
      - Slack (ps)
      - Worst path (start to end)
    * - ``g_lane[0].u_lane_ctrl``
-     - 17,864
+     - 17,969
      - 5,016
-     - +85
+     - +194
      - ``stamp_now`` to the context FIFO write
    * - ``g_lane[0].u_key_builder``
-     - 6,289
+     - 6,316
      - 1,635
-     - +954
+     - +980
      - VRF binding read data to ``stage3``
    * - ``g_lane[0].u_lpm``
-     - 21,119
+     - 21,647
      - 7,220
-     - -82
-     - ``u_key_builder.keys_q`` (LPM key) to ``addr_stage[0]``
+     - +244
+     - column 5 segment select to ``addr_stage[5]``
    * - ``g_lane[0].u_result_builder``
-     - 1,381
+     - 1,380
      - 650
-     - +1,755
+     - +1,753
      - ``carry_q`` to ``round_count_q``
    * - ``g_lane[0].u_fib``
-     - 2,026
+     - 2,031
      - 894
-     - +919
+     - +692
      - adjacency read data to ``res``
    * - ``g_lane[0].u_table_mem``
-     - 400,084
-     - 81,647
-     - -214
-     - ``u_wave.deliver_ptr_q`` to ``u_cfg.profile_q``
+     - 388,169
+     - 82,806
+     - +109
+     - ``head_q`` to the fill count of a column bank's pending operation
    * - ``g_lane[1].u_lane_ctrl``
-     - 18,044
+     - 18,194
      - 5,016
-     - +73
-     - ``stamp_now`` to the context FIFO write
+     - +567
+     - ``stamp_now`` to the context FIFO count
    * - ``g_lane[1].u_key_builder``
-     - 6,339
+     - 6,464
      - 1,635
-     - +907
-     - VRF binding read data to ``stage3``
+     - +960
+     - ``stage3`` to ``keys_q``
    * - ``g_lane[1].u_lpm``
-     - 21,252
+     - 21,670
      - 7,220
-     - -84
-     - column 1 bank select to ``pending[1]``
+     - +278
+     - column 2 segment select to ``addr_stage[2]``
    * - ``g_lane[1].u_result_builder``
-     - 1,376
+     - 1,380
      - 650
-     - +1,776
-     - ``carry_q`` to ``dec``
+     - +1,743
+     - ``carry_q`` to ``round_count_q``
    * - ``g_lane[1].u_fib``
-     - 2,025
+     - 2,029
      - 894
-     - +795
+     - +703
      - adjacency read data to ``res``
    * - ``g_lane[1].u_table_mem``
-     - 400,084
-     - 81,647
-     - -214
-     - ``u_wave.deliver_ptr_q`` to ``u_cfg.profile_q``
+     - 388,169
+     - 82,806
+     - +109
+     - ``head_q`` to the fill count of a column bank's pending operation
    * - ``u_update``
-     - 17,696
+     - 18,085
      - 4,582
-     - +57
-     - ``u_parser.in_commit_q`` to ``u_completion.records``
+     - +30
+     - ``u_parser.skid_rd_ptr`` to ``u_parser.d_part_ok``
    * - ``u_csr``
-     - 6,559
-     - 1,826
-     - -99
-     - lane 1 ``u_lane_ctrl.slot_kind_q`` to ``counter``
+     - 7,179
+     - 1,848
+     - +158
+     - ``u_update`` error flag to ``upd_err_count``
    * - ``u_live``
      - 3
      - 1
-     - +2,141
+     - +2,047
      - ``init_active_q`` to ``ready_q``
 
-Taken as a whole, this build misses the clock by 38 ps by the layout
-estimate, on the statistics counters. They meet in the flat build, where
-synthesis can move logic across the border between the lane controller and
-the register block. Note that the liveness map shrinks to three cells,
-because nothing reads the bitmap until the fast-reroute selector is built.
+Taken as a whole, this build meets the clock by 115 ps by the layout estimate.
+Note that the liveness map shrinks to three cells, because nothing reads the
+bitmap until the fast-reroute selector is built.
+
+Synthesis trades spare time for area once the clock is met, so a unit slack
+close to zero does not mean that the logic is deep. In one of our builds, with
+the repairs below in place, it traded the update parser down to -20 ps and the
+fill split in table memory (``split_q`` to the pending fill counts) down to
+-46 ps, although neither had changed and both had more than 120 ps before. We
+shortened the fill split in the RTL (see below). The update parser path is
+still the one with the least margin.
 
 Search column
 -------------
@@ -175,9 +181,9 @@ A search column spends three cycles per key: the RAM takes the address, the
 wrapper registers the macro output, and the third cycle corrects the word,
 compares the key with the node's bounds and forms the next address. That third
 cycle is the column's worst path, and in the flat build it is the latest path
-of the whole design (+126 ps by the layout estimate). In ``make synth-units``
-it reaches 2,397 ps against 2,318 ps required, so it is 79 ps late for lane
-0, column 1. The time is spent as follows.
+of the whole design (+134 ps by the layout estimate). In ``make synth-units``
+it reaches 2,076 ps against 2,321 ps required for lane 0, column 5. The time
+is spent as follows.
 
 .. list-table::
    :header-rows: 1
@@ -186,87 +192,99 @@ it reaches 2,397 ps against 2,318 ps required, so it is 79 ps late for lane
    * - Step
      - Cells
      - ps
-   * - ``u_lpm_port.bank_q`` and its select tree to 256 loads
+   * - ``segment_select_q`` and its tree to 72 loads
      - 3
-     - 617
-   * - Bank mux, four banks of 576 bits
+     - 253
+   * - Bank mux, an AND-OR over four banks
      - 2
-     - 111
+     - 166
    * - SECDED syndrome over a 72-bit segment
-     - 6
-     - 484
-   * - Correction of the data bit and the owner gate
-     - 6
-     - 265
-   * - Bound compares and the ones count of their results
-     - 18
-     - 752
-   * - Last index bit and ``base | index`` into ``addr_stage[1]``
      - 5
-     - 168
+     - 447
+   * - Correction of the data bit
+     - 5
+     - 237
+   * - Bound compares and the ones count of their results
+     - 17
+     - 815
+   * - Last index bit and ``base | index`` into ``addr_stage[5]``
+     - 4
+     - 158
+
+The read port keeps the bank of each read as a one-hot register, with one
+copy per 72-bit SECDED segment (``segment_select_q``), so that each copy
+drives only its own segment's bits. The copies carry a keep attribute, because
+synthesis would otherwise merge them back into one register. A bank carved
+away from the port gets an all-zero select, and an all-zero word decodes as
+zero data without errors, so the owner gate no longer sits behind the
+corrector.
 
 In lane 0, every path from the LPM pipeline into table memory has at least
-903 ps to spare, and that includes the column addresses into the macros.
+805 ps to spare, and that includes the column addresses into the macros.
 
-Paths that miss
----------------
+Repaired paths
+--------------
 
-These are the paths that ``make synth-units`` reports late. The fixes belong
-in the RTL, and the clock stays at 425 MHz.
+These are the paths that ``make synth-units`` reported late before this
+round. Each was fixed in the RTL, and the clock stays at 425 MHz. The latency,
+the stage constants and the specification are unchanged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 17 15 7 25 24
+   :widths: 14 22 10 10 44
 
    * - Unit
-     - Start
-     - End
-     - Slack (ps)
-     - Logic on the path
-     - Suggested fix
-   * - ``ar_table_mem``
-     - ``u_wave.deliver_ptr_q``
-     - ``u_cfg.profile_q`` (any bit of profile 15)
-     - -214
-     - 16:1 read of ``due_q``, compare with ``now_q``, ``fire``, target
-       decode, ``free`` and ``go`` of the profile's pending operation, write
-       enable buffered to 256 loads
-     - Register the delivery in ``ar_tmem_wave``. Compute next cycle's
-       ``fire`` from ``due_q == now_q + 1`` and drive ``deliver``,
-       ``deliver_addr`` and ``deliver_code`` from flip-flops, so that
-       ``wave_en``, ``free`` and every write enable start at a register.
-       Stage-0 writes, which land in their issue cycle, then need the wave
-       slot a cycle ahead from the lane controller.
+     - Path
+     - Before (ps)
+     - After (ps)
+     - Repair
    * - ``ar_csr``
-     - ``g_lane[1].u_lane_ctrl.slot_kind_q``
-     - ``counter[383]``
+     - lane controller event to ``counter``
      - -99
-     - the event crosses into the register block and runs up a 48-bit
-       increment that synthesis built as a chain of about 45 OR gates
-     - Register ``count_events`` inside ``ar_csr`` and delay ``clear_go``
-       and ``snapshot_go`` by the same cycle. If that is not enough, split
-       each counter into 24-bit halves with a registered carry.
+     - +1,098
+     - The events are registered in the register block, and the snapshot
+       and clear commands are delayed by the same cycle. Each 48-bit counter
+       is split into a 24-bit low half and a high half, and the carry out of
+       the low half reaches the high half a cycle later. A snapshot adds a
+       carry that is still on its way.
+   * - ``ar_table_mem``
+     - ``u_wave.deliver_ptr_q`` to ``u_cfg.profile_q``
+     - -214
+     - +531
+     - The wave buffer decides each delivery a cycle ahead and drives the
+       targets, address and data from registers. A write with stage 0 is
+       held in those registers until its own slot, so only ``wave.slot`` and
+       one gate remain in front of its write enable (+707 ps from the lane
+       controller to ``profile_q``).
    * - ``ar_lpm_pipe``
-     - ``u_key_builder.keys_q`` (LPM key bit 1)
-     - ``addr_stage[0]`` (root walk address)
+     - ``u_key_builder.keys_q`` to ``addr_stage[0]``
      - -82
-     - the key bit fans out to 21 loads, then the root bound
-       compares run as a chain of about 50 cells, then the ones count, the
-       family choice and ``base | index``
-     - Register the bound results (``v4_at_or_below``, ``v6_at_or_below``)
-       and form the index and address a cycle later. This moves the column
-       stages in ``ar_pkg`` by one cycle, which the latency budget must
-       absorb. A copy of ``lpm_key`` per root family in the key builder
-       removes the fan-out but not the chain.
+     - +1,159
+     - The two root compares use a compare tree over 4-bit digits instead of
+       the plain operator, which synthesis builds as a chain as long as the
+       key. The columns keep the plain operator, because the layout estimate
+       of the flat build rates it faster there.
    * - ``ar_lpm_pipe`` with ``ar_tmem_port``
-     - ``g_col_port[0].u_lpm_port.g_banked.bank_q``
-     - ``addr_stage[1]``, ``pending[1]``
+     - bank select of a column read to ``addr_stage``, ``pending``
      - -79, -84
-     - the column's third cycle, as in the table above
-     - Keep the bank of the read as a one-hot register with one copy per
-       72-bit segment, which takes about 400 ps of select tree off the path.
-       Moving the bank mux in front of the wrapper's read register would take
-       off the mux as well.
+     - +244, +278
+     - The bank select is a one-hot register per segment, as described under
+       Search column.
+   * - ``ar_table_mem``
+     - ``split_q`` to the pending fill counts
+     - -46
+     - +166
+     - A split rest starts on a bank boundary, so its whole bank is left. For
+       the first part, the fill runs past its bank when ``count_m1`` plus the
+       row reaches the bank size. Both tests now read registers only, which
+       takes the split mux and one compare off the path.
+
+None of these repairs is visible at the ports or registers. For example, an
+event still shows in the snapshot of a ``CTRL`` write exactly as before, and
+a wave write still lands in cycle t_k + S. The unit test of the register block
+runs a second copy of the block with a 3-bit low half, so that the carry is
+taken over a thousand times, and the bound checker compares every snapshot
+with a plain 48-bit count.
 
 Not run
 -------

@@ -5,7 +5,10 @@
 // answers one cycle after its address is held.
 module ar_csr
   import ar_pkg::*;
-(
+#(
+    // Low half of each lane counter. The unit test narrows it to reach the carry.
+    parameter int unsigned COUNTER_LOW_W = 24
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  s_axil_awvalid,
@@ -78,6 +81,7 @@ module ar_csr
 
   // Lane counters
   localparam int unsigned COUNTER_W = 48;
+  localparam int unsigned HIGH_W = COUNTER_W - COUNTER_LOW_W;
   localparam int unsigned NUM_COUNTERS = 5;
 
   localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
@@ -146,10 +150,15 @@ module ar_csr
   logic [15:0] scrub_interval;
 
   logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] counter;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events_q;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_LOW_W-1:0] counter_low;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][HIGH_W-1:0] counter_high;
+  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] carry_q;
   logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot;
   logic snapshot_go;
   logic clear_go;
+  logic snapshot_go_q;
+  logic clear_go_q;
 
   logic ind_valid_q;
   logic ind_busy;
@@ -374,19 +383,45 @@ module ar_csr
     };
   end
 
+  // The events are registered here to keep the lane controller off the
+  // increment, and snapshot and clear wait the same cycle to stay in step.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counter  <= '0;
+      count_events_q <= '0;
+      snapshot_go_q <= 1'b0;
+      clear_go_q <= 1'b0;
+    end else begin
+      count_events_q <= count_events;
+      snapshot_go_q <= snapshot_go;
+      clear_go_q <= clear_go;
+    end
+  end
+
+  // The carry out of the low half reaches the high half a cycle later, so a
+  // snapshot adds a carry that is still on its way.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter_low <= '0;
+      counter_high <= '0;
+      carry_q <= '0;
       snapshot <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (clear_go) begin
-            counter[lane][index] <= COUNTER_W'(count_events[lane][index]);
+          if (clear_go_q) begin
+            counter_low[lane][index] <= COUNTER_LOW_W'(count_events_q[lane][index]);
+            counter_high[lane][index] <= '0;
+            carry_q[lane][index] <= 1'b0;
           end else begin
-            counter[lane][index] <= counter[lane][index] + COUNTER_W'(count_events[lane][index]);
+            {carry_q[lane][index], counter_low[lane][index]} <= {1'b0, counter_low[lane][index]}
+                + (COUNTER_LOW_W + 1)'(count_events_q[lane][index]);
+            counter_high[lane][index] <= counter_high[lane][index] + HIGH_W'(carry_q[lane][index]);
           end
-          if (snapshot_go) snapshot[lane][index] <= counter[lane][index];
+          if (snapshot_go_q) begin
+            snapshot[lane][index] <= {
+              counter_high[lane][index] + HIGH_W'(carry_q[lane][index]), counter_low[lane][index]
+            };
+          end
         end
       end
     end

@@ -111,27 +111,43 @@ module ar_table_mem
   // Head decode
 
   // A column fill that runs past its bank is split, the rest stays at the head
-  logic                                split_q;
-  logic     [  ADDR_W-1:0]             split_addr_q;
-  logic     [ COUNT_W-1:0]             split_count_q;
+  logic                                 split_q;
+  logic     [  ADDR_W-1:0]              split_addr_q;
+  logic     [ COUNT_W-1:0]              split_count_q;
 
-  logic     [  ADDR_W-1:0]             head_addr;
-  logic     [ COUNT_W-1:0]             head_count;
-  targets_t                            head_targets;
-  logic                                head_is_col;
-  logic     [   COUNT_W:0]             head_bank_left;
-  logic     [ STAGE_W-1:0]             head_stage;
-  logic     [NUM_COLS-1:0][BANK_W-1:0] col_bank;
-  logic     [NUM_COLS-1:0][ COUNT_W:0] col_left;
+  logic     [  ADDR_W-1:0]              head_addr;
+  logic     [ COUNT_W-1:0]              head_count;
+  targets_t                             head_targets;
+  logic                                 head_is_col;
+  logic     [   COUNT_W:0]              head_bank_left;
+  logic     [ STAGE_W-1:0]              head_stage;
+  logic                                 head_past;
+  logic     [ COUNT_W-1:0]              head_last_m1;
+  logic     [NUM_COLS-1:0][ BANK_W-1:0] col_bank;
+  logic     [NUM_COLS-1:0][  COUNT_W:0] col_left;
+  logic     [NUM_COLS-1:0]              col_past;
+  logic     [NUM_COLS-1:0][COUNT_W-1:0] col_last_m1;
 
   assign head_addr  = split_q ? split_addr_q : head_q.addr;
   assign head_count = split_q ? split_count_q : head_q.count_m1;
   assign head_stage = table_stage(head_q.table_id, head_q.addr[2:0]);
 
+  // A split rest starts on a bank boundary and has its whole bank left. Otherwise a run goes past
+  // its bank when count_m1 + row reaches the bank size. Both are worked out from registers, to keep
+  // the split mux and a compare off the way to the pending registers.
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_decode
     localparam int unsigned ROWS = scaled_log2(COL_ROWS_LOG2[col], TABLE_SHIFT);
+
+    logic [COUNT_W-ROWS:0] reach_banks;
+
+    assign reach_banks = (COUNT_W - ROWS + 1)'(((COUNT_W + 1)'(head_q.count_m1)
+        + (COUNT_W + 1)'(head_q.addr[ROWS-1:0])) >> ROWS);
     assign col_bank[col] = head_addr[ROWS+:BANK_W];
-    assign col_left[col] = (COUNT_W + 1)'(1 << ROWS) - (COUNT_W + 1)'(head_addr[ROWS-1:0]);
+    assign col_left[col] = split_q ? (COUNT_W + 1)'(1 << ROWS) :
+        (COUNT_W + 1)'(1 << ROWS) - (COUNT_W + 1)'(head_q.addr[ROWS-1:0]);
+    assign col_past[col] = split_q ? split_count_q[COUNT_W-1:ROWS] != '0 : reach_banks != '0;
+    assign col_last_m1[col] = split_q ? COUNT_W'({ROWS{1'b1}}) :
+        COUNT_W'(ROWS'(~head_q.addr[ROWS-1:0]));
   end
 
   always_comb begin
@@ -167,6 +183,17 @@ module ar_table_mem
       end
       default:        head_targets = '0;
     endcase
+  end
+
+  always_comb begin
+    head_past    = 1'b0;
+    head_last_m1 = '0;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      if (head_q.table_id == table_e'(int'(TBL_COL1) + col)) begin
+        head_past    = col_past[col];
+        head_last_m1 = col_last_m1[col];
+      end
+    end
   end
 
   // Check bits for every word width, from the head data
@@ -278,7 +305,7 @@ module ar_table_mem
   assign dispatch = head_ordinary && head_known && (head_targets & pending) == '0
       && !(head_q.kind == OP_READ && read_outstanding);
 
-  assign head_split = head_is_col && head_q.kind == OP_FILL && {1'b0, head_count} >= head_bank_left;
+  assign head_split = head_is_col && head_q.kind == OP_FILL && head_past;
 
   // The first slot of a wave waits until every earlier operation and wave is performed
   assign wave_load = head_valid_q && head_q.wave && (wave_loading || (pending == '0 && wave_idle));
@@ -304,8 +331,7 @@ module ar_table_mem
 
   assign load = dispatch ? head_targets : '0;
   assign load_read = head_q.kind == OP_READ;
-  assign load_count_m1 = (head_q.kind != OP_FILL) ? '0 :
-      (head_split ? COUNT_W'(head_bank_left - 1'b1) : head_count);
+  assign load_count_m1 = (head_q.kind != OP_FILL) ? '0 : (head_split ? head_last_m1 : head_count);
 
   // Wave buffer
 

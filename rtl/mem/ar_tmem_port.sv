@@ -46,17 +46,46 @@ module ar_tmem_port
     word_q  <= {word_q[0], rd.addr[WORD_BITS-1:0]};
   end
 
-  // The bank read two cycles ago picks the word to correct
+  // The bank read two cycles ago picks the word to correct, through a one-hot select that is
+  // all zeros for a bank carved away from this port. An all-zero word decodes without errors.
   if (BANKS > 1) begin : g_banked
-    logic [1:0][BANK_BITS-1:0] bank_q;
+    localparam int unsigned SEG_W = ar_tmem_pkg::ecc_seg_w(DATA_W);
+    localparam int unsigned SEGMENTS = ar_tmem_pkg::ecc_segments(DATA_W);
+    localparam int unsigned CHECK_W = ar_tmem_pkg::ecc_check_w(DATA_W);
+
+    logic [BANKS-1:0] select_q;
+
+    // One copy of the select per SECDED segment, kept apart so that synthesis does not merge
+    // them back into one net to every data bit.
+    (* keep *)
+    logic [SEGMENTS-1:0][BANKS-1:0] segment_select_q;
 
     always_ff @(posedge clk) begin
-      bank_q <= {bank_q[0], rd.addr[ROW_BITS+:BANK_BITS]};
+      select_q <= owned ? BANKS'(1) << rd.addr[ROW_BITS+:BANK_BITS] : '0;
+      segment_select_q <= {SEGMENTS{select_q}};
     end
 
-    assign code = bank_rdata[bank_q[1]];
+    for (genvar seg = 0; seg < SEGMENTS; seg++) begin : g_segment
+      localparam int unsigned DATA_LSB = seg * SEG_W;
+      localparam int unsigned WIDTH = (DATA_W - DATA_LSB < SEG_W) ? DATA_W - DATA_LSB : SEG_W;
+      localparam int unsigned CHECK_LSB = DATA_W + seg * CHECK_W;
+
+      always_comb begin
+        code[DATA_LSB+:WIDTH] = '0;
+        code[CHECK_LSB+:CHECK_W] = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          code[DATA_LSB+:WIDTH] |= bank_rdata[bank][DATA_LSB+:WIDTH]
+              & {WIDTH{segment_select_q[seg][bank]}};
+          code[CHECK_LSB+:CHECK_W] |= bank_rdata[bank][CHECK_LSB+:CHECK_W]
+              & {CHECK_W{segment_select_q[seg][bank]}};
+        end
+      end
+    end
+
+    assign rd.data = corrected;
   end else begin : g_single
     assign code = bank_rdata[0];
+    assign rd.data = owned_q[1] ? corrected : '0;
   end
 
   ar_secded_dec #(
@@ -68,10 +97,8 @@ module ar_tmem_port
       .dbe (dbe)
   );
 
-  // A bank carved away from this port reads as an all-zero word without errors
-  assign rd.data = owned_q[1] ? corrected : '0;
-  assign rd.sbe  = en_q[1] && owned_q[1] && sbe;
-  assign rd.dbe  = en_q[1] && owned_q[1] && dbe;
+  assign rd.sbe = en_q[1] && owned_q[1] && sbe;
+  assign rd.dbe = en_q[1] && owned_q[1] && dbe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

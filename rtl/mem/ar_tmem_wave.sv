@@ -1,6 +1,8 @@
 // Commit wave buffer of a lane. The group is loaded once the barrier has passed, and each
 // issued slot k books its write for cycle t_k + S(k). Writes are sorted by stage, so those due
-// times rise with k and the buffer is delivered strictly in order from one pointer.
+// times rise with k and the buffer is delivered strictly in order from one pointer. Delivery is
+// decided a cycle ahead into registers, except for stage-0 writes, which wait in those registers
+// for their own slot.
 module ar_tmem_wave
   import ar_pkg::*;
   import ar_tmem_pkg::*;
@@ -26,11 +28,11 @@ module ar_tmem_wave
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned TIME_W = STAGE_W + 1;
 
-  targets_t                  targets_q     [ENTRIES];
-  logic     [    ADDR_W-1:0] addr_q        [ENTRIES];
-  logic     [   STAGE_W-1:0] stage_q       [ENTRIES];
-  logic     [CODE_MAX_W-1:0] code_q        [ENTRIES];
-  logic     [    TIME_W-1:0] due_q         [ENTRIES];
+  targets_t                  targets_q       [ENTRIES];
+  logic     [    ADDR_W-1:0] addr_q          [ENTRIES];
+  logic     [   STAGE_W-1:0] stage_q         [ENTRIES];
+  logic     [CODE_MAX_W-1:0] code_q          [ENTRIES];
+  logic     [    TIME_W-1:0] due_q           [ENTRIES];
 
   logic     [   ENTRIES-1:0] live_q;
   logic     [   ENTRIES-1:0] issued_q;
@@ -42,11 +44,21 @@ module ar_tmem_wave
   logic                      loading_q;
   logic                      ready_q;
 
+  logic                      fire_q;
+  logic                      early_q;
+  targets_t                  head_targets_q;
+  logic     [    ADDR_W-1:0] head_addr_q;
+  logic     [CODE_MAX_W-1:0] head_code_q;
+
   logic     [     PTR_W-1:0] load_ptr;
   logic     [   STAGE_W-1:0] entry_stage;
-  logic                      due_now;
-  logic                      due_at_issue;
+  logic                      early_fire;
   logic                      fire;
+  logic     [     PTR_W-1:0] next_ptr;
+  logic                      next_issuing;
+  logic                      due_next;
+  logic                      due_after_issue;
+  logic                      early_next;
 
   // A slot without a write keeps the stage of the one before it, so due times still rise
   assign load_ptr = loading_q ? count_q[PTR_W-1:0] : '0;
@@ -63,16 +75,37 @@ module ar_tmem_wave
     if (wave.slot) due_q[issue_ptr_q] <= now_q + TIME_W'(stage_q[issue_ptr_q]);
   end
 
-  // A stage-0 write lands in its issue cycle, any other one at its booked time
-  assign due_now = live_q[deliver_ptr_q] && issued_q[deliver_ptr_q]
-      && due_q[deliver_ptr_q] == now_q;
-  assign due_at_issue = wave.slot && live_q[deliver_ptr_q] && issue_ptr_q == deliver_ptr_q
-      && stage_q[deliver_ptr_q] == '0;
-  assign fire = due_now || due_at_issue;
+  // The head registers hold the entry at the delivery pointer. A stage-0 write lands in its issue
+  // cycle, which only wave.slot tells, so it fires through one gate after early_q.
+  assign early_fire = wave.slot && early_q;
+  assign fire = fire_q || early_fire;
 
-  assign deliver = fire ? targets_q[deliver_ptr_q] : '0;
-  assign deliver_addr = addr_q[deliver_ptr_q];
-  assign deliver_code = code_q[deliver_ptr_q];
+  assign deliver = fire ? head_targets_q : '0;
+  assign deliver_addr = head_addr_q;
+  assign deliver_code = head_code_q;
+
+  // Next cycle's delivery, from the entry the pointer moves to
+  assign next_ptr = fire ? deliver_ptr_q + 1'b1 : deliver_ptr_q;
+  assign next_issuing = wave.slot && issue_ptr_q == next_ptr;
+  assign due_next = issued_q[next_ptr] && due_q[next_ptr] == now_q + 1'b1;
+  assign due_after_issue = next_issuing && stage_q[next_ptr] == STAGE_W'(1);
+  assign early_next = !issued_q[next_ptr] && !next_issuing && stage_q[next_ptr] == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_q  <= 1'b0;
+      early_q <= 1'b0;
+    end else begin
+      fire_q  <= live_q[next_ptr] && (due_next || due_after_issue);
+      early_q <= live_q[next_ptr] && early_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_targets_q <= targets_q[next_ptr];
+    head_addr_q    <= addr_q[next_ptr];
+    head_code_q    <= code_q[next_ptr];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -132,7 +132,9 @@ module ar_lpm_pipe
   end
 
   // Root compare, one per family
-  ar_lpm_compare u_root4_compare (
+  ar_lpm_compare #(
+      .TREE_COMPARE(1'b1)
+  ) u_root4_compare (
       .node   (NODE_W'(root_stage[ST_KB_KEYS].v4_node)),
       .key    (kb.keys.lpm_key),
       .v6     (1'b0),
@@ -143,7 +145,9 @@ module ar_lpm_pipe
       .results(v4_results)
   );
 
-  ar_lpm_compare u_root6_compare (
+  ar_lpm_compare #(
+      .TREE_COMPARE(1'b1)
+  ) u_root6_compare (
       .node   (NODE_W'(root_stage[ST_KB_KEYS].v6_node)),
       .key    (kb.keys.lpm_key),
       .v6     (1'b1),

@@ -82,6 +82,52 @@ module ar_csr_tb;
       .rdret         (rdret_bus)
   );
 
+  // Twin with a 3-bit low half, so the carry between the counter halves is
+  // taken many times. Its outputs must match those of the full-width DUT.
+  localparam int unsigned NARROW_LOW_W = 3;
+
+  logic narrow_awready;
+  logic narrow_wready;
+  logic narrow_bvalid;
+  logic [1:0] narrow_bresp;
+  logic narrow_arready;
+  logic narrow_rvalid;
+  logic [31:0] narrow_rdata;
+  logic [1:0] narrow_rresp;
+  logic narrow_irq;
+
+  ar_stat_if narrow_stat ();
+  ar_rdret_if narrow_rdret[NUM_LANES] ();
+
+  ar_csr #(
+      .COUNTER_LOW_W(NARROW_LOW_W)
+  ) u_narrow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(narrow_awready),
+      .s_axil_awaddr (awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (narrow_wready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_bvalid (narrow_bvalid),
+      .s_axil_bready (bready),
+      .s_axil_bresp  (narrow_bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(narrow_arready),
+      .s_axil_araddr (araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (narrow_rvalid),
+      .s_axil_rready (rready),
+      .s_axil_rdata  (narrow_rdata),
+      .s_axil_rresp  (narrow_rresp),
+      .irq           (narrow_irq),
+      .stat          (narrow_stat),
+      .rdret         (narrow_rdret)
+  );
+
   always #1 clk = ~clk;
 
   // Random numbers
@@ -139,6 +185,29 @@ module ar_csr_tb;
     assign stat_bus.error_punt[lane] = count_events[lane][4];
     assign rdret_bus[lane].valid = ret_valid[lane];
     assign rdret_bus[lane].ret = ret_data[lane];
+  end
+
+  // Same inputs for the twin
+  assign narrow_stat.comp_valid = comp_valid;
+  assign narrow_stat.comp = completion_t'(comp_head);
+  assign narrow_stat.comp_count = comp_count;
+  assign narrow_stat.upd_error = upd_error;
+  assign narrow_stat.upd_error_code = upd_error_code;
+  assign narrow_stat.upd_error_hdr = msg_hdr_t'(upd_error_hdr);
+  assign narrow_stat.ecc_sbe = ecc_sbe;
+  assign narrow_stat.ecc_dbe = ecc_dbe;
+  assign narrow_stat.ecc_table = ecc_table;
+  assign narrow_stat.ecc_addr = ecc_addr;
+  assign narrow_stat.init_done = init_done;
+  assign narrow_stat.ind_ready = ind_ready;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_narrow_lane
+    assign narrow_stat.key_accepted[lane] = count_events[lane][0];
+    assign narrow_stat.result_sent[lane] = count_events[lane][1];
+    assign narrow_stat.wave_slot[lane] = count_events[lane][2];
+    assign narrow_stat.default_answer[lane] = count_events[lane][3];
+    assign narrow_stat.error_punt[lane] = count_events[lane][4];
+    assign narrow_rdret[lane].valid = ret_valid[lane];
+    assign narrow_rdret[lane].ret = ret_data[lane];
   end
 
   // Register model
@@ -242,7 +311,7 @@ module ar_csr_tb;
     static int unsigned last_progress;
     if (progress != last_progress) begin
       last_progress = progress;
-      stall_cycles = 0;
+      stall_cycles  = 0;
     end
     stall_cycles++;
     return stall_cycles > 200;
@@ -468,6 +537,44 @@ module ar_csr_tb;
     comp_count <= 5'(comp_queue.size());
   end
 
+  // Twin outputs, read data only while it is valid
+  int unsigned narrow_checks;
+  int unsigned narrow_wraps;
+  int unsigned busy_snapshots;
+  logic busy_done;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      narrow_checks++;
+      if ({narrow_awready, narrow_wready, narrow_bvalid, narrow_bresp, narrow_arready,
+           narrow_rvalid, narrow_rresp, narrow_irq} !== {awready, wready, bvalid, bresp, arready,
+           rvalid, rresp, irq}) begin
+        fail("AXI4-Lite outputs of the narrow twin differ");
+      end
+      if (rvalid && narrow_rdata !== rdata) begin
+        fail($sformatf("narrow twin read 0x%08h, the DUT 0x%08h", narrow_rdata, rdata));
+      end
+      if ({narrow_stat.comp_pop, narrow_stat.ind_valid, narrow_stat.kick_bound,
+           narrow_stat.scrub_interval} !== {stat_bus.comp_pop, stat_bus.ind_valid,
+           stat_bus.kick_bound, stat_bus.scrub_interval}) begin
+        fail("status outputs of the narrow twin differ");
+      end
+    end
+  end
+
+  // Carries out of the twin's low half, from the model counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          if (count_events[lane][index] && (&model_count[lane][index][NARROW_LOW_W-1:0])) begin
+            narrow_wraps++;
+          end
+        end
+      end
+    end
+  end
+
   // Update engine stand-in for indirect reads
   logic [31:0] pending_request;
   logic request_open;
@@ -682,6 +789,43 @@ module ar_csr_tb;
       check_all();
     end
 
+    // Snapshots and clears while events arrive, so some meet a carry that is
+    // still on its way. Only the twin comparison checks the values here, and a
+    // clear after the events brings the model back in step.
+    repeat (4) begin
+      busy_done = 1'b0;
+      fork
+        begin
+          while (!busy_done) begin
+            @(posedge clk);
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              for (int index = 0; index < NUM_COUNTERS; index++) begin
+                count_events[lane][index] <= draw_range(0, 2) == 0;
+              end
+            end
+          end
+          count_events <= '0;
+        end
+        begin
+          repeat (8) begin
+            write_reg(CTRL, draw_range(0, 3) == 0 ? 32'h3 : 32'h1, 4'h1);
+            busy_snapshots++;
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              for (int index = 0; index < NUM_COUNTERS; index++) begin
+                axi_read(LANE_COUNTERS + 12'(64 * lane + 8 * index), value);
+                axi_read(LANE_COUNTERS + 12'(64 * lane + 8 * index + 4), value);
+              end
+            end
+          end
+          busy_done = 1'b1;
+        end
+      join
+      write_reg(CTRL, 32'h2, 4'h1);
+      count_burst(draw_range(10, 100));
+      write_reg(CTRL, 32'h1, 4'h1);
+      check_all();
+    end
+
     // Update errors, table errors and interrupts
     write_reg(IRQ_ENABLE, 32'h0, 4'hF);
     repeat (10) begin
@@ -791,12 +935,14 @@ module ar_csr_tb;
       passed = 1'b0;
     end
     if (pops_seen < 20 || requests_seen < 10 || order_counts[0] == 0 || order_counts[1] == 0 ||
-        order_counts[2] == 0) begin
-      $error("cases not exercised: %0d pops, %0d requests, write orders %0d %0d %0d", pops_seen,
-             requests_seen, order_counts[0], order_counts[1], order_counts[2]);
+        order_counts[2] == 0 || narrow_wraps < 1000 || busy_snapshots < 32) begin
+      $error("cases not exercised: %0d pops, %0d requests, write orders %0d %0d %0d, %0d carries",
+             pops_seen, requests_seen, order_counts[0], order_counts[1], order_counts[2],
+             narrow_wraps);
       passed = 1'b0;
     end
-    $display("csr: %0d checks, %0d pops, %0d indirect reads", checks, pops_seen, requests_seen);
+    $display("csr: %0d checks, %0d pops, %0d indirect reads, %0d twin cycles, %0d carries", checks,
+             pops_seen, requests_seen, narrow_checks, narrow_wraps);
     if (passed) begin
       $display("TEST PASSED");
     end else begin
