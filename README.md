@@ -95,7 +95,8 @@ Every figure below was measured on this tree with the target named beside it.
 | IPv4 node burst fed by the update stream | `make test` (`top_rate`) | 0.242 node writes per cycle |
 | IPv6 node burst fed by the update stream | `make test` (`top_rate`) | 0.123 node writes per cycle |
 | LPM capacity at full size, one VRF | `make capacity` | 131,072 IPv4 prefixes (230,009 intervals, tree height 5), 0.0.0.0/0 added and removed in one commit each with two full trees in the columns (column 8 peak 57,504 of 65,536 words), then 32,768 IPv6 prefixes (65,537 intervals, height 8), about 1.51M results checked, 92 s |
-| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +126 ps by the synthesis estimate, 845,449 cells, 9.62 mm2 (9.49 mm2 macros) |
+| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +134 ps by the synthesis estimate, 841,562 cells (4,004 macros), 9.62 mm2 (9.49 mm2 macros) |
+| The same with every unit kept as a module | `make synth-units` | met with +115 ps, every unit positive |
 | Mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent |
 
 Details are in `doc/timing.rst` and `doc/verification.rst`.
@@ -110,7 +111,7 @@ Details are in `doc/timing.rst` and `doc/verification.rst`.
 | Background scrubber | Not built yet. Errors are corrected on read and flagged, but stored words are not rewritten. |
 | Exact-match fill target (90% before the first failed insert) | Not measured, the insert engine is not built. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
-| Unit-by-unit timing | The flat build meets 425 MHz, but with each unit kept as its own module some paths miss by up to 214 ps (`make synth-units`, see `doc/timing.rst`). |
+| Timing margin | Margins are synthesis estimates before layout. The update parser's skid pointer path, with 67 loads, has the least margin (+30 ps in `make synth-units`). |
 | Place and route, equivalence check, netlist simulation | Not run. They belong to a release (`make pnr` is not written yet). |
 | Coverage and formal in CI | The coverage target is not written. `make formal` runs outside CI. |
 | Second-review cases S1, S2, S4 and S5 | Rules are in the specification, but their units are not built (`doc/design_review.rst`). |
