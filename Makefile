@@ -213,7 +213,7 @@ mutants: $(patsubst %,$(BUILD)/mutants/%.outcome,$(MUTANT_IDS))
 # Every catching test must pass on the unchanged RTL first
 mutants-baseline:
 	@test -n '$(MUTANT_TESTS)' || { echo "mutants: no catching test"; exit 1; }
-	$(MAKE) test TESTS='$(MUTANT_TESTS)' KNOWN_FAIL=
+	$(MAKE) test TESTS='$(MUTANT_TESTS)' KNOWN_FAIL= BUILD=$(BUILD)/mutants/baseline
 
 $(BUILD)/mutants/%.outcome: mutants-baseline FORCE
 	@MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $* $@
