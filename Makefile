@@ -104,6 +104,9 @@ VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
 
 -include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
 
+# Formal proofs, outside CI
+include formal/formal.mk
+
 TEST_ERRORS := $(foreach test,$(TESTS),$(foreach field,FILES TOP DUT SEEDS, \
   $(if $($(test)_$(field)),,$(test)_$(field))))
 

@@ -5,3 +5,6 @@ rtl/check/ar_lpm_pipe_chk.sv
 rtl/check/ar_result_builder_chk.sv
 rtl/check/ar_table_mem_chk.sv
 rtl/check/ar_update_engine_chk.sv
+formal/ar_lane_sva.sv
+formal/ar_lane_fifo_sva.sv
+formal/ar_wave_sva.sv

@@ -6,4 +6,6 @@ rtl/mem/ar_ram_1r1w.sv
 rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv
 rtl/check/ar_lane_ctrl_chk.sv
+formal/ar_lane_sva.sv
+formal/ar_lane_fifo_sva.sv
 dv/unit/lane_ctrl/ar_lane_ctrl_tb.sv

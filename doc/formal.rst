@@ -1,0 +1,273 @@
+Araucaria-FIB formal proofs
+===========================
+
+The proofs cover the two places where simulation is weakest: the lane
+controller's ordering and timing under arbitrary traffic and backpressure, and
+the commit wave, whose writes must land in one exact cycle each. Every proof is
+an unbounded k-induction at the sizes that ``ar_pkg`` gives, so no depth limits
+what it says. Each property also exists as a concurrent assertion in a bound
+checker, which every simulation runs.
+
+A harness (``formal/ar_*_fv.sv``) instantiates one unit, drives its inputs from
+free values under the interface contract, and states each property as a
+clocked assertion of one expression, with helper registers where the property
+spans cycles. The ``.sby`` files read the harness with Yosys and prove it with
+SymbiYosys. RAM wrappers are read with ``SYNTHESIS`` undefined, so the proofs
+see their behavioural arrays and not the PDK macros.
+
+Lane controller
+---------------
+
+``ar_lane_ctrl_fv`` watches one key, picked by the solver among unconstrained
+traffic. The watched key carries a tag and a VRF that no other key carries, so
+it can be recognised in the slot register and at the result port. The harness
+counts how many keys are ahead of it at acceptance, and from then on it knows
+when the key must be issued and when its result must be presented. Because the
+solver picks the key and the traffic around it, the properties hold for every
+key.
+
+The rest of the lane is modelled as the contract describes it. The table
+memory offers waves of 1 to 16 slots at any time. The pipeline returns every
+key slot as a result ``ST_RESULT`` (51) cycles later. The harness counts this
+time in its copy of the context FIFO, and ``f_context_push`` ties every entry
+there to a key slot. ``init_done``, ``key_valid`` and ``res_ready`` are free in
+every cycle.
+
+.. list-table:: Lane controller properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_key_slack``
+     - The watched key is shown in the slot register at most 17 cycles after
+       acceptance, so it waits at most ``SLACK_B`` (16) cycles.
+     - ``a_key_slack``
+   * - ``f_key_order``
+     - The watched key is issued exactly when every key accepted before it has
+       been issued, and only once.
+     - ``a_issue_order``
+   * - ``f_key_exists``, ``f_no_idle_while_waiting``
+     - A key slot has a waiting key, and no slot is idle while one waits.
+     - ``a_key_exists``, ``a_no_idle_while_waiting``
+   * - ``f_wave_start``
+     - A wave starts only on an offer, and never in the cycle after a wave
+       slot.
+     - ``a_wave_first``, ``a_wave_gap``
+   * - ``f_wave_contiguous``, ``f_wave_length``, ``f_wave_kind``,
+       ``f_last_in_wave``
+     - Wave slots follow each other with no key between them, their number is
+       the offered size, and the last one is marked.
+     - ``a_wave_contiguous``, ``a_wave_length``, ``a_wave_kind``,
+       ``a_last_in_wave``
+   * - ``f_epoch_reset``, ``f_epoch_step``
+     - The epoch is zero after reset and moves by exactly one in the cycle that
+       shows a wave's last slot, and in no other cycle.
+     - ``a_epoch_reset``, ``a_epoch_step``, ``a_epoch_at_last``
+   * - ``f_retire``
+     - ``wave.retire`` follows the last slot by ``ST_LAST_READ`` + 1 cycles.
+     - ``a_retire``
+   * - ``f_result_order``
+     - The watched result is presented exactly when every earlier result has
+       been taken, and only once.
+     - ``a_res_order``
+   * - ``f_release_early``, ``f_release_due``
+     - The watched result is never presented before acceptance + 72, and it is
+       presented from then on once the previous result has been taken.
+     - ``a_res_release``
+   * - ``f_result_epoch``, ``f_result_stable``
+     - The result carries the epoch of its issue cycle, and holds still while
+       it waits for ``res_ready``.
+     - ``a_res_epoch``, ``a_res_stable``
+   * - ``f_credit``
+     - At most 128 keys are outstanding, and ``key_ready`` drops at 128.
+     - ``a_ready_rule``
+   * - ``f_slip_use``, ``f_context_use``, ``f_result_use``
+     - No FIFO is popped empty or pushed full, and a key passes the slip FIFO
+       only while it is empty.
+     - ``a_slip_*``, ``a_context_*``, ``a_result_*``, ``a_slip_pass``
+   * - ``f_context_push``
+     - A key slot is shown exactly one cycle after its context was pushed.
+     - ``a_context_push``
+
+The proof runs in four tasks, each of which takes the properties and
+invariants of the tasks before it as assumptions: ``issue`` (slots, slack,
+waves and epochs), ``context`` (the context FIFO's contents and timing),
+``mark`` (where the watched key sits in it) and ``release`` (results, credits
+and release). No task assumes anything that a later one proves, so the chain
+is sound, and the split keeps each induction small enough for the solver.
+
+The three lane FIFOs are cut out of this proof. Their head, count and valid
+outputs become free values, and the harness assumes that they match plain
+reference queues fed with the same pushes and pops. ``ar_lane_fifo.sby``
+proves exactly that for the FIFO on its own, at each depth the lane uses, under
+the same use rules that the lane proof then asserts (``f_*_use``). The two
+proofs together cover the lane, and the solver never has to reason about RAM
+pointers and head stages at the same time as about slack and release. Each
+reference queue keeps only what the properties need, which is whether an entry
+is the watched key and its acceptance stamp.
+
+Lane FIFO
+---------
+
+``ar_lane_fifo_fv`` feeds the FIFO and a reference queue with free pushes, pops
+and data. A word is popped only when the queue holds one, pushed only when it
+has room, and passed only while it is empty, as the lane controller does. The
+FIFO must then show the queue's head word, count and valid flag in every cycle
+(``f_fifo_valid``, ``f_fifo_data``, ``f_fifo_count``). The data is two bits
+wide, which is enough because the FIFO never looks at its data. The twin is
+``ar_lane_fifo_sva``, bound into every ``ar_lane_fifo``.
+
+Commit wave
+-----------
+
+The wave path is proved on ``ar_tmem_wave``, the wave buffer that books and
+delivers every wave write. We leave the full ``ar_table_mem`` out of the solver
+because its VRF binding and root tables keep 4,096 words each at any
+``TABLE_SHIFT``. Around the buffer, the table memory routes the ``deliver``
+vector to each RAM's port, where a key read would win over a wave write in the
+same cycle. ``f_wave_free`` below shows that this never happens.
+
+``ar_tmem_wave_fv`` picks a RAM, its read stage ``S``, one wave and one write
+of that wave, all free. Groups are loaded behind the barrier (a load only
+while the buffer is loading or idle), hold at most 16 operations, have their
+writes sorted by stage, and always write a RAM at its own stage. The lane side
+issues a wave of exactly the offered size after an offer, and a key or an idle
+slot in every other cycle. A key issued in cycle ``c`` reads the RAM in cycle
+``c + S``, which is how the search units use the stage map.
+
+For example, with ``S`` = 35 (the path list) and the watched wave's slots in
+cycles 1000 and 1001, a key slot in cycle 999 reads in cycle 1034, the two
+writes land in cycles 1035 and 1036, and a key slot in cycle 1002 reads in
+cycle 1037.
+
+.. list-table:: Wave properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_wave_exact``
+     - Every write to the RAM is performed in exactly cycle ``t_k + S``, where
+       ``t_k`` is its slot's cycle, never earlier or later, and no other write
+       is performed on it.
+     - ``a_wave_exact``
+   * - ``f_wave_free``
+     - No wave write is performed on the RAM in a cycle in which a key reads
+       it.
+     - ``a_wave_free``
+   * - ``f_older_keys_first``
+     - Every key issued before the watched wave's first slot reads the RAM
+       strictly before each of the wave's writes to it.
+     - ``a_wave_older_first``
+   * - ``f_newer_keys_last``
+     - Every key issued after the wave's last slot reads the RAM strictly after
+       all of the wave's writes to it.
+     - ``a_wave_newer_last``
+   * - ``f_wave_address``
+     - The watched write is delivered with its own address.
+     - ``a_wave_address``
+   * - ``f_wave_size``, ``f_idle_clean``
+     - The offered size is the group's length, and the buffer reports idle
+       only when every slot is issued and every write to the RAM is done.
+     - ``a_wave_size``, ``a_wave_ready_clear``
+
+The twins of the two ordering properties and of the address check are in
+``ar_wave_sva``, bound into every ``ar_table_mem``. They use the real key
+reads (``key_busy``) and check every RAM, and ``a_key_read_stage`` there checks
+the stage-map assumption of the proof: every key read of a RAM at stage ``S``
+comes from a key slot ``S`` cycles earlier.
+
+Inductive invariants
+--------------------
+
+The deep state of these units (long delay lines, 128 waiting results, 16 booked
+writes) rules out plain bounded proofs from reset, which stalled below 20
+cycles. Each harness therefore also asserts invariants (``f_inv_*``,
+``f_context_inv_*``, ``f_context_mark_*`` and ``f_release_inv_*``) that tie its
+own counters to the design's registers. For example, every slip FIFO entry is
+between 1 and 16 cycles old and older than the one behind it, and every issued
+wave entry is booked for its slot's cycle plus its stage. They are checked like
+any other property, so a wrong invariant fails the proof rather than weakening
+it. They read the design's internal registers by name, and packed copies of its
+arrays through the bound ``*_view_fv`` modules. A renamed register or a changed
+pipeline in ``ar_lane_ctrl``, ``ar_lane_fifo`` or ``ar_tmem_wave`` therefore
+needs the invariants updated, and the failing induction step shows which. The
+invariants are lemmas of the proofs, so they have no simulation twins.
+
+Runs
+----
+
+.. list-table:: Proof runs, ``make formal`` on 8 cores
+   :header-rows: 1
+   :widths: 34 30 18 18
+
+   * - Run
+     - Sizes
+     - Induction depth
+     - Time (s)
+   * - ``ar_lane_ctrl-issue``
+     - Package sizes
+     - 3
+     - 18
+   * - ``ar_lane_ctrl-context``
+     - Package sizes
+     - 3
+     - 329
+   * - ``ar_lane_ctrl-mark``
+     - Package sizes
+     - 3
+     - 61
+   * - ``ar_lane_ctrl-release``
+     - Package sizes
+     - 3
+     - 381
+   * - ``ar_lane_fifo-depth4``, ``-depth32``, ``-depth64``, ``-depth128``
+     - Depth 4, 32, 64 and 128, two data bits
+     - 3
+     - 2, 5, 27, 139
+   * - ``ar_tmem_wave-prove``
+     - Package sizes, any stage up to 63
+     - 4
+     - 378
+
+The runs go in parallel, and the whole target took 383 s of wall-clock time
+on a machine shared with other jobs.
+
+All runs use the ``smtbmc`` engine with Bitwuzla, which closed the inductions
+where Yices and ABC's ``pdr`` had not finished after ten minutes. We checked
+each harness against planted faults (a stage-0 write left undelivered, a write
+booked one cycle late, a slack limit one cycle loose, the epoch stepped at the
+first slot, a result ripening a cycle early, a FIFO stage overfilled), and
+every one failed its proof.
+
+What is left out
+----------------
+
+The exact-match insert engine and the fast-reroute selector are not built in
+this release, so the make-before-break moves and the failover bound are not
+proved.
+
+Reset is applied in the first cycle only. A reset in the middle of traffic is
+covered by the reset tests in simulation.
+
+The table memory's dispatcher is not in the wave proof. Its barrier rule and
+the stage at which keys read each RAM are assumptions there, and the
+simulation checks both (``a_wave_ready_clear``, ``a_key_read_stage``). The
+configuration registers, which waves also write, are not covered by the
+ordering properties, because the bound checker sees no key read for them.
+
+Payload is tracked only as far as the properties need it: tags, epochs and
+stamps in the lane controller, the address of the watched wave write, and two
+bits of FIFO data. The result fields from the pipeline and the wave write data
+are not compared.
+
+Running
+-------
+
+``make formal`` runs every task of every ``formal/*.sby`` file, each in its own
+folder under ``build/formal``, and prints one line per run. The target fails
+unless every run ends in PASS, so a failed, undecided or timed-out proof
+(``FORMAL_TIMEOUT``, 3600 s by default) fails it. The target is outside CI.

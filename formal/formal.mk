@@ -1,0 +1,38 @@
+# Formal proofs, outside CI: every task of every formal/*.sby
+
+SBY ?= sby
+FORMAL_TIMEOUT ?= 3600
+FORMAL_DIR = $(BUILD)/formal
+FORMAL_FILES := $(sort $(wildcard formal/*.sby))
+
+# Task names from the [tasks] section of one .sby file
+formal_tasks = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(1))
+
+FORMAL_RUNS := $(foreach file,$(FORMAL_FILES), \
+  $(foreach task,$(call formal_tasks,$(file)),$(basename $(notdir $(file)))-$(task)))
+FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(file)),,$(file)))
+
+.PHONY: formal
+
+# Only a proof that ends in PASS counts. A failure, an undecided induction,
+# an error or a time-out each fail the target.
+formal: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_RUNS))
+	@test -n '$(strip $(FORMAL_RUNS))' || { echo "formal: no proof in formal/"; exit 1; }
+	@test -z '$(strip $(FORMAL_UNTASKED))' || { echo "formal: no [tasks] in $(FORMAL_UNTASKED)"; exit 1; }
+	@passed=$$(cat $^ | grep -c ': PASS ' || true); total=$$(cat $^ | wc -l); \
+	echo "formal: $$passed of $$total proofs passed"; \
+	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
+
+# Each run writes one line, pass or not, so that every proof is reported
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@file=formal/$(firstword $(subst -, ,$*)).sby; task=$(lastword $(subst -, ,$*)); \
+	start=$$(date +%s); status=0; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* $$file $$task \
+	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	verdict=$$(awk 'NR == 1 { print $$1 }' $(FORMAL_DIR)/$*/status 2>/dev/null || true); \
+	if [ $$status -eq 124 ]; then verdict=TIMEOUT; fi; \
+	if [ $$status -ne 0 ] && [ "$$verdict" = PASS ]; then verdict=ERROR; fi; \
+	echo "$* ($$file $$task): $${verdict:-ERROR} $$seconds s" > $@; \
+	cat $@

@@ -98,6 +98,7 @@ Every figure below was measured on this tree with the target named beside it.
 | Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +134 ps by the synthesis estimate, 841,562 cells (4,004 macros), 9.62 mm2 (9.49 mm2 macros) |
 | The same with every unit kept as a module | `make synth-units` | met with +115 ps, every unit positive |
 | Mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent |
+| Formal proofs of the lane controller, its FIFOs and the commit wave, unbounded k-induction at the package sizes | `make formal` | 9 of 9 proved, 383 s on 8 cores |
 
 Details are in `doc/timing.rst` and `doc/verification.rst`.
 
@@ -113,5 +114,5 @@ Details are in `doc/timing.rst` and `doc/verification.rst`.
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Timing margin | Margins are synthesis estimates before layout. The update parser's skid pointer path, with 67 loads, has the least margin (+30 ps in `make synth-units`). |
 | Place and route, equivalence check, netlist simulation | Not run. They belong to a release (`make pnr` is not written yet). |
-| Coverage and formal in CI | The coverage target is not written. `make formal` runs outside CI. |
+| Coverage and formal in CI | The coverage target is not written. `make formal` runs outside CI. Make-before-break moves and the failover bound have no proof because their units are not built. |
 | Second-review cases S1, S2, S4 and S5 | Rules are in the specification, but their units are not built (`doc/design_review.rst`). |
