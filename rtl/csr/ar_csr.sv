@@ -477,6 +477,7 @@ module ar_csr
   assign stat.ind_lane  = ind_lane_q[0];
   assign stat.ind_table = table_e'(ind_table_q);
   assign stat.ind_addr  = ind_addr_q;
+  assign stat.ind_clear = 1'b0;
 
   // Read data
   function automatic logic [11:3] counter_word(input int lane, input int index);

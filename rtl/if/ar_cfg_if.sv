@@ -6,7 +6,10 @@ interface ar_cfg_if;
   logic [NUM_COLS-1:0][NUM_BANKS-1:0] carve;
   result_cfg_t                      result_cfg;
   both_down_e                       both_down;
+  logic [NODE_W-1:0]                acl_root[NUM_RULE_SETS];
 
-  modport mem(output port_bind, output profile, output carve, output result_cfg, output both_down);
-  modport use_cfg(input port_bind, input profile, input carve, input result_cfg, input both_down);
+  modport mem(output port_bind, output profile, output carve, output result_cfg, output both_down,
+             output acl_root);
+  modport use_cfg(input port_bind, input profile, input carve, input result_cfg, input both_down,
+                 input acl_root);
 endinterface

@@ -27,9 +27,15 @@ module ar_table_mem
            ar_rd_if.mem                     acl_col_rd    [   NUM_COLS],
            ar_rd_if.mem                     path_rd,
            ar_rd_if.mem                     group_rd,
-           ar_rd_if.mem                     member_rd,
+           ar_rd_if.mem                     member_rd     [MEMBER_COPIES],
            ar_rd_if.mem                     pair_rd       [PAIR_COPIES],
            ar_rd_if.mem                     adj_rd,
+           ar_rd_if.mem                     em_rd         [NUM_EM_TABLES],
+           ar_emq_if.src                    emq,
+           ar_stash_op_if.src               stash_op,
+           ar_rd_if.mem                     acl_rule_rd   [ACL_RULE_COPIES],
+           ar_count_if.mem                  count,
+    output logic                            scrub_pass,
     output logic                            ecc_sbe,
     output logic                            ecc_dbe,
     output table_e                          ecc_table,
@@ -379,7 +385,7 @@ module ar_table_mem
   assign key_busy[TGT_ROOT6]    = root6_rd.en;
   assign key_busy[TGT_PATH]     = path_rd.en;
   assign key_busy[TGT_GROUP]    = group_rd.en;
-  assign key_busy[TGT_MEMBER]   = member_rd.en;
+  assign key_busy[TGT_MEMBER]   = member_rd[0].en;
   assign key_busy[TGT_ADJ]      = adj_rd.en;
 
   assign ram_init[TGT_VRF_BIND] = init_active_q && init_in_range(VRF_W, init_addr_q);
@@ -529,8 +535,8 @@ module ar_table_mem
       .init_en      (ram_init[TGT_MEMBER]),
       .init_addr    (MEMBER_DEPTH'(init_addr_q)),
       .key_busy     (key_busy[TGT_MEMBER]),
-      .key_en       (member_rd.en),
-      .key_addr     (member_rd.addr[MEMBER_DEPTH-1:0]),
+      .key_en       (member_rd[0].en),
+      .key_addr     (member_rd[0].addr[MEMBER_DEPTH-1:0]),
       .wave_en      (wave_deliver[TGT_MEMBER]),
       .wave_hold    (wave_hold[TGT_MEMBER]),
       .wave_addr    (wave_addr[MEMBER_DEPTH-1:0]),
@@ -806,7 +812,7 @@ module ar_table_mem
   ) u_member_port (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rd         (member_rd),
+      .rd         (member_rd[0]),
       .owned      (1'b1),
       .bank_rdata (member_rdata),
       .report_sbe (source_sbe[SRC_MEMBER]),
@@ -933,5 +939,33 @@ module ar_table_mem
     ecc_table <= found_table;
     ecc_addr  <= found_addr;
   end
+
+  // Exact-match tables, stash operations, rule copies, hit counters, second member copy and
+  // scrubber are not in this build yet
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
+    assign em_rd[table_index].data = '0;
+    assign em_rd[table_index].sbe  = 1'b0;
+    assign em_rd[table_index].dbe  = 1'b0;
+  end
+  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
+    assign acl_rule_rd[copy].data = '0;
+    assign acl_rule_rd[copy].sbe  = 1'b0;
+    assign acl_rule_rd[copy].dbe  = 1'b0;
+  end
+  for (genvar copy = 1; copy < MEMBER_COPIES; copy++) begin : g_member_idle
+    assign member_rd[copy].data = '0;
+    assign member_rd[copy].sbe  = 1'b0;
+    assign member_rd[copy].dbe  = 1'b0;
+  end
+  assign emq.valid      = 1'b0;
+  assign emq.entry      = '0;
+  assign emq.dbe        = '0;
+  assign stash_op.en    = 1'b0;
+  assign stash_op.index = '0;
+  assign stash_op.valid = 1'b0;
+  assign count.req      = 1'b0;
+  assign count.rule     = '0;
+  assign count.clear    = 1'b0;
+  assign scrub_pass     = 1'b0;
 
 endmodule

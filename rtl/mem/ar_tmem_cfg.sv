@@ -243,6 +243,11 @@ module ar_tmem_cfg
   assign cfg.result_cfg = result_cfg_q;
   assign cfg.both_down  = both_down_q;
 
+  // Rule-set roots are not in this build yet
+  for (genvar set = 0; set < NUM_RULE_SETS; set++) begin : g_acl_root_idle
+    assign cfg.acl_root[set] = '0;
+  end
+
   // Read operations, one at a time
   logic [NODE_W-1:0] profile_read;
 

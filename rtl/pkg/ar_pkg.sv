@@ -28,7 +28,7 @@ package ar_pkg;
   localparam int unsigned ST_PORT_BIND = 0;
   localparam int unsigned ST_ROOT = 0;
   localparam int unsigned ST_PROFILE = 2;
-  localparam int unsigned ST_ACL_ROOT = 4;
+  localparam int unsigned ST_ACL_ROOT = 3;
   localparam int unsigned ST_KB_KEYS = 4;
   localparam int unsigned ST_KB_HASH = 5;
   localparam int unsigned ST_EM = 5;
@@ -74,6 +74,7 @@ package ar_pkg;
   localparam int unsigned PAIR_LOG2 = 14;
   localparam int unsigned ADJ_LOG2 = 14;
   localparam int unsigned PAIR_COPIES = 4;
+  localparam int unsigned MEMBER_COPIES = 2;
   localparam int unsigned MIN_TABLE_LOG2 = 4;
 
   // Depth reduction for tests: big tables shrink by 2**shift, never below 16 words
@@ -348,6 +349,97 @@ package ar_pkg;
     ACL_TO_CPU   = 2'd3
   } acl_action_e;
 
+  // Exact-match entries. A single-width key is key bits 295:136. A double-width key keeps
+  // bits 295:136 in its half 0 and bits 135:0, zero-extended, in its half 1.
+  localparam int unsigned EM_HALF_W = 160;
+  localparam int unsigned EM_SINGLE_LSB = KEY_W - EM_HALF_W;
+  localparam int unsigned EM_TABLE_W = 2;
+  localparam int unsigned EM_CLASS_W = 2;
+  localparam int unsigned NUM_EM_CLASSES = 1 << EM_CLASS_W;
+  localparam int unsigned STASH_INDEX_W = 6;
+
+  typedef struct packed {
+    leaf_res_t             result;
+    logic [EM_LOG2-1:0]    partner_index;
+    logic [EM_TABLE_W-1:0] partner_table;
+    logic                  half;
+    logic                  wide;
+    logic [EM_CLASS_W-1:0] key_class;
+    logic                  valid;
+  } em_side_t;
+
+  typedef struct packed {
+    em_side_t             side;
+    logic [EM_HALF_W-1:0] key;
+  } em_entry_t;
+
+  typedef struct packed {
+    leaf_res_t             result;
+    logic [EM_CLASS_W-1:0] key_class;
+    logic                  wide;
+    logic [KEY_W-1:0]      key;
+  } stash_entry_t;
+
+  // ACL instruction word, in the ACL banks of the search columns and in the rule-set roots
+  typedef enum logic [1:0] {
+    INSN_EMPTY   = 2'd0,
+    INSN_COMPARE = 2'd1,
+    INSN_HASH    = 2'd2,
+    INSN_LEAF    = 2'd3
+  } insn_e;
+
+  typedef struct packed {
+    logic                  wide;
+    logic [BYTE_SEL_W-1:0] offset;
+  } field_sel_t;
+
+  typedef struct packed {
+    logic                  spare;
+    field_sel_t            child_field;
+    logic [COL_ADDR_W-1:0] base;
+    logic [2:0]            skip;
+    logic [2:0]            count;
+    insn_e                 kind;
+  } insn_hdr_t;
+
+  localparam int unsigned ACL_CANDIDATES = 4;
+  localparam int unsigned ACL_RULE_COPIES = 4;
+  localparam int unsigned INSN_ROOT_FIELD_LSB = 504;
+  localparam logic [HASH_W-1:0] POLY_ACL = 16'h2F15;
+
+  typedef struct packed {
+    logic              valid;
+    logic [RULE_W-1:0] rule;
+  } acl_candidate_t;
+
+  // ACL rule: two 128-bit prefix fields, two 16-bit ranges and one masked byte
+  typedef struct packed {
+    logic [15:0]  value;
+    acl_action_e  action;
+    logic         valid;
+    logic [7:0]   e_mask;
+    logic [7:0]   e_value;
+    logic [15:0]  d_high;
+    logic [15:0]  d_low;
+    logic [15:0]  c_high;
+    logic [15:0]  c_low;
+    logic [7:0]   b_len;
+    logic [127:0] b_value;
+    logic [7:0]   a_len;
+    logic [127:0] a_value;
+  } acl_rule_t;
+
+  localparam int unsigned HIT_COUNT_W = 48;
+
+  // Failover log entry
+  localparam int unsigned FO_STAMP_W = 32;
+
+  typedef struct packed {
+    logic [FO_STAMP_W-1:0] stamp;
+    logic                  state;
+    logic [LIVE_W-1:0]     index;
+  } fo_entry_t;
+
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
     logic [EPOCH_W-1:0]      epoch;
@@ -451,6 +543,9 @@ package ar_pkg;
   localparam int unsigned RESULT_CFG_W = $bits(result_cfg_t);
   localparam int unsigned FRR_CFG_W = $bits(both_down_e);
   localparam int unsigned RESULT_W = $bits(result_t);
+  localparam int unsigned EM_ENTRY_W = $bits(em_entry_t);
+  localparam int unsigned STASH_ENTRY_W = $bits(stash_entry_t);
+  localparam int unsigned ACL_RULE_W = $bits(acl_rule_t);
 
   // Completion records
   typedef enum logic [3:0] {

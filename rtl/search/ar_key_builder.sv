@@ -152,7 +152,9 @@ module ar_key_builder
   assign kb.keys = keys_q;
 
   // Masks and hashes at stage 4
-  assign em_key  = stage4.em_key & stage4.em_mask;
+  // A single-width key is the top 160 bits, so the rest never reaches the hashes
+  assign em_key = stage4.em_key & stage4.em_mask
+      & (stage4.em_double ? {KEY_W{1'b1}} : {{EM_HALF_W{1'b1}}, {EM_SINGLE_LSB{1'b0}}});
 
   for (genvar i = 0; i < HDR_BYTES; i++) begin : g_hash_byte
     assign ecmp_message[HDR_W-1-8*i-:8] = stage4.ecmp_bytes[i] ? stage4.hdr[HDR_W-1-8*i-:8] : 8'h00;

@@ -78,6 +78,10 @@ module ar_top
   ar_op_if op[NUM_LANES] ();
   ar_rdret_if rdret[NUM_LANES] ();
   ar_wave_if wave[NUM_LANES] ();
+  ar_emq_if emq[NUM_LANES] ();
+  ar_stash_op_if stash_op[NUM_LANES] ();
+  ar_stash_if stash ();
+  ar_fo_if fo ();
 
   logic                 ports_open;
 
@@ -145,6 +149,26 @@ module ar_top
       .live_bits (live_bits)
   );
 
+  // Exact-match stash, insert engine and failover log are not in this build yet
+  assign stash.wr_en    = 1'b0;
+  assign stash.wr_index = '0;
+  assign stash.wr_entry = '0;
+  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash_idle
+    assign stash.entry[index] = '0;
+  end
+  assign stash.valid = '0;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_emq_idle
+    logic emq_unused;
+    assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe) ^ stash_op[lane].en
+        ^ (^stash_op[lane].index) ^ stash_op[lane].valid;
+  end
+  assign fo.valid    = 1'b0;
+  assign fo.entry    = '0;
+  assign fo.count    = '0;
+  assign fo.overflow = '0;
+  assign fo.pop      = 1'b0;
+  assign fo.clear    = 1'b0;
+
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     result_t res_data;
@@ -162,9 +186,12 @@ module ar_top
     ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) acl_col_rd[NUM_COLS] ();
     ar_rd_if #(.ADDR_BITS(PATH_LOG2), .DATA_BITS(PATH_W)) path_rd ();
     ar_rd_if #(.ADDR_BITS(GROUP_LOG2), .DATA_BITS(GROUP_W)) group_rd ();
-    ar_rd_if #(.ADDR_BITS(MEMBER_LOG2), .DATA_BITS(MEMBER_W)) member_rd ();
+    ar_rd_if #(.ADDR_BITS(MEMBER_LOG2), .DATA_BITS(MEMBER_W)) member_rd[MEMBER_COPIES] ();
     ar_rd_if #(.ADDR_BITS(PAIR_LOG2), .DATA_BITS(PAIR_W)) pair_rd[PAIR_COPIES] ();
     ar_rd_if #(.ADDR_BITS(ADJ_LOG2), .DATA_BITS(ADJ_DATA_W)) adj_rd ();
+    ar_rd_if #(.ADDR_BITS(EM_LOG2), .DATA_BITS(EM_ENTRY_W)) em_rd[NUM_EM_TABLES] ();
+    ar_rd_if #(.ADDR_BITS(ACL_RULE_LOG2), .DATA_BITS(ACL_RULE_W)) acl_rule_rd[ACL_RULE_COPIES] ();
+    ar_count_if count ();
 
     ar_lane_ctrl #(
         .LANE(lane)
@@ -230,6 +257,12 @@ module ar_top
         .member_rd     (member_rd),
         .pair_rd       (pair_rd),
         .adj_rd        (adj_rd),
+        .em_rd         (em_rd),
+        .emq           (emq[lane]),
+        .stash_op      (stash_op[lane]),
+        .acl_rule_rd   (acl_rule_rd),
+        .count         (count),
+        .scrub_pass    (stat.scrub_pass[lane]),
         .ecc_sbe       (stat.ecc_sbe[lane]),
         .ecc_dbe       (stat.ecc_dbe[lane]),
         .ecc_table     (stat.ecc_table[lane]),
@@ -266,6 +299,28 @@ module ar_top
     assign src.em  = '0;
     assign src.acl = '0;
 
+    for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
+      assign em_rd[table_index].en   = 1'b0;
+      assign em_rd[table_index].addr = '0;
+    end
+    for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
+      assign acl_rule_rd[copy].en   = 1'b0;
+      assign acl_rule_rd[copy].addr = '0;
+    end
+    assign count.ret   = 1'b0;
+    assign count.count = '0;
+
+    // Second member copy waits for the fast-reroute selector
+    assign member_rd[1].en   = 1'b0;
+    assign member_rd[1].addr = '0;
+
+    assign stat.result_status[lane] = res_data.status;
+    assign stat.result_reason[lane] = res_data.reason;
+    assign stat.em_hit[lane]        = 1'b0;
+    assign stat.stash_hit[lane]     = 1'b0;
+    assign stat.acl_hit[lane]       = 1'b0;
+    assign stat.failover[lane]      = 1'b0;
+
     ar_result_builder #(
         .LANE(lane)
     ) u_result_builder (
@@ -284,7 +339,7 @@ module ar_top
         .cfg      (cfg),
         .path_rd  (path_rd),
         .group_rd (group_rd),
-        .member_rd(member_rd),
+        .member_rd(member_rd[0]),
         .pair_rd  (pair_rd),
         .adj_rd   (adj_rd),
         .res      (res)

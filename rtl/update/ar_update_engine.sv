@@ -266,6 +266,14 @@ module ar_update_engine
 
   assign kick_bound_unused = stat.kick_bound;
 
+  // The insert engine is not in this build yet
+  logic ind_clear_unused;
+  assign ind_clear_unused     = stat.ind_clear;
+  assign stat.em_insert_ok   = 1'b0;
+  assign stat.em_insert_fail = 1'b0;
+  assign stat.em_delete      = 1'b0;
+  assign stat.stash_used     = '0;
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_wave_unused
     assign wave_unused[lane] = {wave[lane].epoch, wave[lane].slot, wave[lane].last};
   end

@@ -416,6 +416,8 @@ module ar_lpm_tb;
     expected.em_class = entry.profile.w0.em_class;
     expected.em_key = select_key(entry.slot.hdr, entry.profile.w0.em_sel) &
         entry.profile.w1.em_mask;
+    // A single-width key keeps only its top 160 bits
+    if (!entry.profile.w0.em_double) expected.em_key[EM_SINGLE_LSB-1:0] = '0;
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
       expected.em_hash[t] = crc16(POLY_EM[t], HDR_W'(expected.em_key), KEY_W);
     end

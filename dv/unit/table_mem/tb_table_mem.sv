@@ -247,7 +247,7 @@ module tb_table_mem;
   ar_rd_if #(
       .ADDR_BITS(MEMBER_LOG2),
       .DATA_BITS(MEMBER_W)
-  ) member_rd ();
+  ) member_rd[MEMBER_COPIES] ();
   ar_rd_if #(
       .ADDR_BITS(PAIR_LOG2),
       .DATA_BITS(PAIR_W)
@@ -256,6 +256,18 @@ module tb_table_mem;
       .ADDR_BITS(ADJ_LOG2),
       .DATA_BITS(ADJ_DATA_W)
   ) adj_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(EM_LOG2),
+      .DATA_BITS(EM_ENTRY_W)
+  ) em_rd[NUM_EM_TABLES] ();
+  ar_rd_if #(
+      .ADDR_BITS(ACL_RULE_LOG2),
+      .DATA_BITS(ACL_RULE_W)
+  ) acl_rule_rd[ACL_RULE_COPIES] ();
+  ar_emq_if emq ();
+  ar_stash_op_if stash_op ();
+  ar_count_if count ();
+  logic scrub_pass;
 
   ar_table_mem #(
       .LANE       (0),
@@ -279,6 +291,12 @@ module tb_table_mem;
       .member_rd     (member_rd),
       .pair_rd       (pair_rd),
       .adj_rd        (adj_rd),
+      .em_rd         (em_rd),
+      .emq           (emq),
+      .stash_op      (stash_op),
+      .acl_rule_rd   (acl_rule_rd),
+      .count         (count),
+      .scrub_pass    (scrub_pass),
       .ecc_sbe       (ecc_sbe),
       .ecc_dbe       (ecc_dbe),
       .ecc_table     (ecc_table),
@@ -356,11 +374,23 @@ module tb_table_mem;
   assign port_data[P_GROUP] = NODE_W'(group_rd.data);
   assign port_sbe[P_GROUP] = group_rd.sbe;
   assign port_dbe[P_GROUP] = group_rd.dbe;
-  assign member_rd.en = port_en[P_MEMBER];
-  assign member_rd.addr = port_addr[P_MEMBER][MEMBER_LOG2-1:0];
-  assign port_data[P_MEMBER] = NODE_W'(member_rd.data);
-  assign port_sbe[P_MEMBER] = member_rd.sbe;
-  assign port_dbe[P_MEMBER] = member_rd.dbe;
+  assign member_rd[0].en = port_en[P_MEMBER];
+  assign member_rd[0].addr = port_addr[P_MEMBER][MEMBER_LOG2-1:0];
+  assign port_data[P_MEMBER] = NODE_W'(member_rd[0].data);
+  assign port_sbe[P_MEMBER] = member_rd[0].sbe;
+  assign port_dbe[P_MEMBER] = member_rd[0].dbe;
+  assign member_rd[1].en = 1'b0;
+  assign member_rd[1].addr = '0;
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
+    assign em_rd[table_index].en   = 1'b0;
+    assign em_rd[table_index].addr = '0;
+  end
+  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
+    assign acl_rule_rd[copy].en   = 1'b0;
+    assign acl_rule_rd[copy].addr = '0;
+  end
+  assign count.ret   = 1'b0;
+  assign count.count = '0;
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_port
     assign pair_rd[copy].en = port_en[P_PAIR+copy];
     assign pair_rd[copy].addr = port_addr[P_PAIR+copy][PAIR_LOG2-1:0];

@@ -1,0 +1,13 @@
+// Failover log FIFO read by the register block
+interface ar_fo_if;
+  import ar_pkg::*;
+  logic        valid;
+  fo_entry_t   entry;
+  logic [6:0]  count;
+  logic [15:0] overflow;
+  logic        pop;
+  logic        clear;
+
+  modport log(output valid, output entry, output count, output overflow, input pop, input clear);
+  modport csr(input valid, input entry, input count, input overflow, output pop, output clear);
+endinterface
