@@ -168,6 +168,8 @@ module ar_top
   assign fo.overflow = '0;
   assign fo.pop      = 1'b0;
   assign fo.clear    = 1'b0;
+  assign fo.live_word_index = '0;
+  assign fo.live_word       = '0;
 
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
