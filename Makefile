@@ -16,7 +16,7 @@ CHECK_LIST := rtl/ar_top_chk.f
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth synth-units mutants mutants-baseline mutants-draw tools-check clean FORCE
+  model synth synth-units mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
 
 all: lint test elab
 
@@ -101,6 +101,10 @@ VERILATOR_FAIL_PATTERN := ^%(Error|Fatal)
 VERILATOR_BUILD_JOBS ?= 2
 VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS)
+# Set by the coverage target: line, branch and user cover points, one data file per run
+COVERAGE ?=
+VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+coverage_plusargs = $(if $(COVERAGE),+verilator+coverage+file+$(1))
 
 -include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
 
@@ -147,13 +151,14 @@ $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FO
 	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(VERILATOR_FAIL_PATTERN)' \
 	  BUILD_ERROR_FILE=$(BUILD)/verilator/$(3)/build.status BUILD_ERROR_PATTERN='^failed' \
 	  $(RUN_TEST) '$(1) seed $(2)' $$@ $$(@D)/seed$(2).log -- \
-	  $(BUILD)/verilator/$(3)/obj/sim +verilator+seed+$(2) +verilator+rand+reset+2 $($(1)_PLUSARGS)
+	  $(BUILD)/verilator/$(3)/obj/sim +verilator+seed+$(2) +verilator+rand+reset+2 $($(1)_PLUSARGS) \
+	  $(call coverage_plusargs,$$(@D)/seed$(2).dat)
 endef
 
 define verilator_build
 $(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
 	@mkdir -p $$(@D)
-	@if timeout $(call test_timeout,$(1)) $(VERILATOR) $(VERILATOR_SIM_FLAGS) \
+	@if timeout $(call test_timeout,$(1)) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
 	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
 	    $(addprefix -f ,$($(1)_FILES)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
@@ -170,6 +175,20 @@ $(foreach test,$(TESTS), \
   $(if $(filter $($(test)_VERILATOR_KEY),$(VERILATOR_KEYS)),, \
     $(eval VERILATOR_KEYS += $($(test)_VERILATOR_KEY)) \
     $(eval $(call verilator_build,$(test),$($(test)_VERILATOR_KEY)))))
+
+# Line and branch coverage of the RTL over every test in Verilator. Exclusions, one reason
+# each, are in dv/coverage_exclusions.txt.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_MIN ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+
+coverage: | test-definitions
+	$(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1
+	@files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
+	test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files
+	python3 scripts/coverage_summary.py $(COVERAGE_BUILD)/merged.dat $(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt
 
 # Murphi models, outside CI
 MODEL_TIMEOUT ?= 300
