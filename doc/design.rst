@@ -36,6 +36,13 @@ Units
    * - ``ar_lpm_pipe``
      - per lane
      - Root node compare and eight search columns
+   * - ``ar_em_engine``
+     - per lane
+     - Exact-match table reads, single and pair compares, stash compare,
+       priority
+   * - ``ar_em_stash``
+     - shared
+     - The 64 stash entries and each lane's valid bits
    * - ``ar_result_builder``
      - per lane
      - Precedence merge and the default unit
@@ -82,7 +89,11 @@ registers the next address. A search column therefore costs three cycles.
    * - 4
      - LPM key and ACL key ready, root node compare
    * - 5
-     - Hashes ready, search column 1
+     - Hashes ready, search column 1, the four exact-match tables
+   * - 7
+     - Exact-match entries return, stash compare
+   * - 8, 9
+     - Exact-match table compares, then priority
    * - 8 to 26
      - Search columns 2 to 8, three cycles apart
    * - 29
@@ -145,6 +156,35 @@ issued in cycle 1000, the root write lands in cycle 1000 and the path-list
 write in cycle 1036. A key issued in cycle 999 reads the old root in cycle 999
 and the old path list in cycle 1034. A key issued in cycle 1002 reads the new
 root in cycle 1002 and the new path list in cycle 1037.
+
+Exact-match lookup
+------------------
+
+The key builder's hashes are registers at stage 5, so the engine sends their
+low bits straight to the four table read ports. Nothing is compared in stage
+7, when the corrected entries arrive late from the SECDED decoders. The
+entries are registered and compared in stage 8, four 160-bit compares beside
+the class, width, half and partner checks. Stage 9 forms the pairs, picks the
+lowest table and merges the stash answer, and the result then rides a shift
+register to stage 34.
+
+The stash has no read port to wait for. Its entries and valid bits are
+registers, so stage 7 compares the key with all 64 entries at once and stage
+8 picks the lowest hit and its result. We split the 296-bit compare from the
+64-way pick because together they do not fit in 2.35 ns.
+
+The stash is one register array shared by both lanes. A lane's table memory
+reports each valid-bit operation it performs, and ``ar_em_stash`` applies it
+in that cycle, so a key at stage 7 in the next cycle sees it. The insert
+engine writes entry data only while the entry is invalid in both lanes, which
+is why no key can see an entry change under it. A key that hit entry ``i`` at
+stage 7 reads its result at stage 8, and a valid bit cleared in stage 7 lets
+a new write land at the end of stage 8 at the earliest.
+
+For a double-width key the partner check is split over the two stages. Stage
+8 checks, for each table, that the entry's ``partner_index`` matches the
+key's own index in the table it names. Stage 9 then only needs the 2-bit
+table links to confirm that two halves name each other.
 
 Table memory
 ------------

@@ -266,12 +266,120 @@ and 0 to 128 for IPv6. How prefixes are stored is described under Search
 tables; the answer depends only on the prefixes that the committed tables
 encode.
 
-Exact match and ACL
-~~~~~~~~~~~~~~~~~~~
+Exact match
+~~~~~~~~~~~
 
-The exact-match engine and the ACL pipeline are not built in this release.
-Neither source ever decides, and ``res_acl_hit`` is always 0. Their rules are
-specified under Planned units.
+When the profile's ``em_en`` is set, the exact-match key is looked up in four
+hash tables and in a stash of 64 entries. With ``em_double`` 0 the key is
+single width: the key builder zeroes key bits 135:0 before the hashes, and
+only bits 295:136 are compared. With ``em_double`` 1 the key is double width,
+all 296 bits count, and it is stored as two halves in two different tables.
+When ``em_en`` is 0 the key reads neither the tables nor the stash and the
+exact-match engine does not decide.
+
+Table ``t`` (0 to 3) holds 16,384 entries (scaled). The key's slot index in
+table ``t``, ``index[t]``, is the low ``log2(depth)`` bits of the key's hash
+of table ``t`` (see Hashes). Every key reads the entry at ``index[t]`` in each
+of the four tables. An entry is 199 bits:
+
+.. list-table:: Exact-match entry (table 14)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 159:0
+     - ``key``, the 160-bit key half
+   * - 160
+     - ``valid``
+   * - 162:161
+     - ``key_class``
+   * - 163
+     - ``wide``, set in both halves of a double-width key
+   * - 164
+     - ``half``: 0 holds key bits 295:136, 1 holds key bits 135:0
+       zero-extended to 160 bits
+   * - 166:165
+     - ``partner_table``, the table of the other half
+   * - 180:167
+     - ``partner_index``, the slot index of the other half in that table
+   * - 198:181
+     - ``result``, 18 bits (kind above value, see Merging the sources)
+
+``partner_index`` holds the index zero-extended to 14 bits, so at reduced
+depth its upper bits are 0. The two fields mean nothing in a single-width
+entry.
+
+Table ``t`` has a single-width hit when the key is single width and the entry
+at ``index[t]`` has ``valid`` 1, ``wide`` 0, ``key_class`` equal to the
+profile's ``em_class``, and ``key`` equal to key bits 295:136.
+
+A double-width key has a pair hit in tables ``t`` and ``u`` when the entries
+at ``index[t]`` and ``index[u]`` both have ``valid`` 1, ``wide`` 1 and
+``key_class`` equal to ``em_class``, and:
+
+* the entry of table ``t`` has ``half`` 0 and ``key`` equal to key bits
+  295:136,
+* the entry of table ``u`` has ``half`` 1 and ``key`` equal to
+  ``{24'b0, key[135:0]}``,
+* the entry of table ``t`` has ``partner_table`` ``u`` and ``partner_index``
+  ``index[u]``, and the entry of table ``u`` has ``partner_table`` ``t`` and
+  ``partner_index`` ``index[t]``.
+
+A half whose partner is missing, points elsewhere, or has another class or
+width does not hit, and neither does a wide entry for a single-width key or a
+narrow one for a double-width key. For example, a double-width key with
+halves in tables 3 (half 0, at ``index[3] = 0x0123``) and 1 (half 1, at
+``index[1] = 0x2F00``) hits when the table 3 entry names table 1 and index
+0x2F00 and the table 1 entry names table 3 and index 0x0123.
+
+Normally a key hits in at most one table or pair. While the insert engine
+moves an entry, the key can be found in two places, both copies of one entry.
+The lowest-numbered table then wins: for a single-width key the lowest table
+``t`` with a hit, for a double-width key the lowest table ``t`` holding the
+half 0 of a pair hit. The answer is the 18-bit ``result`` of that entry (of
+its half 0 for a double-width key).
+
+A stash entry holds a whole key:
+
+.. list-table:: Stash entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 295:0
+     - ``key``, 296 bits, with bits 135:0 zero for a single-width key
+   * - 296
+     - ``wide``
+   * - 298:297
+     - ``key_class``
+   * - 316:299
+     - ``result``
+
+Each lane has its own valid bit for each of the 64 stash entries, and the
+entries themselves are shared by the two lanes. Stash entry ``i`` hits in
+lane ``l`` when its valid bit of lane ``l`` is set, ``wide`` equals
+``em_double``, ``key_class`` equals ``em_class``, and ``key`` equals the whole
+296-bit key. When several stash entries hit, the lowest index answers. A table
+hit always wins over a stash hit.
+
+The exact-match engine decides when the key hits, in the tables or the stash,
+and the answering result's kind is not miss. A hit whose result is a miss
+counts as a hit but leaves the decision to the other sources.
+
+The tables are read at stage 5 and the stash at stage 7. When ``em_en`` is
+set, the four exact-match table reads are among the reads made for the key,
+so an uncorrectable error in any of them makes the result an error punt,
+whatever the hit. The stash has no check bits. A punted key counts as neither
+an exact-match hit nor a stash hit.
+
+Each lane counts exact-match hits (one per key that hits in a table or in the
+stash) and stash hits (one per key answered from the stash).
+
+ACL
+~~~
+
+The ACL pipeline is not built in this release. It never decides, and
+``res_acl_hit`` is always 0. Its rules are specified under Planned units.
 
 Merging the sources
 ~~~~~~~~~~~~~~~~~~~
@@ -989,13 +1097,6 @@ Planned units
 The rules below are fixed now so that the formats above do not change when
 the units are built.
 
-* Exact match: four cuckoo tables of 16K 160-bit key entries, each with a
-  side word at the same index that holds the valid bits, key class, partner
-  table and index, and the 18-bit result, protected and written with the
-  entry in one quad operation. A double-width key uses two halves in any two
-  tables, each naming the other. A delete never clears a slot that has a
-  pending publish. A repair message clears one slot and its partner half in
-  both lanes through the commit.
 * ACL: sixteen rule sets, 8K rules, first match by rule number.
 * Fast reroute: the candidates are the four slots of the hashed row and the
   four slots of its partner row (the hashed row offset XOR half the group's
