@@ -36,6 +36,8 @@ rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
+rtl/em/ar_em_stash.sv
+rtl/em/ar_em_engine.sv
 rtl/result/ar_result_builder.sv
 rtl/result/ar_fib_resolver.sv
 rtl/update/ar_upd_header_check.sv

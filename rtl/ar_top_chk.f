@@ -1,4 +1,6 @@
 rtl/check/ar_csr_chk.sv
+rtl/check/ar_em_engine_chk.sv
+rtl/check/ar_em_stash_chk.sv
 rtl/check/ar_fib_resolver_chk.sv
 rtl/check/ar_lane_ctrl_chk.sv
 rtl/check/ar_lpm_pipe_chk.sv

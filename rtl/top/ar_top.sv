@@ -149,18 +149,23 @@ module ar_top
       .live_bits (live_bits)
   );
 
-  // Exact-match stash, insert engine and failover log are not in this build yet
+  // Exact-match stash
+  ar_em_stash u_stash (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .stash   (stash),
+      .stash_op(stash_op)
+  );
+
+  // Stash writes wait for the insert engine
   assign stash.wr_en    = 1'b0;
   assign stash.wr_index = '0;
   assign stash.wr_entry = '0;
-  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash_idle
-    assign stash.entry[index] = '0;
-  end
-  assign stash.valid = '0;
+
+  // Quad reads and the failover log are not in this build yet
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_emq_idle
     logic emq_unused;
-    assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe) ^ stash_op[lane].en
-        ^ (^stash_op[lane].index) ^ stash_op[lane].valid;
+    assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe);
   end
   assign fo.valid    = 1'b0;
   assign fo.entry    = '0;
@@ -292,19 +297,28 @@ module ar_top
         .src       (src)
     );
 
-    // The ACL pipeline and the exact-match engine are not built yet: their
-    // column reads stay idle and their results never hit.
+    ar_em_engine #(
+        .LANE       (lane),
+        .TABLE_SHIFT(TABLE_SHIFT)
+    ) u_em (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .kb       (kb),
+        .em_rd    (em_rd),
+        .stash    (stash),
+        .src      (src),
+        .em_hit   (stat.em_hit[lane]),
+        .stash_hit(stat.stash_hit[lane])
+    );
+
+    // The ACL pipeline is not built yet: its column reads stay idle and its
+    // result never hits.
     for (genvar col = 0; col < NUM_COLS; col++) begin : g_acl_idle
       assign acl_col_rd[col].en   = 1'b0;
       assign acl_col_rd[col].addr = '0;
     end
-    assign src.em  = '0;
     assign src.acl = '0;
 
-    for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
-      assign em_rd[table_index].en   = 1'b0;
-      assign em_rd[table_index].addr = '0;
-    end
     for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
       assign acl_rule_rd[copy].en   = 1'b0;
       assign acl_rule_rd[copy].addr = '0;
@@ -318,8 +332,6 @@ module ar_top
 
     assign stat.result_status[lane] = res_data.status;
     assign stat.result_reason[lane] = res_data.reason;
-    assign stat.em_hit[lane]        = 1'b0;
-    assign stat.stash_hit[lane]     = 1'b0;
     assign stat.acl_hit[lane]       = 1'b0;
     assign stat.failover[lane]      = 1'b0;
 
