@@ -99,8 +99,9 @@ module ar_em_engine
     key_ems.em_double = kb.hash.em_double;
     key_ems.key_class = kb.hash.em_class;
     key_ems.key       = kb.hash.em_key;
-    for (int unsigned t = 0; t < NUM_EM_TABLES; t++)
-    key_ems.index[t] = slot_index_t'(kb.hash.em_hash[t][INDEX_W-1:0]);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      key_ems.index[t] = slot_index_t'(kb.hash.em_hash[t][INDEX_W-1:0]);
+    end
   end
 
   for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_read
@@ -235,7 +236,7 @@ module ar_em_engine
   always_comb begin
     picked           = '0;
     picked.res.valid = pick.valid;
-    picked.res.dbe   = pick.dbe;
+    picked.res.dbe   = pick.look && pick.dbe;
     if (pick.look && !pick.dbe) begin
       if (|table_hit) begin
         picked.res.hit = 1'b1;
