@@ -306,8 +306,8 @@ of the four tables. An entry is 199 bits:
      - ``result``, 18 bits (kind above value, see Merging the sources)
 
 ``partner_index`` holds the index zero-extended to 14 bits, so at reduced
-depth its upper bits are 0. The two fields mean nothing in a single-width
-entry.
+depth its upper bits are 0. In a single-width entry the ``half``,
+``partner_table`` and ``partner_index`` fields are ignored.
 
 Table ``t`` has a single-width hit when the key is single width and the entry
 at ``index[t]`` has ``valid`` 1, ``wide`` 0, ``key_class`` equal to the
