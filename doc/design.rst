@@ -170,8 +170,9 @@ register to stage 34.
 
 The stash has no read port to wait for. Its entries and valid bits are
 registers, so stage 7 compares the key with all 64 entries at once and stage
-8 picks the lowest hit and its result. We split the 296-bit compare from the
-64-way pick because together they do not fit in 2.35 ns.
+8 picks the lowest hit and its result. The 296-bit compare and the 64-way pick
+each get a cycle of their own, because the key fans out to all 64 comparators
+before the compare can start.
 
 The stash is one register array shared by both lanes. A lane's table memory
 reports each valid-bit operation it performs, and ``ar_em_stash`` applies it
