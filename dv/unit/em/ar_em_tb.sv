@@ -42,6 +42,7 @@ module ar_em_tb;
     int unsigned first;
     int unsigned second;
     int unsigned lane;
+    int unsigned mode;
   } scenario_t;
 
   typedef struct {
@@ -339,37 +340,39 @@ module ar_em_tb;
     endcase
   endfunction
 
-  // Directed scenarios, one key each
+  // Directed scenarios, one key each. Both lanes look the key up, and a stash
+  // scenario sets the valid bit of its lane only.
   function automatic void plan_scenarios();
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      scenarios.push_back('{SC_SINGLE, 1'b0, t, 0, 0});
-      scenarios.push_back('{SC_HALF_ALONE, 1'b1, t, (t + 1) % NUM_EM_TABLES, 0});
-      scenarios.push_back('{SC_DBE, 1'b0, t, (t + 2) % NUM_EM_TABLES, 0});
-      scenarios.push_back('{SC_DBE, 1'b1, t, (t + 1) % NUM_EM_TABLES, 0});
+      scenarios.push_back('{SC_SINGLE, 1'b0, t, 0, 0, 0});
+      scenarios.push_back('{SC_HALF_ALONE, 1'b1, t, (t + 1) % NUM_EM_TABLES, 0, 0});
+      scenarios.push_back('{SC_DBE, 1'b0, t, (t + 2) % NUM_EM_TABLES, 0, 0});
+      scenarios.push_back('{SC_DBE, 1'b1, t, (t + 1) % NUM_EM_TABLES, 0, 0});
       for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
         if (u == t) continue;
-        scenarios.push_back('{SC_PAIR, 1'b1, t, u, 0});
-        scenarios.push_back('{SC_WRONG_INDEX, 1'b1, t, u, 0});
-        scenarios.push_back('{SC_WRONG_TABLE, 1'b1, t, u, 0});
-        if (u > t) scenarios.push_back('{SC_COPY, 1'b0, t, u, 0});
-        if (u > t) scenarios.push_back('{SC_PAIR_COPY, 1'b1, t, u, 0});
+        scenarios.push_back('{SC_PAIR, 1'b1, t, u, 0, 0});
+        scenarios.push_back('{SC_WRONG_INDEX, 1'b1, t, u, 0, 0});
+        scenarios.push_back('{SC_WRONG_TABLE, 1'b1, t, u, 0, 0});
+        if (u > t) scenarios.push_back('{SC_COPY, 1'b0, t, u, 0, 0});
+        if (u > t) scenarios.push_back('{SC_PAIR_COPY, 1'b1, t, u, 0, 0});
       end
     end
     for (int unsigned wide = 0; wide < 2; wide++) begin
-      scenarios.push_back('{SC_WRONG_CLASS, wide, 0, 1, 0});
-      scenarios.push_back('{SC_WRONG_CLASS, wide, 3, 2, 0});
-      scenarios.push_back('{SC_WRONG_WIDTH, wide, 1, 2, 0});
-      scenarios.push_back('{SC_WRONG_WIDTH, wide, 2, 0, 0});
-      scenarios.push_back('{SC_EM_OFF, wide, 2, 3, 0});
+      scenarios.push_back('{SC_WRONG_CLASS, wide, 0, 1, 0, 0});
+      scenarios.push_back('{SC_WRONG_CLASS, wide, 3, 2, 0, 0});
+      scenarios.push_back('{SC_WRONG_WIDTH, wide, 1, 2, 0, 0});
+      scenarios.push_back('{SC_WRONG_WIDTH, wide, 2, 0, 0, 0});
+      scenarios.push_back('{SC_EM_OFF, wide, 2, 3, 0, 0});
       for (int unsigned mode = 0; mode < (wide ? 8 : 4); mode++) begin
-        if (mode % 4 != 3) scenarios.push_back('{SC_NEAR_KEY, wide, mode % 4, 3 - mode % 4, mode});
+        if (mode % 4 != 3)
+          scenarios.push_back('{SC_NEAR_KEY, wide, mode % 4, 3 - mode % 4, 0, mode});
       end
-      scenarios.push_back('{SC_CLEARED, wide, 2, 1, 0});
+      scenarios.push_back('{SC_CLEARED, wide, 2, 1, 0, 0});
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        scenarios.push_back('{SC_STASH, wide, 0, 1, lane});
-        scenarios.push_back('{SC_STASH_NEAR, wide, lane, 0, lane});
-        scenarios.push_back('{SC_STASH_NEAR, wide, 1 - lane, 0, lane});
-        scenarios.push_back('{SC_STASH_AND_TABLE, wide, 3, 1, lane});
+        scenarios.push_back('{SC_STASH, wide, 0, 1, lane, 0});
+        scenarios.push_back('{SC_STASH_NEAR, wide, 0, 0, lane, lane});
+        scenarios.push_back('{SC_STASH_NEAR, wide, 0, 0, lane, 1 - lane});
+        scenarios.push_back('{SC_STASH_AND_TABLE, wide, 3, 1, lane, 0});
       end
     end
   endfunction
@@ -385,7 +388,7 @@ module ar_em_tb;
       begin
         scenario_t scenario;
         scenario = scenarios[now/SCENARIO_CYCLES];
-        install(scenario_key, scenario.kind, scenario.first, scenario.second, scenario.lane);
+        install(scenario_key, scenario.kind, scenario.first, scenario.second, scenario.mode);
       end
       return;
     end
@@ -468,7 +471,7 @@ module ar_em_tb;
     return lookup;
   endfunction
 
-  function automatic lookup_t directed_lookup(int unsigned lane);
+  function automatic lookup_t directed_lookup();
     scenario_t scenario;
     longint unsigned phase;
     phase = now % SCENARIO_CYCLES;
@@ -525,7 +528,7 @@ module ar_em_tb;
         if (scenario.kind == SC_STASH_NEAR) begin
           int unsigned low;
           low = scenario_key.wide ? 0 : EM_SINGLE_LSB;
-          write_entry.key[near_bit(scenario.first, low, KEY_W-1)] ^= 1'b1;
+          write_entry.key[near_bit(scenario.mode, low, KEY_W-1)] ^= 1'b1;
         end
       end else if (phase == 1 || phase == CLEAR_PHASE) begin
         en[scenario.lane] = 1'b1;
@@ -718,7 +721,7 @@ module ar_em_tb;
         scenario_key = random_key(scenarios[now/SCENARIO_CYCLES].wide);
       end
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        next[lane] = directed ? directed_lookup(lane) : random_lookup();
+        next[lane] = directed ? directed_lookup() : random_lookup();
       end
       plan_stash(write, write_index, write_entry, en, index, valid);
     end else begin
