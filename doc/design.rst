@@ -45,7 +45,8 @@ Units
    * - ``ar_table_mem``
      - per lane
      - Every lookup RAM and configuration register of the lane, SECDED,
-       per-RAM operation service, the wave path, carve map and clearing
+       per-RAM operation service, the wave path, carve map, clearing, the
+       exact-match quad read, hit-counter reads and the scrubber
    * - ``ar_update_engine``
      - shared
      - Update stream parser, per-lane operation queues, commit sorting and
@@ -168,17 +169,45 @@ by the other owner returns a zero word, which is an empty node.
 After reset the table memory writes every word of every RAM to zero with
 valid check bits, all RAMs in parallel, before any port accepts a transfer.
 
-Sizes
------
+The four exact-match tables share one free condition: a cycle is free for
+any of them only when no key reads any of them and no wave write for any of
+them is waiting. A quad read loads all four pending registers at once, and
+the shared condition makes the four reads land in the same cycle, so one
+small pipeline beside the read path can pick up the four words, correct them
+and hand them to the insert engine without a state machine.
 
-At full size a lane holds search columns of 512, 512, 1K, 1K, 2K, 4K, 16K and
-16K rows per bank, four banks each, which is 167,936 node words. Columns 7 and
-8 are twice the depth of the original plan so that two full IPv4 trees fit at
-once: adding or removing a covering prefix in a full table changes intervals
-in nearly every leaf, and the only atomic way to do it is to build the second
-tree in shadow and switch the root word in the commit. With one bank per
-column given to the ACL, 125,952 words remain for the LPM, against about
-83,000 for two IPv4 trees with leaves 90% full.
+The stash valid bits and the 16 ACL rule-set roots are registers next to the
+profiles, written at stage 7 and stage 3. A stash valid-bit operation is a
+write to that register group, and its one-cycle report on ``stash_op`` is
+simply the register's write enable, so the shared stash unit sees the change
+in the same cycle as our own copy.
 
-The ``TABLE_SHIFT`` parameter shrinks the big tables by a power of two for
-simulation. The formats and the address fields do not change.
+Hit-counter reads use the indirect read path without a RAM. The read sends
+one request to the lane's counters and waits for their answer, which may come
+at any time, and returns it as read data. Because reads go one at a time,
+no tag is needed on the counter interface.
+
+Scrubbing
+~~~~~~~~~
+
+The scrubber sits beside the dispatcher and uses the same per-RAM service.
+A cycle counter makes a scrub read due every ``SCRUB_INTERVAL`` cycles. The
+read goes to the RAM at the walk position in the first cycle in which that
+RAM would otherwise idle, that is no key read, no pending operation and no
+wave write held. Two cycles later the word is checked by the scrubber's own
+decoders. A corrected word is re-encoded and offered to the RAM's pending
+register as an ordinary write.
+
+The write-back is the one place where we could overwrite newer data, so it
+carries a guard. Between the scrub read and the write-back the scrubber
+watches its RAM, and any operation loaded into the RAM's pending register
+or any wave write delivered to it marks the write-back stale. A stale
+write-back is dropped, and so is one that finds the pending register busy.
+The word is then repaired on the next pass, which is cheap because single
+errors are rare. An uncorrectable word is never written back, so its check
+bits stay wrong and every key that reads it is punted until software
+rewrites it.
+
+For example, a full-size lane holds about 475,000 words with check bits (with
+four pair copies), so with ``SCRUB_INTERVAL`` at 256 a pass takes about 120
+million cycles, or 0.3 s at 425 MHz.

@@ -563,12 +563,39 @@ banks of its per-bank rows, each scaled the same way.
      - as column
      - Word ``c`` is column ``c + 1``. Bit ``b`` set gives bank ``b`` to the
        ACL. Word ``c`` is read at column ``c + 1``'s stage.
-   * - 14 to 18
-     - Exact match, stash, ACL root, ACL rules, ACL counters
+   * - 14
+     - Exact match
+     - 4 x 16,384 (scaled)
+     - 199
+     - 5
+     - Address ``{table[1:0], index[13:0]}``. Written on the operation path
+       only, a write, burst or fill on the update stream is malformed.
+   * - 15
+     - Stash valid bits
+     - 64
+     - 1
+     - 7
+     - This lane's valid bit of each stash entry, in data bit 0. Operation
+       path only, like table 14.
+   * - 16
+     - ACL rule-set roots
+     - 16
+     - 512
+     - 3
+     - Root instruction word of each rule set
+   * - 17
+     - ACL rules
+     - 8,192 (scaled)
+     - 371
+     - 29
+     - One rule per word, held in four read copies
+   * - 18
+     - ACL hit counters
+     - 8,192 (scaled)
+     - 48
      - 
-     - 
-     - 
-     - Reserved in this release. A write, burst or fill to them is malformed.
+     - One counter per rule and lane. Indirect read only, a write, burst or
+       fill is malformed.
    * - 19
      - Result configuration
      - 1
@@ -802,6 +829,132 @@ including those of a burst cut short, have undefined contents.
    * - 8
      - Commit part that is not a valid write
 
+Table memory and scrubbing
+--------------------------
+
+Each lane's table memory holds that lane's copy of every table above and
+serves three kinds of access: key reads by the lookup units at fixed stages,
+operations from the update engine (writes, fills, indirect reads and the
+exact-match operations below), and scrub reads. Key reads always win.
+Operations on one table are performed in the order the lane took them, and
+a read sees every earlier write of the same lane. Every read port presents
+its address in cycle ``S`` and sees the corrected word with its ``sbe`` and
+``dbe`` flags in cycle ``S + 2``.
+
+.. list-table:: Read ports added for the exact-match engine, the ACL and the selector
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Stage
+     - Word
+   * - ``em_rd[t]``, t = 0 to 3
+     - 5
+     - Entry ``em_entry_t`` of exact-match table ``t``
+   * - ``acl_rule_rd[c]``, c = 0 to 3
+     - 29
+     - Rule from copy ``c`` of table 17
+   * - ``member_rd[c]``, c = 0 to ``MEMBER_COPIES - 1``
+     - 41
+     - Member row from copy ``c`` of table 22
+   * - ``cfg.acl_root[s]``
+     - 3
+     - Root word of rule set ``s``, a register
+
+Tables kept in copies (rules, member rows, protected pairs) get every write
+in every copy, and an indirect read returns copy 0.
+
+Exact-match operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+An ``OP_WRITE`` of table 14 writes the entry in ``data[198:0]`` to table
+``addr[15:14]`` at index ``addr[13:0]``, ordinary or in a wave at stage 5. An
+indirect read of table 14 returns the entry at the same address.
+
+An ``OP_EMQUAD`` of table 14 reads the slot ``data[16t+15:16t]`` of every
+table ``t`` (only the low index bits are used). The four reads are made in
+one cycle in which no key reads an exact-match table, after every earlier
+operation on those tables and before any later one. The result comes back on
+``emq`` as a one-cycle ``valid`` with the four corrected entries and the four
+``dbe`` flags, one result per quad read and in the order of the quad reads.
+A quad read with an uncorrectable error in table ``t`` sets ``dbe[t]``, and
+``entry[t]`` is then undefined. Errors found by a quad read are counted and
+logged like those of any other read, with table 14 and the address
+``{t, index}``.
+
+An ``OP_WRITE`` of table 15 sets this lane's valid bit ``addr[5:0]`` of the
+stash to ``data[0]``. It is performed in one cycle, and ``stash_op`` shows
+``en``, ``index`` and ``valid`` in exactly that cycle. An ordinary write is
+performed in a cycle in which the slot at stage 7 is not a key. A wave write
+is performed in its own slot's cycle at stage 7, that is cycle ``t + k + 7``
+for slot ``k`` of a wave whose first slot is issued in cycle ``t``. The table
+memory keeps its own copy of the 64 bits, which starts at zero after reset, for
+indirect reads of table 15.
+
+ACL tables
+~~~~~~~~~~
+
+The 16 rule-set roots are registers like the profiles. They are written at
+stage 3 and read by the ACL in the same cycle as combinational outputs, so an
+ordinary write waits for a cycle in which the slot at stage 3 is not a key.
+
+An indirect read of table 18 (``addr`` = rule, bit 24 of ``IND_CTRL`` set
+for a read-and-clear, carried as ``data[0]`` on the operation path) is
+passed to the lane's counters once, in order with the lane's other reads.
+``count.req`` is high for one cycle with ``count.rule = addr[12:0]`` and
+``count.clear = data[0]``. The counter answers with ``count.ret`` high for one
+cycle and the value in ``count.count``, at any later time, and the table
+memory returns that value in ``data[47:0]`` of the read data with zero
+elsewhere and no error flags. The lane makes one indirect read at a time, so
+exactly one counter request is open at once.
+
+Error reports
+~~~~~~~~~~~~~
+
+Each lane reports at most one table error per cycle on ``ecc_*``. When several
+reads of a lane find errors in the same cycle, an uncorrectable one is
+reported before a corrected one, and otherwise the first in this order:
+
+#. VRF binding, IPv4 root, IPv6 root
+#. Search columns 1 to 8, the LPM read before the ACL read
+#. Exact-match tables 0 to 3, ACL rule copies 0 to 3
+#. Path list, ECMP group, member copies, pair copies, adjacency
+#. Indirect read, quad read (tables 0 to 3), scrub read
+
+The others are neither counted nor logged. The logged address is the
+address an indirect read would use: ``{bank, row}`` for a search column,
+``{table, index}`` for table 14, and the index alone for a table kept in
+copies.
+
+Scrubbing
+~~~~~~~~~
+
+The scrubber of a lane reads every word of every table with check bits, one
+word at a time, and repairs corrected words. It walks the RAMs in this order,
+each from word 0 up: VRF binding, IPv4 root, IPv6 root, search columns 1 to
+8 (banks 0 to 3 of each), path list, ECMP group, member copies, pair copies,
+adjacency, exact-match tables 0 to 3, rule copies 0 to 3. After the last word
+of the last RAM, ``scrub_pass`` is high for one cycle and the walk starts
+again from the first. Configuration registers are not scrubbed.
+
+A scrub read becomes due ``SCRUB_INTERVAL`` cycles after the previous one was
+made (or after reset). It is made in the first cycle from then on in which its
+RAM has no key read, no operation waiting or in progress, and no wave write
+waiting, so it never delays a key, an operation or a wave. While
+``SCRUB_INTERVAL`` is 0 no scrub read is made, and the walk resumes where it
+stopped when the interval is set again. The register is 256 after reset,
+so a lane scrubs one word every 256 cycles unless software changes it.
+
+A scrub read that finds a corrected error is counted and logged as a
+corrected error, and the corrected word is written back with fresh check
+bits as an ordinary operation of its RAM. The write-back is dropped, and the
+word is left for the next pass, when any operation or wave write on that RAM
+was taken or performed between the scrub read and the write-back, or when
+the RAM's operation register is busy. A write-back can therefore never
+overwrite a newer write. A scrub read that finds an uncorrectable error is
+counted and logged as one and never written back, so the word keeps failing
+every key that reads it until software rewrites it.
+
 Liveness
 --------
 
@@ -959,19 +1112,14 @@ also clears ``UPD_ERR_COUNT``, ``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT``, and
 with bits 0 and 1 written together the snapshot takes the values before the
 clear.
 
-Each lane reports at most one table error per cycle. When several reads of a
-lane find errors in the same cycle, an uncorrectable one is reported before a
-corrected one, and otherwise the first in this order: VRF binding, IPv4 root,
-IPv6 root, search columns 1 to 8 (the LPM read before the ACL read), path
-list, ECMP group, member rows, pair copies 0 to 3, adjacency, indirect read.
-The others are neither counted nor logged, so the counters then undercount.
-The logged address of a search column word is ``{bank, row}``. A pair copy
+Each lane reports at most one table error per cycle, in the order given
+under Table memory and scrubbing, and the other errors of that cycle are
+neither counted nor logged, so the counters then undercount. A pair copy
 read for a candidate that the walk does not choose still counts and logs its
 error, although the result does not change. A table word
 is protected in segments of at most 64 data bits. A read is uncorrectable when
 any segment is, and corrected when no segment is uncorrectable and at least
-one was corrected. The scrubber is not built in this release, so
-``SCRUB_INTERVAL`` starts no reads.
+one was corrected.
 
 The indirect read is queued once every update beat accepted before it has
 been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
