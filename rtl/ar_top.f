@@ -22,11 +22,20 @@ rtl/mem/ar_ram_1r1w.sv
 rtl/mem/ar_secded_enc.sv
 rtl/mem/ar_secded_dec.sv
 rtl/mem/ar_tmem_ram.sv
+rtl/mem/ar_tmem_table.sv
+rtl/mem/ar_tmem_copies.sv
+rtl/mem/ar_tmem_column.sv
 rtl/mem/ar_tmem_pend.sv
 rtl/mem/ar_tmem_port.sv
 rtl/mem/ar_tmem_cfg.sv
 rtl/mem/ar_tmem_wave.sv
+rtl/mem/ar_tmem_encode.sv
+rtl/mem/ar_tmem_decode.sv
+rtl/mem/ar_tmem_dispatch.sv
+rtl/mem/ar_tmem_quad.sv
 rtl/mem/ar_tmem_read.sv
+rtl/mem/ar_tmem_scrub.sv
+rtl/mem/ar_tmem_report.sv
 rtl/mem/ar_table_mem.sv
 rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv

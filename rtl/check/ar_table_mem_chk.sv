@@ -26,7 +26,13 @@ module ar_table_mem_chk
     input targets_t                  op_write,
     input targets_t                  op_read,
     input targets_t                  wave_deliver,
-    input targets_t                  wave_hold
+    input targets_t                  wave_hold,
+    input logic                      quad_reading,
+    input logic                      emq_valid,
+    input logic                      count_req,
+    input logic                      count_ret,
+    input logic     [  NUM_RAMS-1:0] scrub_go,
+    input logic     [  NUM_RAMS-1:0] scrub_load
 );
 
   // Where a write to a table lands, worked out again from the package
@@ -40,9 +46,15 @@ module ar_table_mem_chk
       TBL_ROOT6: targets[TGT_ROOT6] = 1'b1;
       TBL_PATH: targets[TGT_PATH] = 1'b1;
       TBL_GROUP: targets[TGT_GROUP] = 1'b1;
-      TBL_MEMBER: targets[TGT_MEMBER] = 1'b1;
       TBL_ADJ: targets[TGT_ADJ] = 1'b1;
+      TBL_MEMBER:
+      for (int copy = 0; copy < MEMBER_COPIES; copy++) targets[TGT_MEMBER_FIRST+copy] = 1'b1;
       TBL_PAIR: for (int copy = 0; copy < PAIR_COPIES; copy++) targets[TGT_PAIR_FIRST+copy] = 1'b1;
+      TBL_ACL_RULE:
+      for (int copy = 0; copy < ACL_RULE_COPIES; copy++) targets[TGT_RULE_FIRST+copy] = 1'b1;
+      TBL_EM: targets[TGT_EM_FIRST+int'(addr[EM_LOG2+:EM_TABLE_W])] = 1'b1;
+      TBL_STASH: targets[NUM_RAMS+CFG_STASH] = 1'b1;
+      TBL_ACL_ROOT: targets[NUM_RAMS+CFG_ACL_ROOT] = 1'b1;
       TBL_PORT_BIND: targets[NUM_RAMS+CFG_PORT_BIND] = 1'b1;
       TBL_PROFILE: targets[NUM_RAMS+CFG_PROFILE] = 1'b1;
       TBL_CARVE: targets[NUM_RAMS+CFG_CARVE] = 1'b1;
@@ -71,6 +83,10 @@ module ar_table_mem_chk
       TBL_PAIR:       return ST_PAIR;
       TBL_ADJ:        return ST_ADJ;
       TBL_FRR_CFG:    return ST_FRR_CFG;
+      TBL_EM:         return ST_EM;
+      TBL_STASH:      return ST_STASH;
+      TBL_ACL_ROOT:   return ST_ACL_ROOT;
+      TBL_ACL_RULE:   return ST_ACL_RULE;
       default: begin
         if (int'(table_id) >= int'(TBL_COL1) && int'(table_id) <= int'(TBL_COL8))
           return ST_COL_FIRST + COL_SPACING * (int'(table_id) - int'(TBL_COL1));
@@ -95,6 +111,7 @@ module ar_table_mem_chk
   int unsigned     issued;
   longint unsigned last_due;
   int unsigned     reads_open;
+  int unsigned     counts_open;
   targets_t        due_targets;
 
   always_comb begin
@@ -120,6 +137,7 @@ module ar_table_mem_chk
       issued       <= 0;
       last_due     <= 0;
       reads_open   <= 0;
+      counts_open  <= 0;
       for (int group = 0; group < GROUPS; group++) begin
         group_size[group] <= 0;
         for (int entry = 0; entry < MAX_WAVE; entry++) entry_booked[group][entry] <= 1'b0;
@@ -155,6 +173,9 @@ module ar_table_mem_chk
           issued <= issued + 1;
         end
       end
+
+      if (count_req && !count_ret) counts_open <= counts_open + 1;
+      else if (count_ret && !count_req && counts_open > 0) counts_open <= counts_open - 1;
 
       if (read_dispatch && !rdret_valid) reads_open <= reads_open + 1;
       else if (rdret_valid && !read_dispatch) reads_open <= reads_open - 1;
@@ -201,9 +222,43 @@ module ar_table_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) op_ready |-> init_done)
   else $error("lane %0d: op ready before init done", LANE);
 
-  a_no_quad :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> op_data.kind != OP_EMQUAD)
-  else $error("lane %0d: exact-match quad operation on a lane without exact match", LANE);
+  a_quad_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op_data.kind == OP_EMQUAD |-> op_data.table_id == TBL_EM && !op_data.wave)
+  else $error("lane %0d: quad operation outside the exact-match tables", LANE);
+
+  // The four reads of a quad are made in one cycle, on the cycle no key reads those tables
+  a_quad_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quad_reading |-> op_read[TGT_EM_FIRST+:NUM_EM_TABLES] == '1
+      && key_busy[TGT_EM_FIRST+:NUM_EM_TABLES] == '0)
+  else $error("lane %0d: quad read split over cycles or under a key", LANE);
+
+  a_quad_result :
+  assert property (@(posedge clk) disable iff (!rst_n) quad_reading |-> ##3 emq_valid)
+  else $error("lane %0d: quad read without its result", LANE);
+
+  // Counter requests: one open at a time, each answered once
+  a_count_one :
+  assert property (@(posedge clk) disable iff (!rst_n) count_req |-> counts_open == 0)
+  else $error("lane %0d: counter request while another is open", LANE);
+
+  a_count_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ret |-> counts_open == 1)
+  else $error("lane %0d: counter answer with no request open", LANE);
+
+  // Scrub write-backs go only into an empty pending register, never beside an op or a wave write
+  a_scrub_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scrub_load & (load[NUM_RAMS-1:0] | pending[NUM_RAMS-1:0] | wave_hold[NUM_RAMS-1:0]
+      | wave_deliver[NUM_RAMS-1:0])) == '0)
+  else $error("lane %0d: scrub write-back beside an operation or a wave write", LANE);
+
+  a_scrub_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scrub_go & (key_busy[NUM_RAMS-1:0] | pending[NUM_RAMS-1:0] | wave_deliver[NUM_RAMS-1:0]))
+      == '0)
+  else $error("lane %0d: scrub read in a cycle that was not free", LANE);
 
   // Read operations
   a_one_read :
@@ -280,12 +335,18 @@ bind ar_table_mem ar_table_mem_chk #(
     .wave_index   (wave.index),
     .wave_last    (wave.last),
     .rdret_valid  (rdret.valid),
-    .read_dispatch(dispatch && load_read),
+    .read_dispatch(read_start),
     .load         (load),
     .pending      (pending),
     .key_busy     (key_busy),
     .op_write     (op_write),
     .op_read      (op_read),
     .wave_deliver (wave_deliver),
-    .wave_hold    (wave_hold)
+    .wave_hold    (wave_hold),
+    .quad_reading (quad_reading),
+    .emq_valid    (emq.valid),
+    .count_req    (count.req),
+    .count_ret    (count.ret),
+    .scrub_go     (scrub_go),
+    .scrub_load   (scrub_load)
 );

@@ -5,29 +5,33 @@ module ar_tmem_cfg
   import ar_pkg::*;
   import ar_tmem_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  slot_e                      slot_kind,
-    input  logic         [NUM_CFG-1:0] wave_en,
-    input  logic         [NUM_CFG-1:0] wave_hold,
-    input  logic         [ PORT_W-1:0] wave_addr,
-    input  logic         [ NODE_W-1:0] wave_data,
-    input  logic         [NUM_CFG-1:0] load,
-    input  logic                       load_read,
-    input  logic         [ PORT_W-1:0] load_addr,
-    input  logic         [COUNT_W-1:0] load_count_m1,
-    input  logic         [ NODE_W-1:0] load_data,
-    output logic         [NUM_CFG-1:0] pending,
-    output logic         [NUM_CFG-1:0] key_busy,
-    output logic         [NUM_CFG-1:0] op_write,
-    output logic         [NUM_CFG-1:0] op_read,
-    output logic         [ NODE_W-1:0] read_data,
-           ar_cfg_if.mem               cfg
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  slot_e                            slot_kind,
+    input  logic         [      NUM_CFG-1:0] wave_en,
+    input  logic         [      NUM_CFG-1:0] wave_hold,
+    input  logic         [       PORT_W-1:0] wave_addr,
+    input  logic         [       NODE_W-1:0] wave_data,
+    input  logic         [      NUM_CFG-1:0] load,
+    input  logic                             load_read,
+    input  logic         [       PORT_W-1:0] load_addr,
+    input  logic         [      COUNT_W-1:0] load_count_m1,
+    input  logic         [       NODE_W-1:0] load_data,
+    output logic         [      NUM_CFG-1:0] pending,
+    output logic         [      NUM_CFG-1:0] key_busy,
+    output logic         [      NUM_CFG-1:0] op_write,
+    output logic         [      NUM_CFG-1:0] op_read,
+    output logic         [       NODE_W-1:0] read_data,
+    output logic                             stash_en,
+    output logic         [STASH_INDEX_W-1:0] stash_index,
+    output logic                             stash_valid,
+           ar_cfg_if.mem                     cfg
 );
 
   localparam int unsigned PORT_BITS = PORT_W;
   localparam int unsigned PROFILE_BITS = PROF_W + 2;
   localparam int unsigned CARVE_BITS = $clog2(NUM_COLS);
+  localparam int unsigned ROOT_BITS = $clog2(NUM_RULE_SETS);
   localparam int unsigned LINE_LEN = ST_FRR_CFG;
 
   // Key slots by stage
@@ -47,29 +51,35 @@ module ar_tmem_cfg
   end
 
   // Pending operations
-  logic [     NUM_CFG-1:0] free;
-  logic [     NUM_CFG-1:0] go;
-  logic [     NUM_CFG-1:0] pend_read;
+  logic [      NUM_CFG-1:0] free;
+  logic [      NUM_CFG-1:0] go;
+  logic [      NUM_CFG-1:0] pend_read;
 
-  logic [   PORT_BITS-1:0] bind_addr;
-  logic [      BIND_W-1:0] bind_data;
-  logic [PROFILE_BITS-1:0] profile_addr;
-  logic [      NODE_W-1:0] profile_data;
-  logic [  CARVE_BITS-1:0] carve_addr;
-  logic [     CARVE_W-1:0] carve_data;
-  logic [RESULT_CFG_W-1:0] result_data;
-  logic [   FRR_CFG_W-1:0] frr_data;
+  logic [    PORT_BITS-1:0] bind_addr;
+  logic [       BIND_W-1:0] bind_data;
+  logic [ PROFILE_BITS-1:0] profile_addr;
+  logic [       NODE_W-1:0] profile_data;
+  logic [   CARVE_BITS-1:0] carve_addr;
+  logic [      CARVE_W-1:0] carve_data;
+  logic [ RESULT_CFG_W-1:0] result_data;
+  logic [    FRR_CFG_W-1:0] frr_data;
   // verilator lint_off UNUSEDSIGNAL
   // Single-word registers ignore the address
-  logic                    result_addr;
-  logic                    frr_addr;
+  logic                     result_addr;
+  logic                     frr_addr;
   // verilator lint_on UNUSEDSIGNAL
+  logic [STASH_INDEX_W-1:0] stash_addr;
+  logic                     stash_data;
+  logic [    ROOT_BITS-1:0] root_addr;
+  logic [       NODE_W-1:0] root_data;
 
   assign key_busy[CFG_PORT_BIND] = slot_kind == SLOT_KEY;
   assign key_busy[CFG_PROFILE]   = key_line[ST_PROFILE];
   assign key_busy[CFG_CARVE]     = key_at_col[carve_addr];
   assign key_busy[CFG_RESULT]    = key_line[ST_RESULT_CFG];
   assign key_busy[CFG_FRR]       = key_line[ST_FRR_CFG];
+  assign key_busy[CFG_STASH]     = key_line[ST_STASH];
+  assign key_busy[CFG_ACL_ROOT]  = key_line[ST_ACL_ROOT];
 
   assign free                    = ~key_busy & ~wave_en & ~wave_hold;
 
@@ -168,15 +178,55 @@ module ar_tmem_cfg
       .data         (frr_data)
   );
 
+  ar_tmem_pend #(
+      .ADDR_BITS(STASH_INDEX_W),
+      .DATA_W   (1)
+  ) u_stash_pend (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (load[CFG_STASH]),
+      .load_read    (load_read),
+      .load_addr    (load_addr[STASH_INDEX_W-1:0]),
+      .load_count_m1(load_count_m1),
+      .load_data    (load_data[0]),
+      .free         (free[CFG_STASH]),
+      .valid        (pending[CFG_STASH]),
+      .go           (go[CFG_STASH]),
+      .read         (pend_read[CFG_STASH]),
+      .addr         (stash_addr),
+      .data         (stash_data)
+  );
+
+  ar_tmem_pend #(
+      .ADDR_BITS(ROOT_BITS),
+      .DATA_W   (NODE_W)
+  ) u_root_pend (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (load[CFG_ACL_ROOT]),
+      .load_read    (load_read),
+      .load_addr    (load_addr[ROOT_BITS-1:0]),
+      .load_count_m1(load_count_m1),
+      .load_data    (load_data),
+      .free         (free[CFG_ACL_ROOT]),
+      .valid        (pending[CFG_ACL_ROOT]),
+      .go           (go[CFG_ACL_ROOT]),
+      .read         (pend_read[CFG_ACL_ROOT]),
+      .addr         (root_addr),
+      .data         (root_data)
+  );
+
   assign op_write = go & ~pend_read;
   assign op_read  = go & pend_read;
 
   // Registers
-  bind_t                                          port_bind_q        [   NUM_PORTS];
-  logic        [PROFILE_WORDS-1:0][   NODE_W-1:0] profile_q          [NUM_PROFILES];
+  bind_t                                          port_bind_q        [    NUM_PORTS];
+  logic        [PROFILE_WORDS-1:0][   NODE_W-1:0] profile_q          [ NUM_PROFILES];
   logic        [     NUM_COLS-1:0][NUM_BANKS-1:0] carve_q;
   result_cfg_t                                    result_cfg_q;
   both_down_e                                     both_down_q;
+  logic        [  STASH_DEPTH-1:0]                stash_valid_q;
+  logic        [       NODE_W-1:0]                acl_root_q         [NUM_RULE_SETS];
 
   logic        [      NUM_CFG-1:0]                write;
   logic        [    PORT_BITS-1:0]                bind_write_addr;
@@ -188,6 +238,10 @@ module ar_tmem_cfg
   logic        [ RESULT_CFG_W-1:0]                result_write_data;
   logic        [    FRR_CFG_W-1:0]                frr_write_data;
   logic        [              1:0]                profile_word;
+  logic        [STASH_INDEX_W-1:0]                stash_write_addr;
+  logic                                           stash_write_data;
+  logic        [    ROOT_BITS-1:0]                root_write_addr;
+  logic        [       NODE_W-1:0]                root_write_data;
 
   // A wave write never meets a pending one on the same group, the hold keeps them apart
   assign write = wave_en | op_write;
@@ -200,6 +254,10 @@ module ar_tmem_cfg
   assign result_write_data = wave_en[CFG_RESULT] ? wave_data[RESULT_CFG_W-1:0] : result_data;
   assign frr_write_data = wave_en[CFG_FRR] ? wave_data[FRR_CFG_W-1:0] : frr_data;
   assign profile_word = profile_write_addr[1:0];
+  assign stash_write_addr = wave_en[CFG_STASH] ? wave_addr[STASH_INDEX_W-1:0] : stash_addr;
+  assign stash_write_data = wave_en[CFG_STASH] ? wave_data[0] : stash_data;
+  assign root_write_addr = wave_en[CFG_ACL_ROOT] ? wave_addr[ROOT_BITS-1:0] : root_addr;
+  assign root_write_data = wave_en[CFG_ACL_ROOT] ? wave_data : root_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,6 +288,27 @@ module ar_tmem_cfg
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_valid_q <= '0;
+    end else if (write[CFG_STASH]) begin
+      stash_valid_q[stash_write_addr] <= stash_write_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < NUM_RULE_SETS; set++) acl_root_q[set] <= '0;
+    end else if (write[CFG_ACL_ROOT]) begin
+      acl_root_q[root_write_addr] <= root_write_data;
+    end
+  end
+
+  // The shared stash applies the change in the cycle we make it
+  assign stash_en    = write[CFG_STASH];
+  assign stash_index = stash_write_addr;
+  assign stash_valid = stash_write_data;
+
   // Outputs
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_bind
     assign cfg.port_bind[port] = port_bind_q[port];
@@ -243,9 +322,8 @@ module ar_tmem_cfg
   assign cfg.result_cfg = result_cfg_q;
   assign cfg.both_down  = both_down_q;
 
-  // Rule-set roots are not in this build yet
-  for (genvar set = 0; set < NUM_RULE_SETS; set++) begin : g_acl_root_idle
-    assign cfg.acl_root[set] = '0;
+  for (genvar set = 0; set < NUM_RULE_SETS; set++) begin : g_acl_root
+    assign cfg.acl_root[set] = acl_root_q[set];
   end
 
   // Read operations, one at a time
@@ -268,6 +346,8 @@ module ar_tmem_cfg
       op_read[CFG_CARVE]: read_data = NODE_W'(carve_q[carve_addr]);
       op_read[CFG_RESULT]: read_data = NODE_W'(result_cfg_q);
       op_read[CFG_FRR]: read_data = NODE_W'(both_down_q);
+      op_read[CFG_STASH]: read_data = NODE_W'(stash_valid_q[stash_addr]);
+      op_read[CFG_ACL_ROOT]: read_data = acl_root_q[root_addr];
       default: read_data = '0;
     endcase
   end

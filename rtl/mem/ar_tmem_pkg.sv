@@ -50,6 +50,8 @@ package ar_tmem_pkg;
   localparam int unsigned MEMBER_CODE_W = ecc_code_w(MEMBER_W);
   localparam int unsigned PAIR_CODE_W = ecc_code_w(PAIR_W);
   localparam int unsigned ADJ_CODE_W = ecc_code_w(ADJ_DATA_W);
+  localparam int unsigned EM_CODE_W = ecc_code_w(EM_ENTRY_W);
+  localparam int unsigned RULE_CODE_W = ecc_code_w(ACL_RULE_W);
   localparam int unsigned CODE_MAX_W = NODE_CODE_W;
 
   // Memory targets, each with its own pending-operation register
@@ -59,17 +61,21 @@ package ar_tmem_pkg;
   localparam int unsigned TGT_COL_FIRST = 3;
   localparam int unsigned TGT_PATH = TGT_COL_FIRST + NUM_COLS * NUM_BANKS;
   localparam int unsigned TGT_GROUP = TGT_PATH + 1;
-  localparam int unsigned TGT_MEMBER = TGT_GROUP + 1;
-  localparam int unsigned TGT_PAIR_FIRST = TGT_MEMBER + 1;
+  localparam int unsigned TGT_MEMBER_FIRST = TGT_GROUP + 1;
+  localparam int unsigned TGT_PAIR_FIRST = TGT_MEMBER_FIRST + MEMBER_COPIES;
   localparam int unsigned TGT_ADJ = TGT_PAIR_FIRST + PAIR_COPIES;
-  localparam int unsigned NUM_RAMS = TGT_ADJ + 1;
+  localparam int unsigned TGT_EM_FIRST = TGT_ADJ + 1;
+  localparam int unsigned TGT_RULE_FIRST = TGT_EM_FIRST + NUM_EM_TABLES;
+  localparam int unsigned NUM_RAMS = TGT_RULE_FIRST + ACL_RULE_COPIES;
 
   localparam int unsigned CFG_PORT_BIND = 0;
   localparam int unsigned CFG_PROFILE = 1;
   localparam int unsigned CFG_CARVE = 2;
   localparam int unsigned CFG_RESULT = 3;
   localparam int unsigned CFG_FRR = 4;
-  localparam int unsigned NUM_CFG = 5;
+  localparam int unsigned CFG_STASH = 5;
+  localparam int unsigned CFG_ACL_ROOT = 6;
+  localparam int unsigned NUM_CFG = 7;
 
   localparam int unsigned NUM_TARGETS = NUM_RAMS + NUM_CFG;
 
@@ -91,10 +97,51 @@ package ar_tmem_pkg;
     if (scaled_log2(MEMBER_LOG2, shift) > deepest) deepest = scaled_log2(MEMBER_LOG2, shift);
     if (scaled_log2(PAIR_LOG2, shift) > deepest) deepest = scaled_log2(PAIR_LOG2, shift);
     if (scaled_log2(ADJ_LOG2, shift) > deepest) deepest = scaled_log2(ADJ_LOG2, shift);
+    if (scaled_log2(EM_LOG2, shift) > deepest) deepest = scaled_log2(EM_LOG2, shift);
+    if (scaled_log2(ACL_RULE_LOG2, shift) > deepest) deepest = scaled_log2(ACL_RULE_LOG2, shift);
     return deepest;
   endfunction
 
-  // Stage at which a table is read, for the tables this release holds
+  // Every RAM of a lane by target number: its table, depth and the address bits that name it
+  function automatic table_e ram_table(int unsigned target);
+    if (target == TGT_VRF_BIND) return TBL_VRF_BIND;
+    if (target == TGT_ROOT4) return TBL_ROOT4;
+    if (target == TGT_ROOT6) return TBL_ROOT6;
+    if (target < TGT_PATH) return table_e'(int'(TBL_COL1) + (target - TGT_COL_FIRST) / NUM_BANKS);
+    if (target == TGT_PATH) return TBL_PATH;
+    if (target == TGT_GROUP) return TBL_GROUP;
+    if (target < TGT_PAIR_FIRST) return TBL_MEMBER;
+    if (target < TGT_ADJ) return TBL_PAIR;
+    if (target == TGT_ADJ) return TBL_ADJ;
+    if (target < TGT_RULE_FIRST) return TBL_EM;
+    return TBL_ACL_RULE;
+  endfunction
+
+  function automatic int unsigned ram_depth_log2(int unsigned target, int unsigned shift);
+    case (ram_table(
+        target
+    ))
+      TBL_VRF_BIND: return VRF_W;
+      TBL_ROOT4, TBL_ROOT6: return ROOT_LOG2;
+      TBL_PATH: return scaled_log2(PATH_LOG2, shift);
+      TBL_GROUP: return scaled_log2(GROUP_LOG2, shift);
+      TBL_MEMBER: return scaled_log2(MEMBER_LOG2, shift);
+      TBL_PAIR: return scaled_log2(PAIR_LOG2, shift);
+      TBL_ADJ: return scaled_log2(ADJ_LOG2, shift);
+      TBL_EM: return scaled_log2(EM_LOG2, shift);
+      TBL_ACL_RULE: return scaled_log2(ACL_RULE_LOG2, shift);
+      default: return scaled_log2(COL_ROWS_LOG2[(target-TGT_COL_FIRST)/NUM_BANKS], shift);
+    endcase
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] ram_addr_prefix(int unsigned target, int unsigned shift);
+    if (ram_table(target) == TBL_EM) return ADDR_W'(target - TGT_EM_FIRST) << EM_LOG2;
+    if (target >= TGT_COL_FIRST && target < TGT_PATH)
+      return ADDR_W'((target - TGT_COL_FIRST) % NUM_BANKS) << ram_depth_log2(target, shift);
+    return '0;
+  endfunction
+
+  // Stage at which a table is read. The hit counters are not read by keys here.
   localparam int unsigned STAGE_W = 6;
 
   function automatic logic [STAGE_W-1:0] table_stage(table_e table_id, logic [2:0] carve_word);
@@ -111,6 +158,10 @@ package ar_tmem_pkg;
       TBL_PAIR: return STAGE_W'(ST_PAIR);
       TBL_FRR_CFG: return STAGE_W'(ST_FRR_CFG);
       TBL_ADJ: return STAGE_W'(ST_ADJ);
+      TBL_EM: return STAGE_W'(ST_EM);
+      TBL_STASH: return STAGE_W'(ST_STASH);
+      TBL_ACL_ROOT: return STAGE_W'(ST_ACL_ROOT);
+      TBL_ACL_RULE: return STAGE_W'(ST_ACL_RULE);
       default: return '0;
     endcase
   endfunction

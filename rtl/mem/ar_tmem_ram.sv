@@ -1,4 +1,4 @@
-// One table RAM with its initialisation, key reads, wave writes and pending operation
+// One table RAM with its initialisation, key reads, wave writes, pending operation and scrub reads
 module ar_tmem_ram
   import ar_pkg::*;
 #(
@@ -21,6 +21,12 @@ module ar_tmem_ram
     input  logic [DEPTH_LOG2-1:0] load_addr,
     input  logic [   COUNT_W-1:0] load_count_m1,
     input  logic [    CODE_W-1:0] load_code,
+    input  logic                  scrub_read,
+    input  logic [DEPTH_LOG2-1:0] scrub_addr,
+    input  logic                  scrub_load,
+    input  logic [DEPTH_LOG2-1:0] scrub_load_addr,
+    input  logic [    CODE_W-1:0] scrub_load_code,
+    output logic                  scrub_go,
     output logic                  pending,
     output logic                  op_write,
     output logic                  op_read,
@@ -41,17 +47,18 @@ module ar_tmem_ram
   // Undelivered wave writes hold the operation back, so ops behind a wave keep their order
   assign pend_free = !init_en && !key_busy && !wave_en && !wave_hold;
 
+  // A scrub write-back is loaded only when no operation is, so it never takes an op's place
   ar_tmem_pend #(
       .ADDR_BITS(DEPTH_LOG2),
       .DATA_W   (CODE_W)
   ) u_pend (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load         (load),
-      .load_read    (load_read),
-      .load_addr    (load_addr),
-      .load_count_m1(load_count_m1),
-      .load_data    (load_code),
+      .load         (load || scrub_load),
+      .load_read    (load && load_read),
+      .load_addr    (load ? load_addr : scrub_load_addr),
+      .load_count_m1(load ? load_count_m1 : '0),
+      .load_data    (load ? load_code : scrub_load_code),
       .free         (pend_free),
       .valid        (pending),
       .go           (pend_go),
@@ -62,6 +69,9 @@ module ar_tmem_ram
 
   assign op_write = pend_go && !pend_read;
   assign op_read  = pend_go && pend_read;
+
+  // Scrub reads take only cycles that nothing else wants
+  assign scrub_go = scrub_read && pend_free && !pending;
 
   // Port arbitration
   always_comb begin
@@ -85,6 +95,9 @@ module ar_tmem_ram
       ram_en   = 1'b1;
       ram_we   = !pend_read;
       ram_addr = pend_addr;
+    end else if (scrub_go) begin
+      ram_en   = 1'b1;
+      ram_addr = scrub_addr;
     end
   end
 

@@ -14,10 +14,19 @@ rtl/mem/ar_secded_enc.sv
 rtl/mem/ar_secded_dec.sv
 rtl/mem/ar_tmem_pend.sv
 rtl/mem/ar_tmem_ram.sv
+rtl/mem/ar_tmem_table.sv
+rtl/mem/ar_tmem_copies.sv
+rtl/mem/ar_tmem_column.sv
 rtl/mem/ar_tmem_port.sv
 rtl/mem/ar_tmem_cfg.sv
 rtl/mem/ar_tmem_wave.sv
+rtl/mem/ar_tmem_encode.sv
+rtl/mem/ar_tmem_decode.sv
+rtl/mem/ar_tmem_dispatch.sv
+rtl/mem/ar_tmem_quad.sv
 rtl/mem/ar_tmem_read.sv
+rtl/mem/ar_tmem_scrub.sv
+rtl/mem/ar_tmem_report.sv
 rtl/mem/ar_table_mem.sv
 rtl/check/ar_table_mem_chk.sv
 dv/unit/table_mem/tb_table_mem.sv

@@ -1,10 +1,11 @@
 // Unit test of ar_table_mem against a per-word reference with the epoch rule
 module tb_table_mem;
   import ar_pkg::*;
+  import ar_tmem_pkg::TGT_EM_FIRST;
 
   localparam int unsigned TABLE_SHIFT = 6;
   localparam int unsigned RING = 64;
-  localparam longint unsigned WATCHDOG = 400_000;
+  localparam longint unsigned WATCHDOG = 1_500_000;
 
   // Check counts that a pass needs
   localparam int unsigned MIN_KEY_CHECKS = 20000;
@@ -19,6 +20,18 @@ module tb_table_mem;
 `endif
   localparam int unsigned MIN_WAVES = 150;
   localparam int unsigned MIN_FILL_WORDS = 500;
+  localparam int unsigned MIN_EM_KEY_CHECKS = 5000;
+  localparam int unsigned MIN_QUAD_CHECKS = 100;
+  localparam int unsigned MIN_COUNT_READS = 50;
+  localparam int unsigned MIN_STASH_OPS = 100;
+`ifdef SYNTHESIS
+  // Only the clean scrub runs there
+  localparam int unsigned MIN_SCRUB_PASSES = 2;
+  localparam int unsigned MIN_RACE_HITS = 0;
+`else
+  localparam int unsigned MIN_SCRUB_PASSES = 5;
+  localparam int unsigned MIN_RACE_HITS = 10;
+`endif
 
   typedef logic [NODE_W-1:0] word_t;
 
@@ -77,6 +90,10 @@ module tb_table_mem;
       TBL_RESULT_CFG, TBL_FRR_CFG: return 1;
       TBL_PATH: return 1 << scaled(16);
       TBL_GROUP, TBL_MEMBER, TBL_PAIR, TBL_ADJ: return 1 << scaled(14);
+      TBL_EM: return 1 << scaled(14);
+      TBL_STASH: return 64;
+      TBL_ACL_ROOT: return 16;
+      TBL_ACL_RULE, TBL_ACL_COUNT: return 1 << scaled(13);
       default: return 0;
     endcase
   endfunction
@@ -92,6 +109,10 @@ module tb_table_mem;
       TBL_PAIR: return 53;
       TBL_ADJ: return 64;
       TBL_FRR_CFG: return 2;
+      TBL_EM: return 199;
+      TBL_STASH: return 1;
+      TBL_ACL_RULE: return 371;
+      TBL_ACL_COUNT: return 48;
       default: return 512;
     endcase
   endfunction
@@ -108,8 +129,21 @@ module tb_table_mem;
       TBL_PAIR: return 44;
       TBL_FRR_CFG: return 47;
       TBL_ADJ: return 48;
+      TBL_EM: return 5;
+      TBL_STASH: return 7;
+      TBL_ACL_ROOT: return 3;
+      TBL_ACL_RULE: return 29;
       default: return 0;
     endcase
+  endfunction
+
+  // Exact-match words are addressed {table, index}, the table in bits 15:14
+  function automatic int unsigned em_addr(int unsigned table_index, int unsigned index);
+    return (table_index << 14) | (index % table_words(TBL_EM));
+  endfunction
+
+  function automatic logic writable(table_e table_id);
+    return table_words(table_id) > 0 && table_id != TBL_ACL_COUNT;
   endfunction
 
   function automatic word_t width_mask(table_e table_id);
@@ -268,6 +302,7 @@ module tb_table_mem;
   ar_stash_op_if stash_op ();
   ar_count_if count ();
   logic scrub_pass;
+  logic [15:0] scrub_interval;
 
   ar_table_mem #(
       .LANE       (0),
@@ -301,7 +336,7 @@ module tb_table_mem;
       .ecc_dbe       (ecc_dbe),
       .ecc_table     (ecc_table),
       .ecc_addr      (ecc_addr),
-      .scrub_interval(16'd256)
+      .scrub_interval(scrub_interval)
   );
 
   // Read ports as one list
@@ -314,9 +349,11 @@ module tb_table_mem;
   localparam int unsigned P_PATH = P_ACL + NUM_COLS;
   localparam int unsigned P_GROUP = P_PATH + 1;
   localparam int unsigned P_MEMBER = P_GROUP + 1;
-  localparam int unsigned P_PAIR = P_MEMBER + 1;
+  localparam int unsigned P_PAIR = P_MEMBER + MEMBER_COPIES;
   localparam int unsigned P_ADJ = P_PAIR + PAIR_COPIES;
-  localparam int unsigned NUM_PORTS_TB = P_ADJ + 1;
+  localparam int unsigned P_EM = P_ADJ + 1;
+  localparam int unsigned P_RULE = P_EM + NUM_EM_TABLES;
+  localparam int unsigned NUM_PORTS_TB = P_RULE + ACL_RULE_COPIES;
 
   logic  [NUM_PORTS_TB-1:0]       port_en;
   logic  [NUM_PORTS_TB-1:0][15:0] port_addr;
@@ -332,9 +369,11 @@ module tb_table_mem;
     if (port >= P_ACL && port < P_PATH) return table_e'(int'(TBL_COL1) + port - P_ACL);
     if (port == P_PATH) return TBL_PATH;
     if (port == P_GROUP) return TBL_GROUP;
-    if (port == P_MEMBER) return TBL_MEMBER;
+    if (port >= P_MEMBER && port < P_PAIR) return TBL_MEMBER;
     if (port >= P_PAIR && port < P_ADJ) return TBL_PAIR;
-    return TBL_ADJ;
+    if (port == P_ADJ) return TBL_ADJ;
+    if (port >= P_EM && port < P_RULE) return TBL_EM;
+    return TBL_ACL_RULE;
   endfunction
 
   assign vrf_bind_rd.en = port_en[P_VRF_BIND];
@@ -374,23 +413,27 @@ module tb_table_mem;
   assign port_data[P_GROUP] = NODE_W'(group_rd.data);
   assign port_sbe[P_GROUP] = group_rd.sbe;
   assign port_dbe[P_GROUP] = group_rd.dbe;
-  assign member_rd[0].en = port_en[P_MEMBER];
-  assign member_rd[0].addr = port_addr[P_MEMBER][MEMBER_LOG2-1:0];
-  assign port_data[P_MEMBER] = NODE_W'(member_rd[0].data);
-  assign port_sbe[P_MEMBER] = member_rd[0].sbe;
-  assign port_dbe[P_MEMBER] = member_rd[0].dbe;
-  assign member_rd[1].en = 1'b0;
-  assign member_rd[1].addr = '0;
-  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
-    assign em_rd[table_index].en   = 1'b0;
-    assign em_rd[table_index].addr = '0;
+  for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member_port
+    assign member_rd[copy].en = port_en[P_MEMBER+copy];
+    assign member_rd[copy].addr = port_addr[P_MEMBER+copy][MEMBER_LOG2-1:0];
+    assign port_data[P_MEMBER+copy] = NODE_W'(member_rd[copy].data);
+    assign port_sbe[P_MEMBER+copy] = member_rd[copy].sbe;
+    assign port_dbe[P_MEMBER+copy] = member_rd[copy].dbe;
   end
-  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
-    assign acl_rule_rd[copy].en   = 1'b0;
-    assign acl_rule_rd[copy].addr = '0;
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_port
+    assign em_rd[table_index].en = port_en[P_EM+table_index];
+    assign em_rd[table_index].addr = port_addr[P_EM+table_index][EM_LOG2-1:0];
+    assign port_data[P_EM+table_index] = NODE_W'(em_rd[table_index].data);
+    assign port_sbe[P_EM+table_index] = em_rd[table_index].sbe;
+    assign port_dbe[P_EM+table_index] = em_rd[table_index].dbe;
   end
-  assign count.ret   = 1'b0;
-  assign count.count = '0;
+  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_port
+    assign acl_rule_rd[copy].en = port_en[P_RULE+copy];
+    assign acl_rule_rd[copy].addr = port_addr[P_RULE+copy][ACL_RULE_LOG2-1:0];
+    assign port_data[P_RULE+copy] = NODE_W'(acl_rule_rd[copy].data);
+    assign port_sbe[P_RULE+copy] = acl_rule_rd[copy].sbe;
+    assign port_dbe[P_RULE+copy] = acl_rule_rd[copy].dbe;
+  end
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_port
     assign pair_rd[copy].en = port_en[P_PAIR+copy];
     assign pair_rd[copy].addr = port_addr[P_PAIR+copy][PAIR_LOG2-1:0];
@@ -415,6 +458,7 @@ module tb_table_mem;
   int unsigned            ecc_checks;
   int unsigned            waves_done;
   int unsigned            fill_words;
+  int unsigned            em_key_checks;
 
   // Traffic knobs, set by the phases
   int unsigned            key_percent;
@@ -435,6 +479,8 @@ module tb_table_mem;
   int                     key_ring_epoch[        RING];
   int unsigned            key_ring_port [        RING];
   int unsigned            key_ring_prof [        RING];
+  int unsigned            key_ring_set  [        RING];
+  int unsigned            key_ring_stash[        RING];
 
   logic                   sched_valid   [NUM_PORTS_TB] [RING];
   logic            [15:0] sched_addr    [NUM_PORTS_TB] [RING];
@@ -477,6 +523,49 @@ module tb_table_mem;
   } ecc_expect_t;
   ecc_expect_t ecc_expect[$];
 
+  typedef struct {
+    word_t                    entry[NUM_EM_TABLES];
+    int unsigned              addr [NUM_EM_TABLES];
+    logic [NUM_EM_TABLES-1:0] sbe;
+    logic [NUM_EM_TABLES-1:0] dbe;
+    longint unsigned          sent;
+  } quad_expect_t;
+  quad_expect_t             quad_expect    [$];
+  logic [NUM_EM_TABLES-1:0] quad_flags_sbe;
+  logic [NUM_EM_TABLES-1:0] quad_flags_dbe;
+  int unsigned              quad_checks;
+
+  // Hit counters: the responder and the expectation keep their own copies of the same rule,
+  // keyed by the rule each side sees, so a wrong rule or clear shows as a wrong value
+  longint unsigned expect_counters[int];
+  longint unsigned answer_counters[int];
+  int unsigned count_reads;
+  int unsigned count_reads_total;
+  int unsigned stash_ops_total;
+  int unsigned count_requests;
+  int unsigned count_checks;
+
+  function automatic longint unsigned counter_step(ref longint unsigned counters[int],
+                                                   input int unsigned rule, input logic clear);
+    longint unsigned value;
+    if (!counters.exists(rule)) counters[rule] = 64'(rule) * 64'h9E37_79B9 + 64'h1234_5678;
+    value = counters[rule] & 64'hFFFF_FFFF_FFFF;
+    counters[rule] = clear ? 0 : counters[rule] + 3 + rule % 5;
+    return value;
+  endfunction
+
+  // Stash valid bits as the shared stash would hold them, and the operations seen
+  logic [STASH_DEPTH-1:0] stash_mirror;
+  int unsigned stash_writes;
+  int unsigned stash_ops;
+
+  // Scrub phases: error reports are matched against the injected words instead of the queue
+  logic scrub_phase;
+  int scrub_words[int];
+  int unsigned scrub_reports;
+  int unsigned scrub_passes;
+  int unsigned race_hits;
+
   assign op_bus.valid = op_valid_q;
   assign op_bus.op    = op_data_q;
 
@@ -487,7 +576,9 @@ module tb_table_mem;
 
   // Operation generation
 
-  table_e op_tables[20] = '{
+  localparam int unsigned NUM_OP_TABLES = 24;
+
+  table_e op_tables[NUM_OP_TABLES] = '{
       TBL_VRF_BIND,
       TBL_PORT_BIND,
       TBL_PROFILE,
@@ -507,12 +598,16 @@ module tb_table_mem;
       TBL_GROUP,
       TBL_MEMBER,
       TBL_PAIR,
-      TBL_ADJ
+      TBL_ADJ,
+      TBL_EM,
+      TBL_STASH,
+      TBL_ACL_ROOT,
+      TBL_ACL_RULE
   };
 
   function automatic table_e pick_table();
     if (chance(3)) return TBL_FRR_CFG;
-    return op_tables[rand_below(20)];
+    return op_tables[rand_below(NUM_OP_TABLES)];
   endfunction
 
   function automatic int unsigned pick_addr(table_e table_id, int unsigned hot_percent);
@@ -521,6 +616,7 @@ module tb_table_mem;
     if (hot.exists(table_id) && hot[table_id].size() > 0 && chance(hot_percent))
       return hot[table_id][rand_below(hot[table_id].size())];
     if (table_id == TBL_PROFILE) return rand_below(16) * 4 + rand_below(3);
+    if (table_id == TBL_EM) return em_addr(rand_below(NUM_EM_TABLES), rand_below(words));
     return rand_below(words);
   endfunction
 
@@ -546,6 +642,19 @@ module tb_table_mem;
     return item;
   endfunction
 
+  // Quad read of four slots, indices from the hot words and with noise above the depth
+  function automatic op_t make_quad();
+    word_t data;
+    int unsigned index;
+    data = '0;
+    for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+      index = pick_addr(TBL_EM, 60) % table_words(TBL_EM);
+      if (chance(20)) index |= rand_below(4) << scaled(14);
+      data[16*table_index+:16] = 16'(index);
+    end
+    return make_op(OP_EMQUAD, TBL_EM, 0, data, 0);
+  endfunction
+
   function automatic void queue_ordinary();
     table_e table_id;
     int unsigned addr;
@@ -554,17 +663,23 @@ module tb_table_mem;
     table_id = pick_table();
     addr = pick_addr(table_id, 10);
     roll = rand_below(100);
-    if (roll < 55) begin
+    // Exact-match writes come one at a time from the insert engine, never as fills
+    if (roll < 50 || (roll < 68 && table_id == TBL_EM)) begin
       op_queue.push_back(make_op(OP_WRITE, table_id, addr, pick_data(table_id), 0));
-    end else if (roll < 75) begin
+    end else if (roll < 68) begin
       room = table_words(table_id) - addr;
       op_queue.push_back(
           make_op(OP_FILL, table_id, addr, pick_data(table_id), rand_below(room < 40 ? room : 40)));
-    end else if (roll < 97) begin
+    end else if (roll < 88) begin
       op_queue.push_back(make_op(OP_READ, table_id, addr, '0, 0));
+    end else if (roll < 93) begin
+      op_queue.push_back(make_quad());
+    end else if (roll < 98) begin
+      op_queue.push_back(make_op(OP_READ, TBL_ACL_COUNT, rand_below(table_words(TBL_ACL_COUNT)),
+                                 word_t'(chance(30)), 0));
     end else begin
-      // Tables of units not in this release are dropped
-      op_queue.push_back(make_op(OP_WRITE, TBL_STASH, rand_below(64), rand_word(), 0));
+      // Counters are not written on the operation path, such a write is dropped
+      op_queue.push_back(make_op(OP_WRITE, TBL_ACL_COUNT, rand_below(64), rand_word(), 0));
     end
   endfunction
 
@@ -580,6 +695,7 @@ module tb_table_mem;
       size = 1 + rand_below(chance(30) ? MAX_WAVE : 4);
       for (int unsigned index = 0; index < size; index++) begin
         table_id = pick_table();
+        while (!writable(table_id)) table_id = pick_table();
         item = make_op(OP_WRITE, table_id, pick_addr(table_id, 85), pick_data(table_id), 0);
         writes.push_back(item);
       end
@@ -612,14 +728,16 @@ module tb_table_mem;
     int cert;
     cert = groups_sent + 1;
     addr = int'(item.addr);
+    if (item.table_id == TBL_STASH && item.kind == OP_WRITE) stash_writes++;
+    if (item.table_id == TBL_STASH && item.kind == OP_FILL && !item.wave)
+      stash_writes += int'(item.count_m1) + 1;
     if (item.wave) begin
-      if (item.kind == OP_WRITE && table_words(item.table_id) > 0)
+      if (item.kind == OP_WRITE && writable(item.table_id))
         record(item.table_id, addr, item.data, cert, 1'b1);
       if (item.wave_last) groups_sent++;
     end else begin
       case (item.kind)
-        OP_WRITE:
-        if (table_words(item.table_id) > 0) record(item.table_id, addr, item.data, cert, 1'b0);
+        OP_WRITE: if (writable(item.table_id)) record(item.table_id, addr, item.data, cert, 1'b0);
         OP_FILL: begin
           for (int unsigned word = 0; word <= int'(item.count_m1); word++) begin
             record(item.table_id, addr + word, item.data, cert, 1'b0);
@@ -627,10 +745,27 @@ module tb_table_mem;
           end
         end
         OP_READ: begin
-          value = (item.table_id == TBL_PROFILE && addr % 4 == 3) ? '0 :
-              newest(item.table_id, addr);
+          if (item.table_id == TBL_ACL_COUNT) begin
+            value = word_t'(counter_step(expect_counters, addr, item.data[0]));
+            count_reads++;
+          end else if (item.table_id == TBL_PROFILE && addr % 4 == 3) begin
+            value = '0;
+          end else begin
+            value = newest(item.table_id, addr);
+          end
           read_expect.push_back('{item.rtag, value, read_flags_sbe, read_flags_dbe, cycle,
                                 item.table_id, addr});
+        end
+        OP_EMQUAD: begin
+          quad_expect_t quad;
+          for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+            quad.addr[table_index] = em_addr(table_index, int'(item.data[16*table_index+:16]));
+            quad.entry[table_index] = newest(TBL_EM, quad.addr[table_index]);
+          end
+          quad.sbe = quad_flags_sbe;
+          quad.dbe = quad_flags_dbe;
+          quad.sent = cycle;
+          quad_expect.push_back(quad);
         end
         default: ;
       endcase
@@ -650,7 +785,17 @@ module tb_table_mem;
   function automatic logic [15:0] pick_port_addr(int unsigned port);
     table_e table_id;
     table_id = port_table(port);
+    // An exact-match port reads its own table, so only the index of a hot word is taken
+    if (table_id == TBL_EM) return 16'(pick_addr(table_id, 50) % table_words(TBL_EM));
     return 16'(pick_addr(table_id, 50));
+  endfunction
+
+  // Word an exact-match port address names
+  function automatic int unsigned port_word(int unsigned port, logic [15:0] addr);
+    table_e table_id;
+    table_id = port_table(port);
+    if (table_id == TBL_EM) return em_addr(port - P_EM, int'(addr));
+    return int'(addr) % table_words(table_id);
   endfunction
 
   function automatic void issue_key(longint unsigned now);
@@ -664,6 +809,8 @@ module tb_table_mem;
     key_ring_epoch[at] = epoch;
     key_ring_port[at] = rand_below(NUM_PORTS);
     key_ring_prof[at] = rand_below(NUM_PROFILES);
+    key_ring_set[at] = pick_addr(TBL_ACL_ROOT, 50);
+    key_ring_stash[at] = pick_addr(TBL_STASH, 50);
     if (chance(30) && hot.exists(TBL_PORT_BIND)) key_ring_port[at] = hot[TBL_PORT_BIND][0];
     for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
       if (port >= P_ACL && port < P_PATH) continue;
@@ -747,6 +894,8 @@ module tb_table_mem;
           key_ring_epoch[at] = epoch;
           key_ring_port[at] = 0;
           key_ring_prof[at] = 0;
+          key_ring_set[at] = 0;
+          key_ring_stash[at] = 0;
           schedule_read(probe_port, int'(cycle) + table_stage(port_table(probe_port), 0),
                         probe_addr, epoch, 1'b1);
           probe_pending = 1'b0;
@@ -782,6 +931,36 @@ module tb_table_mem;
     op_valid_q <= offer;
   end
 
+  // Hit counters: each request is answered once, after a random delay
+  typedef struct {
+    longint unsigned due;
+    longint unsigned value;
+  } answer_t;
+  answer_t answers[$];
+  logic count_ret_q;
+  logic [HIT_COUNT_W-1:0] count_value_q;
+
+  assign count.ret   = count_ret_q;
+  assign count.count = count_value_q;
+
+  always @(posedge clk) begin
+    count_ret_q <= 1'b0;
+    if (!rst_n) begin
+      answers = {};
+    end else begin
+      if (count.req) begin
+        count_requests++;
+        answers.push_back('{cycle + 1 + rand_below(chance(20) ? 40 : 4),
+                            counter_step(answer_counters, int'(count.rule), count.clear)});
+      end
+      if (answers.size() > 0 && answers[0].due <= cycle) begin
+        count_ret_q   <= 1'b1;
+        count_value_q <= HIT_COUNT_W'(answers[0].value);
+        void'(answers.pop_front());
+      end
+    end
+  end
+
   // Monitor
 
   function automatic void check_port(int unsigned port, logic [15:0] addr, int key_epoch);
@@ -799,7 +978,7 @@ module tb_table_mem;
     word_t want;
     logic acl_port;
     table_id = port_table(port);
-    word_addr = int'(addr) % table_words(table_id);
+    word_addr = port_word(port, addr);
     seen = port_data[port] & width_mask(table_id);
     possible(table_id, word_addr, key_epoch, words, sensitive);
     match = 1'b0;
@@ -820,6 +999,7 @@ module tb_table_mem;
       foreach (words[word_index]) if (seen == words[word_index]) match = 1'b1;
     end
     key_checks++;
+    if (table_id == TBL_EM) em_key_checks++;
     if (sensitive) epoch_checks++;
     if (!match)
       fail($sformatf(
@@ -867,7 +1047,7 @@ module tb_table_mem;
     word_t want;
     int unsigned word_addr;
     table_id = port_table(port);
-    word_addr = int'(addr) % table_words(table_id);
+    word_addr = port_word(port, addr);
     want = newest(table_id, word_addr);
     ecc_checks++;
     if (port_sbe[port] !== probe_sbe || port_dbe[port] !== probe_dbe)
@@ -896,12 +1076,14 @@ module tb_table_mem;
   profile_t profile_seen[NUM_PROFILES];
   result_cfg_t result_seen;
   both_down_e frr_seen;
+  logic [NODE_W-1:0] acl_root_seen[NUM_RULE_SETS];
 
   always @(negedge clk) begin
     int unsigned  at;
     int unsigned  key_at;
     read_expect_t expect_read;
     ecc_expect_t  expect_ecc;
+    quad_expect_t expect_quad;
     at = int'(cycle % RING);
 
     if (rst_n) begin
@@ -925,6 +1107,14 @@ module tb_table_mem;
         check_cfg(TBL_PROFILE, key_ring_prof[key_at] * 4 + word, key_ring_epoch[key_at],
                   cfg.profile[key_ring_prof[key_at]][word*NODE_W+:NODE_W]);
       end
+      key_at = int'((cycle - ST_ACL_ROOT) % RING);
+      if (cycle >= ST_ACL_ROOT && key_ring_valid[key_at])
+        check_cfg(TBL_ACL_ROOT, key_ring_set[key_at], key_ring_epoch[key_at],
+                  cfg.acl_root[key_ring_set[key_at]]);
+      key_at = int'((cycle - ST_STASH) % RING);
+      if (cycle >= ST_STASH && key_ring_valid[key_at])
+        check_cfg(TBL_STASH, key_ring_stash[key_at], key_ring_epoch[key_at],
+                  word_t'(stash_mirror[key_ring_stash[key_at]]));
       for (int unsigned col = 0; col < NUM_COLS; col++) begin
         key_at = int'((cycle - col_stage(col)) % RING);
         if (cycle >= col_stage(col) && key_ring_valid[key_at])
@@ -965,8 +1155,45 @@ module tb_table_mem;
       if (read_expect.size() > 0 && cycle - read_expect[0].sent > 3000)
         fail("read operation never returned");
 
-      // Error reports
-      if (ecc_sbe || ecc_dbe) begin
+      // Quad read results, in order
+      if (emq.valid) begin
+        if (quad_expect.size() == 0) begin
+          fail("quad result with no quad read sent");
+        end else begin
+          expect_quad = quad_expect.pop_front();
+          quad_checks++;
+          for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+            if (emq.dbe[table_index] !== expect_quad.dbe[table_index])
+              fail($sformatf("quad table %0d word %h: dbe %b, want %b", table_index,
+                             expect_quad.addr[table_index], emq.dbe[table_index],
+                             expect_quad.dbe[table_index]));
+            if (!expect_quad.dbe[table_index]
+                && NODE_W'(emq.entry[table_index]) !== expect_quad.entry[table_index])
+              fail($sformatf("quad table %0d word %h: entry %h, want %h", table_index,
+                             expect_quad.addr[table_index], emq.entry[table_index],
+                             expect_quad.entry[table_index]));
+            if (expect_quad.sbe[table_index] || expect_quad.dbe[table_index])
+              ecc_expect.push_back('{expect_quad.dbe[table_index], TBL_EM,
+                                     expect_quad.addr[table_index]});
+          end
+        end
+      end
+      if (quad_expect.size() > 0 && cycle - quad_expect[0].sent > 3000)
+        fail("quad read never returned");
+
+      // Error reports. While scrubbing, reports of injected words come in walk order, and the
+      // word list says which flag each must carry.
+      if (scrub_phase && (ecc_sbe || ecc_dbe) && ecc_expect.size() == 0) begin
+        int key;
+        key = word_key(ecc_table, int'(ecc_addr));
+        scrub_reports++;
+        if (!scrub_words.exists(key))
+          fail($sformatf("scrub report for a clean word: table %0d word %h dbe %b", ecc_table,
+                         ecc_addr, ecc_dbe));
+        else if (ecc_dbe !== (scrub_words[key] < 0))
+          fail($sformatf("scrub report table %0d word %h: dbe %b", ecc_table, ecc_addr, ecc_dbe));
+        else scrub_words[key] += (scrub_words[key] < 0) ? -1 : 1;
+      end else if (ecc_sbe || ecc_dbe) begin
         if (ecc_sbe && ecc_dbe) fail("sbe and dbe reported together");
         if (ecc_expect.size() == 0) begin
           fail($sformatf(
@@ -999,6 +1226,10 @@ module tb_table_mem;
               fail($sformatf("carve word %0d changed under a key", col));
           end
         end
+        if (key_ring_valid[int'((cycle - 1 - ST_ACL_ROOT) % RING)]) begin
+          for (int set = 0; set < NUM_RULE_SETS; set++)
+          if (cfg.acl_root[set] != acl_root_seen[set]) fail("rule-set root changed under a key");
+        end
         if (cfg.result_cfg != result_seen && key_ring_valid[int'((cycle-1-ST_RESULT_CFG)%RING)])
           fail("result configuration changed under a key");
         if (cfg.both_down != frr_seen && key_ring_valid[int'((cycle-1-ST_FRR_CFG)%RING)])
@@ -1014,6 +1245,18 @@ module tb_table_mem;
       end
     end
 
+    // A stash operation lands where the slot at its stage is no key, and keys from the next
+    // cycle on see it
+    if (rst_n && stash_op.en) begin
+      stash_ops++;
+      if (key_ring_valid[int'((cycle - ST_STASH) % RING)])
+        fail($sformatf("stash operation on entry %0d beside a key", stash_op.index));
+      stash_mirror[stash_op.index] = stash_op.valid;
+    end
+    if (!rst_n) stash_mirror = '0;
+    if (rst_n && scrub_pass) scrub_passes++;
+
+    for (int set = 0; set < NUM_RULE_SETS; set++) acl_root_seen[set] = cfg.acl_root[set];
     carve_seen = cfg.carve;
     result_seen = cfg.result_cfg;
     frr_seen = cfg.both_down;
@@ -1041,19 +1284,30 @@ module tb_table_mem;
     always @(negedge clk) if (rst_n && init_done && RAM.en && RAM.we && (READ)) \
       fail($sformatf("%s written in a cycle a key reads it", NAME));
 
-  `TB_FREE_CHECK(dut.u_vrf_bind.u_ram, port_en[P_VRF_BIND], "VRF binding")
-  `TB_FREE_CHECK(dut.u_root4.u_ram, port_en[P_ROOT4], "IPv4 root")
-  `TB_FREE_CHECK(dut.u_root6.u_ram, port_en[P_ROOT6], "IPv6 root")
-  `TB_FREE_CHECK(dut.u_path.u_ram, port_en[P_PATH], "path list")
-  `TB_FREE_CHECK(dut.u_group.u_ram, port_en[P_GROUP], "group")
-  `TB_FREE_CHECK(dut.u_member.u_ram, port_en[P_MEMBER], "member")
-  `TB_FREE_CHECK(dut.u_adj.u_ram, port_en[P_ADJ], "adjacency")
+  `TB_FREE_CHECK(dut.u_vrf_bind.u_ram.u_ram, port_en[P_VRF_BIND], "VRF binding")
+  `TB_FREE_CHECK(dut.u_root4.u_ram.u_ram, port_en[P_ROOT4], "IPv4 root")
+  `TB_FREE_CHECK(dut.u_root6.u_ram.u_ram, port_en[P_ROOT6], "IPv6 root")
+  `TB_FREE_CHECK(dut.u_path.u_ram.u_ram, port_en[P_PATH], "path list")
+  `TB_FREE_CHECK(dut.u_group.u_ram.u_ram, port_en[P_GROUP], "group")
+  `TB_FREE_CHECK(dut.u_member.g_copy[0].u_table.u_ram.u_ram, port_en[P_MEMBER], "member")
+  `TB_FREE_CHECK(dut.u_adj.u_ram.u_ram, port_en[P_ADJ], "adjacency")
+  for (genvar copy = 1; copy < MEMBER_COPIES; copy++) begin : g_member_free
+    `TB_FREE_CHECK(dut.u_member.g_copy[copy].u_table.u_ram.u_ram, port_en[P_MEMBER+copy],
+                   "member copy")
+  end
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_free
+    `TB_FREE_CHECK(dut.u_em.g_copy[table_index].u_table.u_ram.u_ram, port_en[P_EM+table_index],
+                   "exact-match table")
+  end
+  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_free
+    `TB_FREE_CHECK(dut.u_rule.g_copy[copy].u_table.u_ram.u_ram, port_en[P_RULE+copy], "rule copy")
+  end
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_free
-    `TB_FREE_CHECK(dut.g_pair[copy].u_pair.u_ram, port_en[P_PAIR+copy], "pair copy")
+    `TB_FREE_CHECK(dut.u_pair.g_copy[copy].u_table.u_ram.u_ram, port_en[P_PAIR+copy], "pair copy")
   end
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_free
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_free
-      `TB_FREE_CHECK(dut.g_col[col].g_bank[bank].u_bank.u_ram, bank_read(col, bank), "column bank")
+      `TB_FREE_CHECK(dut.g_col[col].u_column.g_bank[bank].u_bank.u_ram, bank_read(col, bank), "column bank")
     end
   end
 
@@ -1080,22 +1334,34 @@ module tb_table_mem;
 
   function automatic int unsigned flip_addr_in_ram();
     if (is_col(flip_table)) return flip_addr % (1 << col_rows(col_of(flip_table)));
+    if (flip_table == TBL_EM) return flip_addr % table_words(TBL_EM);
     return flip_addr;
   endfunction
 
-  `TB_FLIP(dut.u_vrf_bind.u_ram, flip_table == TBL_VRF_BIND)
-  `TB_FLIP(dut.u_root4.u_ram, flip_table == TBL_ROOT4)
-  `TB_FLIP(dut.u_root6.u_ram, flip_table == TBL_ROOT6)
-  `TB_FLIP(dut.u_path.u_ram, flip_table == TBL_PATH)
-  `TB_FLIP(dut.u_group.u_ram, flip_table == TBL_GROUP)
-  `TB_FLIP(dut.u_member.u_ram, flip_table == TBL_MEMBER)
-  `TB_FLIP(dut.u_adj.u_ram, flip_table == TBL_ADJ)
+  `TB_FLIP(dut.u_vrf_bind.u_ram.u_ram, flip_table == TBL_VRF_BIND)
+  `TB_FLIP(dut.u_root4.u_ram.u_ram, flip_table == TBL_ROOT4)
+  `TB_FLIP(dut.u_root6.u_ram.u_ram, flip_table == TBL_ROOT6)
+  `TB_FLIP(dut.u_path.u_ram.u_ram, flip_table == TBL_PATH)
+  `TB_FLIP(dut.u_group.u_ram.u_ram, flip_table == TBL_GROUP)
+  for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member_flip
+    `TB_FLIP(dut.u_member.g_copy[copy].u_table.u_ram.u_ram,
+             flip_table == TBL_MEMBER && flip_copy == copy)
+  end
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_flip
+    `TB_FLIP(dut.u_em.g_copy[table_index].u_table.u_ram.u_ram,
+             flip_table == TBL_EM && (flip_addr >> 14) == table_index)
+  end
+  for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_flip
+    `TB_FLIP(dut.u_rule.g_copy[copy].u_table.u_ram.u_ram,
+             flip_table == TBL_ACL_RULE && flip_copy == copy)
+  end
+  `TB_FLIP(dut.u_adj.u_ram.u_ram, flip_table == TBL_ADJ)
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_flip
-    `TB_FLIP(dut.g_pair[copy].u_pair.u_ram, flip_table == TBL_PAIR && flip_copy == copy)
+    `TB_FLIP(dut.u_pair.g_copy[copy].u_table.u_ram.u_ram, flip_table == TBL_PAIR && flip_copy == copy)
   end
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_flip
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_flip
-      `TB_FLIP(dut.g_col[col].g_bank[bank].u_bank.u_ram,
+      `TB_FLIP(dut.g_col[col].u_column.g_bank[bank].u_bank.u_ram,
                flip_table == table_e'(int'(TBL_COL1) + col) && (flip_addr >> col_rows(col)) == bank)
     end
   end
@@ -1142,7 +1408,24 @@ module tb_table_mem;
     end
   endtask
 
+  // Every counter read sent once and every stash write performed, at a point with nothing in flight
+  function automatic void check_counts();
+    if (count_requests != count_reads)
+      fail($sformatf("%0d counter requests for %0d counter reads", count_requests, count_reads));
+    if (stash_ops != stash_writes)
+      fail($sformatf("%0d stash operations performed for %0d taken", stash_ops, stash_writes));
+  endfunction
+
   function automatic void reset_model();
+    count_reads_total += count_reads;
+    stash_ops_total += stash_ops;
+    quad_expect = {};
+    expect_counters.delete();
+    answer_counters.delete();
+    count_reads = 0;
+    count_requests = 0;
+    stash_writes = 0;
+    stash_ops = 0;
     versions = {};
     latest.delete();
     op_queue = {};
@@ -1163,13 +1446,15 @@ module tb_table_mem;
       TBL_ROOT6: port = P_ROOT6;
       TBL_PATH: port = P_PATH;
       TBL_GROUP: port = P_GROUP;
-      TBL_MEMBER: port = P_MEMBER;
+      TBL_MEMBER: port = P_MEMBER + copy;
       TBL_PAIR: port = P_PAIR + copy;
       TBL_ADJ: port = P_ADJ;
+      TBL_EM: port = P_EM + addr / (1 << 14);
+      TBL_ACL_RULE: port = P_RULE + copy;
       default: port = P_LPM + col_of(table_id);
     endcase
     probe_port = port;
-    probe_addr = 16'(addr);
+    probe_addr = 16'(table_id == TBL_EM ? addr % table_words(TBL_EM) : addr);
     probe_sbe = sbe;
     probe_dbe = dbe;
     probe_pending = 1'b1;
@@ -1208,7 +1493,7 @@ module tb_table_mem;
     logic own_copy;
     width = table_bits(table_id);
     data_bit = rand_below(width);
-    own_copy = table_id != TBL_PAIR || copy == 0;
+    own_copy = !(table_id inside {TBL_PAIR, TBL_MEMBER, TBL_ACL_RULE}) || copy == 0;
     op_queue.push_back(make_op(OP_WRITE, table_id, addr, rand_word() & width_mask(table_id), 0));
     drain();
     probe(table_id, copy, addr, 1'b0, 1'b0);
@@ -1237,6 +1522,203 @@ module tb_table_mem;
     read_op(table_id, addr, 1'b0, 1'b0);
   endtask
 
+  // Quad read of one word in table `table_index`, the other slots at random
+  task automatic quad_read(int unsigned table_index, int unsigned addr, logic sbe, logic dbe);
+    op_t item;
+    item = make_quad();
+    item.data[16*table_index+:16] = 16'(addr % table_words(TBL_EM));
+    quad_flags_sbe = '0;
+    quad_flags_dbe = '0;
+    quad_flags_sbe[table_index] = sbe;
+    quad_flags_dbe[table_index] = dbe;
+    op_queue.push_back(item);
+    while (op_queue.size() > 0 || op_valid_q) step();
+    quad_flags_sbe = '0;
+    quad_flags_dbe = '0;
+    while (quad_expect.size() > 0) step();
+    run_cycles(8);
+  endtask
+
+  // The quad path sees the same errors as the key and indirect reads
+  task automatic quad_error_walk(int unsigned table_index);
+    int unsigned addr;
+    int unsigned data_bit;
+    addr = em_addr(table_index, rand_below(table_words(TBL_EM)));
+    data_bit = rand_below(EM_ENTRY_W);
+    op_queue.push_back(make_op(OP_WRITE, TBL_EM, addr, rand_word() & width_mask(TBL_EM), 0));
+    drain();
+    quad_read(table_index, addr, 1'b0, 1'b0);
+    inject(TBL_EM, 0, addr, '{data_bit});
+    quad_read(table_index, addr, 1'b1, 1'b0);
+    inject(TBL_EM, 0, addr, '{data_bit});
+    inject(TBL_EM, 0, addr, '{3, 9});
+    quad_read(table_index, addr, 1'b0, 1'b1);
+    inject(TBL_EM, 0, addr, '{3, 9});
+    quad_read(table_index, addr, 1'b0, 1'b0);
+  endtask
+
+  task automatic wait_passes(int unsigned count, longint unsigned limit);
+    int unsigned target;
+    longint unsigned start;
+    target = scrub_passes + count;
+    start  = cycle;
+    while (scrub_passes < target) begin
+      step();
+      if (cycle - start > limit) begin
+        fail("scrub pass never completed");
+        break;
+      end
+    end
+  endtask
+
+  // Scrubbing under keys, waves and operations, with no errors to find
+  task automatic scrub_clean();
+    longint unsigned start;
+    int unsigned target;
+    scrub_interval = 16'd1;
+    traffic_on = 1'b1;
+    waves_on = 1'b1;
+    key_percent = 60;
+    port_percent = 50;
+    op_percent = 70;
+    target = scrub_passes + 2;
+    start = cycle;
+    while (scrub_passes < target && cycle - start < 200_000) feed(100, 25);
+    if (scrub_passes < target) fail("scrub passes under traffic never completed");
+    scrub_interval = '0;
+    drain();
+  endtask
+
+  typedef struct {
+    table_e      table_id;
+    int unsigned copy;
+    int unsigned addr;
+  } scrub_word_t;
+
+  // Single errors in words of several RAMs and a double error in one. Each single error is
+  // reported once and repaired, the double error is reported on every pass and stays.
+  task automatic scrub_errors();
+    scrub_word_t words[$];
+    scrub_word_t bad;
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    words.push_back('{TBL_VRF_BIND, 0, rand_below(4096)});
+    words.push_back('{TBL_COL5, 0, rand_below(table_words(TBL_COL5))});
+    words.push_back('{TBL_MEMBER, MEMBER_COPIES - 1, rand_below(table_words(TBL_MEMBER))});
+    words.push_back('{TBL_PAIR, PAIR_COPIES - 1, rand_below(table_words(TBL_PAIR))});
+    words.push_back('{TBL_EM, 0, em_addr(rand_below(NUM_EM_TABLES), rand_below(256))});
+    words.push_back('{TBL_ACL_RULE, ACL_RULE_COPIES - 1, rand_below(table_words(TBL_ACL_RULE))});
+    bad = '{TBL_PATH, 0, rand_below(table_words(TBL_PATH))};
+    foreach (words[index])
+    op_queue.push_back(make_op(OP_WRITE, words[index].table_id, words[index].addr,
+                               rand_word() & width_mask(words[index].table_id), 0));
+    op_queue.push_back(make_op(OP_WRITE, bad.table_id, bad.addr,
+                               rand_word() & width_mask(bad.table_id), 0));
+    drain();
+    scrub_words.delete();
+    foreach (words[index]) begin
+      inject(words[index].table_id, words[index].copy, words[index].addr,
+             '{rand_below(table_bits(words[index].table_id))});
+      scrub_words[word_key(words[index].table_id, words[index].addr)] = 0;
+    end
+    inject(bad.table_id, bad.copy, bad.addr, '{0, 9});
+    scrub_words[word_key(bad.table_id, bad.addr)] = -1;
+
+    scrub_phase = 1'b1;
+    scrub_interval = 16'd2;
+    wait_passes(2, 200_000);
+    scrub_interval = '0;
+    run_cycles(20);
+    scrub_phase = 1'b0;
+
+    foreach (words[index]) begin
+      if (scrub_words[word_key(words[index].table_id, words[index].addr)] != 1)
+        fail($sformatf("single error in table %0d word %h reported %0d times, want once",
+                       words[index].table_id, words[index].addr,
+                       scrub_words[word_key(words[index].table_id, words[index].addr)]));
+      probe(words[index].table_id, words[index].copy, words[index].addr, 1'b0, 1'b0);
+    end
+    if (scrub_words[word_key(bad.table_id, bad.addr)] != -3)
+      fail($sformatf("double error reported %0d times in two passes",
+                     -1 - scrub_words[word_key(bad.table_id, bad.addr)]));
+    probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b1);
+    read_op(bad.table_id, bad.addr, 1'b0, 1'b1);
+
+    // Software repairs it
+    op_queue.push_back(make_op(OP_WRITE, bad.table_id, bad.addr,
+                               rand_word() & width_mask(bad.table_id), 0));
+    drain();
+    probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b0);
+  endtask
+
+  // Writes aimed just ahead of the scrubber at words that carry a single error, so that they
+  // land between a scrub read and its write-back. The newer write must survive. Bad words are
+  // spaced out so that a neighbour's write-back does not hold the pending register then.
+  localparam int unsigned RACE_TABLE = 2;
+  localparam int unsigned RACE_SPACING = 6;
+
+  longint unsigned race_read_at[int];
+
+  always @(negedge clk) begin
+    int unsigned word;
+    if (rst_n && dut.scrub_go[TGT_EM_FIRST+RACE_TABLE])
+      race_read_at[int'(dut.scrub_addr) % table_words(TBL_EM)] = cycle;
+    if (rst_n && dut.op_write[TGT_EM_FIRST+RACE_TABLE]) begin
+      word = int'(dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.ram_addr);
+      if (word % RACE_SPACING == 0 && race_read_at.exists(word) && cycle - race_read_at[word] <= 4)
+        race_hits++;
+    end
+  end
+
+  task automatic scrub_race();
+    int unsigned words;
+    int unsigned ahead;
+    longint unsigned start;
+    words = table_words(TBL_EM);
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    op_percent = 100;
+    for (int unsigned index = 0; index < words; index++)
+    op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, index),
+                               rand_word() & width_mask(TBL_EM), 0));
+    drain();
+    scrub_words.delete();
+    for (int unsigned index = 0; index < words; index += RACE_SPACING) begin
+      inject(TBL_EM, 0, em_addr(RACE_TABLE, index), '{rand_below(EM_ENTRY_W)});
+      scrub_words[word_key(TBL_EM, em_addr(RACE_TABLE, index))] = 0;
+    end
+
+    scrub_phase = 1'b1;
+    scrub_interval = 16'd1;
+    start = cycle;
+    while (int'(dut.u_scrub.target_q) != TGT_EM_FIRST + RACE_TABLE && cycle - start < 100_000)
+      step();
+    while (int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE) begin
+      ahead = RACE_SPACING - int'(dut.u_scrub.word_q) % RACE_SPACING;
+      if (op_queue.size() == 0 && !op_valid_q && ahead <= 1 + rand_below(3)) begin
+        op_queue.push_back(make_op(OP_WRITE, TBL_EM,
+                                   em_addr(RACE_TABLE, int'(dut.u_scrub.word_q) + ahead),
+                                   rand_word() & width_mask(TBL_EM), 0));
+      end
+      step();
+    end
+    drain();
+
+    // Write-backs that find the pending register busy are dropped too, so neighbouring bad
+    // words can take a few passes. Run until a whole pass reports nothing.
+    for (int unsigned pass = 0; pass < 12; pass++) begin
+      int unsigned reports;
+      reports = scrub_reports;
+      wait_passes(1, 200_000);
+      if (pass > 0 && scrub_reports == reports) break;
+    end
+    scrub_interval = '0;
+    run_cycles(20);
+    scrub_phase = 1'b0;
+    for (int unsigned index = 0; index < words; index++)
+    read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
+  endtask
+
   initial begin
     int unsigned seed;
     longint unsigned reset_at;
@@ -1255,6 +1737,17 @@ module tb_table_mem;
     ecc_checks = 0;
     waves_done = 0;
     fill_words = 0;
+    em_key_checks = 0;
+    quad_checks = 0;
+    count_reads_total = 0;
+    stash_ops_total = 0;
+    quad_flags_sbe = '0;
+    quad_flags_dbe = '0;
+    scrub_phase = 1'b0;
+    scrub_reports = 0;
+    scrub_passes = 0;
+    race_hits = 0;
+    stash_mirror = '0;
     traffic_on = 1'b0;
     waves_on = 1'b0;
     key_percent = 0;
@@ -1278,6 +1771,7 @@ module tb_table_mem;
     wave.retire = 1'b0;
     wave.epoch = '0;
     lane_slot.slot = '0;
+    scrub_interval = '0;
     reset_model();
 
     // Hot words that waves and keys favour
@@ -1285,7 +1779,7 @@ module tb_table_mem;
       for (int unsigned count = 0; count < 4; count++) begin
         if (op_tables[index] == TBL_PROFILE)
           hot[op_tables[index]].push_back(rand_below(16) * 4 + rand_below(3));
-        else hot[op_tables[index]].push_back(rand_below(table_words(op_tables[index])));
+        else hot[op_tables[index]].push_back(pick_addr(op_tables[index], 0));
       end
     end
     hot[TBL_FRR_CFG].push_back(0);
@@ -1336,9 +1830,22 @@ module tb_table_mem;
     error_walk(TBL_MEMBER, 0, rand_below(table_words(TBL_MEMBER)));
     error_walk(TBL_PAIR, 2, rand_below(table_words(TBL_PAIR)));
     error_walk(TBL_ADJ, 0, rand_below(table_words(TBL_ADJ)));
+    error_walk(TBL_MEMBER, 1, rand_below(table_words(TBL_MEMBER)));
+    error_walk(TBL_ACL_RULE, 0, rand_below(table_words(TBL_ACL_RULE)));
+    error_walk(TBL_ACL_RULE, 3, rand_below(table_words(TBL_ACL_RULE)));
+    for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+      error_walk(TBL_EM, 0, em_addr(table_index, rand_below(table_words(TBL_EM))));
+      quad_error_walk(table_index);
+    end
+    scrub_errors();
+    scrub_race();
 `else
     $display("table_mem: RAMs built from macro models, error injection left out");
 `endif
+
+    // Scrubbing alongside keys, waves and operations
+    scrub_clean();
+    check_counts();
 
     // Reset in mid-traffic, then an operation in the first cycle after init
     waves_on = 1'b1;
@@ -1380,6 +1887,11 @@ module tb_table_mem;
              key_checks, epoch_checks, cfg_checks, read_checks);
     $display("table_mem: %0d error checks, %0d waves, %0d fill words, %0d errors", ecc_checks,
              waves_done, fill_words, errors);
+    $display("table_mem: %0d exact-match key reads, %0d quads, %0d counter reads, %0d stash ops,",
+             em_key_checks, quad_checks, count_reads_total + count_reads,
+             stash_ops_total + stash_ops);
+    $display("table_mem: %0d scrub passes, %0d scrub reports, %0d writes inside a scrub window",
+             scrub_passes, scrub_reports, race_hits);
     if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
     if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
     if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
@@ -1388,6 +1900,15 @@ module tb_table_mem;
     if (ecc_checks < MIN_ECC_CHECKS) fail("too few error checks");
     if (waves_done < MIN_WAVES) fail("too few waves");
     if (fill_words < MIN_FILL_WORDS) fail("too few fill words");
+    if (em_key_checks < MIN_EM_KEY_CHECKS) fail("too few exact-match key reads");
+    if (quad_checks < MIN_QUAD_CHECKS) fail("too few quad reads");
+    check_counts();
+    count_reads_total += count_reads;
+    stash_ops_total += stash_ops;
+    if (count_reads_total < MIN_COUNT_READS) fail("too few counter reads");
+    if (stash_ops_total < MIN_STASH_OPS) fail("too few stash operations");
+    if (scrub_passes < MIN_SCRUB_PASSES) fail("too few scrub passes");
+    if (race_hits < MIN_RACE_HITS) fail("too few writes between a scrub read and its write-back");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

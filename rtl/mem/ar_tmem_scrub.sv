@@ -1,0 +1,197 @@
+// Scrubber of a lane. It walks every word of every RAM in target order, one read each time the
+// interval has run out, in a cycle that the RAM would otherwise leave idle. A word with a
+// corrected error is written back through the RAM's pending register, unless anything was
+// loaded into that register or a wave write reached the RAM since the scrub read.
+module ar_tmem_scrub
+  import ar_pkg::*;
+  import ar_tmem_pkg::*;
+#(
+    parameter int unsigned TABLE_SHIFT = 0,
+    localparam int unsigned WORD_W = deepest_ram_log2(TABLE_SHIFT)
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    init_done,
+    input  logic   [          15:0]                 interval,
+    input  logic   [  NUM_RAMS-1:0]                 go,
+    input  logic   [  NUM_RAMS-1:0][CODE_MAX_W-1:0] ram_rdata,
+    input  logic   [  NUM_RAMS-1:0]                 pending,
+    input  logic   [  NUM_RAMS-1:0]                 load,
+    input  logic   [  NUM_RAMS-1:0]                 wave_deliver,
+    input  logic   [  NUM_RAMS-1:0]                 wave_hold,
+    output logic   [  NUM_RAMS-1:0]                 read,
+    output logic   [    WORD_W-1:0]                 read_addr,
+    output logic   [  NUM_RAMS-1:0]                 write_back,
+    output logic   [    WORD_W-1:0]                 write_back_addr,
+    output logic   [CODE_MAX_W-1:0]                 write_back_code,
+    output logic                                    pass,
+    output logic                                    report_sbe,
+    output logic                                    report_dbe,
+    output table_e                                  report_table,
+    output logic   [    ADDR_W-1:0]                 report_addr
+);
+
+  localparam int unsigned TARGET_W = $clog2(NUM_RAMS);
+  localparam int unsigned STEPS = 4;
+
+  typedef logic [TARGET_W-1:0] target_t;
+
+  // Walk position and interval
+  target_t              target_q;
+  logic    [WORD_W-1:0] word_q;
+  logic    [      15:0] wait_q;
+  logic                 due;
+  logic                 started;
+  logic                 last_word;
+  logic                 pass_q;
+  logic    [WORD_W-1:0] last_word_of[NUM_RAMS];
+
+  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_depth
+    assign last_word_of[target] = WORD_W'((1 << ram_depth_log2(target, TABLE_SHIFT)) - 1);
+  end
+
+  assign due = init_done && interval != '0 && wait_q >= interval - 16'd1;
+  assign started = (go & read) != '0;
+  assign last_word = word_q == last_word_of[target_q];
+
+  always_comb begin
+    read = '0;
+    read[target_q] = due;
+  end
+
+  assign read_addr = word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_q <= '0;
+      word_q   <= '0;
+      wait_q   <= '0;
+      pass_q   <= 1'b0;
+    end else begin
+      pass_q <= 1'b0;
+      if (started) begin
+        wait_q <= '0;
+        if (!last_word) begin
+          word_q <= word_q + 1'b1;
+        end else begin
+          word_q <= '0;
+          if (32'(target_q) == NUM_RAMS - 1) begin
+            target_q <= '0;
+            pass_q   <= 1'b1;
+          end else begin
+            target_q <= target_q + 1'b1;
+          end
+        end
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign pass = pass_q;
+
+  // Reads in flight. Step 0 is the read cycle, the word leaves the RAM in step 2 and the
+  // decision is made in step 4.
+  logic    [   STEPS-2:0]             step_valid_q;
+  target_t [   STEPS-1:0]             step_target_q;
+  logic    [   STEPS-1:0][WORD_W-1:0] step_word_q;
+  logic    [   STEPS-1:0]             step_stale_q;
+  logic    [   STEPS-1:0]             stale_now;
+  logic    [NUM_RAMS-1:0]             touched;
+
+  // Anything that could put newer data into a RAM. Our own write-backs are left out, because
+  // each rewrites only the word it read and no two reads of one word are in flight together.
+  assign touched = load | wave_deliver;
+
+  assign stale_now[0] = touched[target_q];
+  for (genvar step = 0; step + 1 < STEPS; step++) begin : g_stale
+    assign stale_now[step+1] = step_stale_q[step] || touched[step_target_q[step]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q <= {step_valid_q[STEPS-3:0], started};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_target_q <= {step_target_q[STEPS-2:0], target_q};
+    step_word_q   <= {step_word_q[STEPS-2:0], word_q};
+    step_stale_q  <= stale_now;
+  end
+
+  // Check and correction
+  logic   [CODE_MAX_W-1:0] raw_q;
+  table_e                  raw_table;
+  logic   [    NODE_W-1:0] corrected;
+  logic                    sbe;
+  logic                    dbe;
+  logic   [    NODE_W-1:0] corrected_q;
+  logic                    sbe_q;
+  logic                    dbe_q;
+
+  always_ff @(posedge clk) begin
+    raw_q <= ram_rdata[step_target_q[1]];
+  end
+
+  assign raw_table = ram_table(32'(step_target_q[2]));
+
+  ar_tmem_decode u_decode (
+      .table_id(raw_table),
+      .code    (raw_q),
+      .data    (corrected),
+      .sbe     (sbe),
+      .dbe     (dbe)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sbe_q <= 1'b0;
+      dbe_q <= 1'b0;
+    end else begin
+      sbe_q <= step_valid_q[2] && sbe;
+      dbe_q <= step_valid_q[2] && dbe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    corrected_q <= corrected;
+  end
+
+  // Write-back
+  target_t              done_target;
+  table_e               done_table;
+  logic    [ADDR_W-1:0] done_prefix;
+  logic    [ADDR_W-1:0] prefix_of   [NUM_RAMS];
+
+  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_prefix
+    assign prefix_of[target] = ram_addr_prefix(target, TABLE_SHIFT);
+  end
+
+  assign done_target = step_target_q[STEPS-1];
+  assign done_table  = ram_table(32'(done_target));
+  assign done_prefix = prefix_of[done_target];
+
+  ar_tmem_encode u_encode (
+      .table_id(done_table),
+      .data    (corrected_q),
+      .code    (write_back_code)
+  );
+
+  // An uncorrectable word is never written back, its check bits must stay wrong
+  always_comb begin
+    write_back = '0;
+    write_back[done_target] = sbe_q && !step_stale_q[STEPS-1] && !load[done_target]
+        && !wave_deliver[done_target] && !wave_hold[done_target] && !pending[done_target];
+  end
+
+  assign write_back_addr = step_word_q[STEPS-1];
+
+  assign report_sbe = sbe_q;
+  assign report_dbe = dbe_q;
+  assign report_table = done_table;
+  assign report_addr = ADDR_W'(step_word_q[STEPS-1]) | done_prefix;
+
+endmodule
