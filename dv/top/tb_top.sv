@@ -370,13 +370,13 @@ module tb_top;
     always @(negedge clk) begin
       if (flip_valid && flip_lane == lane) begin
         case (flip_ram)
-          FlipVrfBind: u_dut.g_lane[lane].u_table_mem.u_vrf_bind.u_ram.flip(flip_row, flip_mask);
-          FlipRoot4: u_dut.g_lane[lane].u_table_mem.u_root4.u_ram.flip(flip_row, flip_mask);
-          FlipRoot6: u_dut.g_lane[lane].u_table_mem.u_root6.u_ram.flip(flip_row, flip_mask);
-          FlipPath: u_dut.g_lane[lane].u_table_mem.u_path.u_ram.flip(flip_row, flip_mask);
-          FlipGroup: u_dut.g_lane[lane].u_table_mem.u_group.u_ram.flip(flip_row, flip_mask);
-          FlipMember: u_dut.g_lane[lane].u_table_mem.u_member.u_ram.flip(flip_row, flip_mask);
-          FlipAdj: u_dut.g_lane[lane].u_table_mem.u_adj.u_ram.flip(flip_row, flip_mask);
+          FlipVrfBind: u_dut.g_lane[lane].u_table_mem.u_vrf_bind.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRoot4: u_dut.g_lane[lane].u_table_mem.u_root4.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRoot6: u_dut.g_lane[lane].u_table_mem.u_root6.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipPath: u_dut.g_lane[lane].u_table_mem.u_path.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipGroup: u_dut.g_lane[lane].u_table_mem.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipMember: u_dut.g_lane[lane].u_table_mem.u_member.g_copy[0].u_table.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipAdj: u_dut.g_lane[lane].u_table_mem.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
           default: ;
         endcase
       end
@@ -385,7 +385,7 @@ module tb_top;
     for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
       always @(negedge clk) begin
         if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
-          u_dut.g_lane[lane].u_table_mem.g_pair[copy].u_pair.u_ram.flip(flip_row, flip_mask);
+          u_dut.g_lane[lane].u_table_mem.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(flip_row, flip_mask);
         end
       end
     end
@@ -395,8 +395,8 @@ module tb_top;
         always @(negedge clk) begin
           if (flip_valid && flip_lane == lane && flip_ram == FlipBank && flip_column == column &&
               flip_bank == bank) begin
-            u_dut.g_lane[lane].u_table_mem.g_col[column].g_bank[bank].u_bank.u_ram.flip(flip_row,
-                                                                                        flip_mask);
+            u_dut.g_lane[lane].u_table_mem.g_col[column].u_column.g_bank[bank].u_bank.u_ram.flip(
+                flip_row, flip_mask);
           end
         end
       end
