@@ -41,7 +41,13 @@ module ar_wave_sva
       TBL_ROOT6:    targets[TGT_ROOT6] = 1'b1;
       TBL_PATH:     targets[TGT_PATH] = 1'b1;
       TBL_GROUP:    targets[TGT_GROUP] = 1'b1;
-      TBL_MEMBER:   targets[TGT_MEMBER] = 1'b1;
+      TBL_MEMBER: begin
+        for (int copy = 0; copy < MEMBER_COPIES; copy++) targets[TGT_MEMBER_FIRST+copy] = 1'b1;
+      end
+      TBL_ACL_RULE: begin
+        for (int copy = 0; copy < ACL_RULE_COPIES; copy++) targets[TGT_RULE_FIRST+copy] = 1'b1;
+      end
+      TBL_EM:       targets[TGT_EM_FIRST+int'(addr[EM_LOG2+:EM_TABLE_W])] = 1'b1;
       TBL_ADJ:      targets[TGT_ADJ] = 1'b1;
       TBL_PAIR: begin
         for (int copy = 0; copy < PAIR_COPIES; copy++) targets[TGT_PAIR_FIRST+copy] = 1'b1;
@@ -64,9 +70,11 @@ module ar_wave_sva
       return ST_COL_FIRST + COL_SPACING * ((target - TGT_COL_FIRST) >> BANK_W);
     if (target == TGT_PATH) return ST_PATH;
     if (target == TGT_GROUP) return ST_GROUP;
-    if (target == TGT_MEMBER) return ST_MEMBER;
+    if (target >= TGT_MEMBER_FIRST && target < TGT_PAIR_FIRST) return ST_MEMBER;
     if (target >= TGT_PAIR_FIRST && target < TGT_ADJ) return ST_PAIR;
     if (target == TGT_ADJ) return ST_ADJ;
+    if (target >= TGT_EM_FIRST && target < TGT_RULE_FIRST) return ST_EM;
+    if (target >= TGT_RULE_FIRST && target < NUM_RAMS) return ST_ACL_RULE;
     return ST_ROOT;
   endfunction
 
