@@ -16,6 +16,31 @@ module ar_upd_header_check
 
   localparam int unsigned NUM_TABLE_IDS = 1 << TABLE_W;
 
+  // The rule-set roots and the rules take stream writes too. Exact match, stash and counters
+  // stay with the insert engine and the indirect read.
+  function automatic logic stream_writable(logic [TABLE_W-1:0] id);
+    return table_writable(id) || id == TBL_ACL_ROOT || id == TBL_ACL_RULE;
+  endfunction
+
+  function automatic int unsigned words_log2(logic [TABLE_W-1:0] id, int unsigned shift);
+    if (id == TBL_ACL_ROOT) return $clog2(NUM_RULE_SETS);
+    if (id == TBL_ACL_RULE) return scaled_log2(ACL_RULE_LOG2, shift);
+    return table_depth_log2(id, shift);
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] beats_m1_max(logic [TABLE_W-1:0] id);
+    if (id == TBL_ACL_ROOT) return BEAT_W'(BEATS_MAX - 1);
+    if (id == TBL_ACL_RULE) return BEAT_W'((ACL_RULE_W + UPD_W - 1) / UPD_W - 1);
+    return table_beats_m1_max(id);
+  endfunction
+
+  function automatic logic [STAGE_W-1:0] write_stage(logic [TABLE_W-1:0] id,
+                                                     logic [$clog2(NUM_COLS)-1:0] column);
+    if (id == TBL_ACL_ROOT) return STAGE_W'(ST_ACL_ROOT);
+    if (id == TBL_ACL_RULE) return STAGE_W'(ST_ACL_RULE);
+    return table_stage(id, column);
+  endfunction
+
   logic [ADDR_W:0] last_word;
   logic [NUM_TABLE_IDS-1:0] past_end_by_table;
   logic past_end;
@@ -31,7 +56,7 @@ module ar_upd_header_check
   assign last_word = {1'b0, hdr.addr} + (ADDR_W + 1)'(hdr.count);
 
   for (genvar id = 0; id < NUM_TABLE_IDS; id++) begin : g_limit
-    localparam int unsigned LOG2 = table_depth_log2(TABLE_W'(id), TABLE_SHIFT);
+    localparam int unsigned LOG2 = words_log2(TABLE_W'(id), TABLE_SHIFT);
     assign past_end_by_table[id] = |(last_word >> LOG2);
   end
 
@@ -60,9 +85,9 @@ module ar_upd_header_check
       table_bad  = hdr.table_id != TBL_EM;
       length_bad = hdr.beats_m1 != em_beats_m1;
     end else if (hdr.kind != MSG_COMMIT) begin
-      table_bad = !table_writable(hdr.table_id);
+      table_bad = !stream_writable(hdr.table_id);
       range_bad = past_end || profile_word3;
-      length_bad = hdr.beats_m1 > table_beats_m1_max(hdr.table_id) ||
+      length_bad = hdr.beats_m1 > beats_m1_max(hdr.table_id) ||
           (hdr.kind == MSG_WRITE && hdr.count != '0);
     end
   end
@@ -78,6 +103,6 @@ module ar_upd_header_check
   end
 
   assign part_ok = hdr.kind == MSG_WRITE && error == UPD_OK;
-  assign stage   = table_stage(hdr.table_id, hdr.addr[$clog2(NUM_COLS)-1:0]);
+  assign stage   = write_stage(hdr.table_id, hdr.addr[$clog2(NUM_COLS)-1:0]);
 
 endmodule
