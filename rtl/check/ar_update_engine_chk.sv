@@ -47,6 +47,10 @@ module ar_update_engine_chk
       TBL_PAIR: return ST_PAIR;
       TBL_ADJ: return ST_ADJ;
       TBL_FRR_CFG: return ST_FRR_CFG;
+      TBL_EM: return ST_EM;
+      TBL_STASH: return ST_STASH;
+      TBL_ACL_ROOT: return ST_ACL_ROOT;
+      TBL_ACL_RULE: return ST_ACL_RULE;
       default: return col_stage(32'(table_id) - 32'(TBL_COL1));
     endcase
   endfunction

@@ -428,6 +428,7 @@ module ar_update_engine_tb;
 
     // Unknown or reserved table
     for (int unsigned table_id = 14; table_id <= 18; table_id++) begin
+      if (table_id == 16 || table_id == 17) continue;
       builder.beat(header(random.range(0, 2), table_id, 0, 0, 0), 1'b0);
       builder.beat(random.next(), 1'b1);
     end
