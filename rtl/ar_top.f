@@ -17,6 +17,7 @@ rtl/if/ar_stash_op_if.sv
 rtl/if/ar_stash_if.sv
 rtl/if/ar_count_if.sv
 rtl/if/ar_fo_if.sv
+rtl/mem/ar_ram_pkg.sv
 rtl/mem/ar_ram_sp.sv
 rtl/mem/ar_ram_1r1w.sv
 rtl/mem/ar_secded_enc.sv

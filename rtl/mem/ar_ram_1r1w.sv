@@ -19,30 +19,13 @@ module ar_ram_1r1w #(
 
   // Register-file macros of the PDK, costed as in ar_ram_sp
   localparam int unsigned NUM_MACROS = 3;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{128, 64, 32};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{64, 64, 46};
-  localparam longint unsigned MACRO_COST[NUM_MACROS] = '{46474, 39552, 20966};
+  localparam ar_ram_pkg::macro_size_t MACRO_DEPTH = '{128, 64, 32, 0, 0, 0, 0, 0};
+  localparam ar_ram_pkg::macro_size_t MACRO_WIDTH = '{64, 64, 46, 0, 0, 0, 0, 0};
+  localparam ar_ram_pkg::macro_cost_t MACRO_COST = '{46474, 39552, 20966, 0, 0, 0, 0, 0};
 
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost;
-    longint unsigned cost;
-    int unsigned tiles;
-    int unsigned best;
-    best = 0;
-    best_cost = '1;
-    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro])
-          * ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
-      cost = 64'(tiles) * MACRO_COST[macro];
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = macro;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = pick_macro();
+  localparam int unsigned MACRO = ar_ram_pkg::cheapest_macro(
+      DEPTH, WIDTH, NUM_MACROS, MACRO_DEPTH, MACRO_WIDTH, MACRO_COST
+  );
   localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
   localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);

@@ -17,40 +17,24 @@ module ar_ram_sp #(
   localparam int unsigned FLOP_BITS_MAX = 4096;
 
   // Single-port macros of the PDK. The cost is the footprint with a 2 um halo on every side,
-  // in units of 0.01 um2, so a few large macros win over many small ones of the same bits.
+  // in units of 0.01 um2.
   localparam int unsigned NUM_MACROS = 7;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{2048, 256, 256, 256, 512, 32, 64};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{39, 256, 128, 64, 8, 46, 21};
-  localparam longint unsigned MACRO_COST[NUM_MACROS] = '{
+  localparam ar_ram_pkg::macro_size_t MACRO_DEPTH = '{2048, 256, 256, 256, 512, 32, 64, 0};
+  localparam ar_ram_pkg::macro_size_t MACRO_WIDTH = '{39, 256, 128, 64, 8, 46, 21, 0};
+  localparam ar_ram_pkg::macro_cost_t MACRO_COST = '{
       415070,
       327800,
       182336,
       95312,
       37628,
       15322,
-      14455
+      14455,
+      0
   };
 
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost;
-    longint unsigned cost;
-    int unsigned tiles;
-    int unsigned best;
-    best = 0;
-    best_cost = '1;
-    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro])
-          * ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
-      cost = 64'(tiles) * MACRO_COST[macro];
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = macro;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = pick_macro();
+  localparam int unsigned MACRO = ar_ram_pkg::cheapest_macro(
+      DEPTH, WIDTH, NUM_MACROS, MACRO_DEPTH, MACRO_WIDTH, MACRO_COST
+  );
   localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
   localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
