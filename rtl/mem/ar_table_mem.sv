@@ -47,11 +47,6 @@ module ar_table_mem
   // Depths, log2 of words per RAM
   localparam int unsigned EM_DEPTH = scaled_log2(EM_LOG2, TABLE_SHIFT);
   localparam int unsigned RULE_DEPTH = scaled_log2(ACL_RULE_LOG2, TABLE_SHIFT);
-  localparam int unsigned PATH_DEPTH = scaled_log2(PATH_LOG2, TABLE_SHIFT);
-  localparam int unsigned GROUP_DEPTH = scaled_log2(GROUP_LOG2, TABLE_SHIFT);
-  localparam int unsigned MEMBER_DEPTH = scaled_log2(MEMBER_LOG2, TABLE_SHIFT);
-  localparam int unsigned PAIR_DEPTH = scaled_log2(PAIR_LOG2, TABLE_SHIFT);
-  localparam int unsigned ADJ_DEPTH = scaled_log2(ADJ_LOG2, TABLE_SHIFT);
   localparam int unsigned INIT_W = deepest_ram_log2(TABLE_SHIFT);
 
   // Initialisation
@@ -188,12 +183,9 @@ module ar_table_mem
     );
   end
 
-  logic [ BIND_CODE_W-1:0] vrf_bind_rdata;
-  logic [ NODE_CODE_W-1:0] root4_rdata;
-  logic [ NODE_CODE_W-1:0] root6_rdata;
-  logic [ PATH_CODE_W-1:0] path_rdata;
-  logic [GROUP_CODE_W-1:0] group_rdata;
-  logic [  ADJ_CODE_W-1:0] adj_rdata;
+  logic [BIND_CODE_W-1:0] vrf_bind_rdata;
+  logic [NODE_CODE_W-1:0] root4_rdata;
+  logic [NODE_CODE_W-1:0] root6_rdata;
 
   // Error report sources, in report order
   localparam int unsigned SRC_VRF_BIND = 0;
@@ -499,204 +491,47 @@ module ar_table_mem
 
   // FIB tables
 
-  ar_tmem_table #(
-      .DEPTH_LOG2(PATH_DEPTH),
-      .DATA_W    (PATH_W)
-  ) u_path (
+  ar_tmem_fib #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_fib (
       .clk            (clk),
       .rst_n          (rst_n),
-      .init_en        (ram_init[TGT_PATH]),
-      .init_addr      (PATH_DEPTH'(init_addr_q)),
-      .rd             (path_rd),
-      .busy           (key_busy[TGT_PATH]),
-      .wave_en        (wave_deliver[TGT_PATH]),
-      .wave_hold      (wave_hold[TGT_PATH]),
-      .wave_addr      (wave_addr[PATH_DEPTH-1:0]),
-      .wave_code      (wave_code[PATH_CODE_W-1:0]),
-      .load           (load[TGT_PATH]),
+      .init_en        (ram_init[TGT_ADJ:TGT_PATH]),
+      .init_addr      (init_addr_q),
+      .path_rd        (path_rd),
+      .group_rd       (group_rd),
+      .member_rd      (member_rd),
+      .pair_rd        (pair_rd),
+      .adj_rd         (adj_rd),
+      .key_busy       (key_busy[TGT_ADJ:TGT_PATH]),
+      .wave_en        (wave_deliver[TGT_ADJ:TGT_PATH]),
+      .wave_hold      (wave_hold[TGT_ADJ:TGT_PATH]),
+      .wave_addr      (wave_addr),
+      .wave_code      (wave_code),
+      .load           (load[TGT_ADJ:TGT_PATH]),
       .load_read      (ram_load_read),
-      .load_addr      (load_addr[PATH_DEPTH-1:0]),
+      .load_addr      (load_addr),
       .load_count_m1  (load_count_m1),
-      .load_code      (load_code[PATH_CODE_W-1:0]),
-      .scrub_read     (scrub_read[TGT_PATH]),
-      .scrub_addr     (scrub_addr[PATH_DEPTH-1:0]),
-      .scrub_load     (scrub_load[TGT_PATH]),
-      .scrub_load_addr(scrub_load_addr[PATH_DEPTH-1:0]),
-      .scrub_load_code(scrub_load_code[PATH_CODE_W-1:0]),
-      .scrub_go       (scrub_go[TGT_PATH]),
-      .pending        (pending[TGT_PATH]),
-      .op_write       (op_write[TGT_PATH]),
-      .op_read        (op_read[TGT_PATH]),
-      .rdata          (path_rdata),
-      .report_sbe     (source_sbe[SRC_PATH]),
-      .report_dbe     (source_dbe[SRC_PATH]),
-      .report_addr    (source_addr[SRC_PATH])
+      .load_code      (load_code),
+      .scrub_read     (scrub_read[TGT_ADJ:TGT_PATH]),
+      .scrub_addr     (scrub_addr),
+      .scrub_load     (scrub_load[TGT_ADJ:TGT_PATH]),
+      .scrub_load_addr(scrub_load_addr),
+      .scrub_load_code(scrub_load_code),
+      .scrub_go       (scrub_go[TGT_ADJ:TGT_PATH]),
+      .pending        (pending[TGT_ADJ:TGT_PATH]),
+      .op_write       (op_write[TGT_ADJ:TGT_PATH]),
+      .op_read        (op_read[TGT_ADJ:TGT_PATH]),
+      .rdata          (ram_rdata[TGT_ADJ:TGT_PATH]),
+      .report_sbe     (source_sbe[SRC_ADJ:SRC_PATH]),
+      .report_dbe     (source_dbe[SRC_ADJ:SRC_PATH]),
+      .report_table   (source_table[SRC_ADJ:SRC_PATH]),
+      .report_addr    (source_addr[SRC_ADJ:SRC_PATH])
   );
-
-  ar_tmem_table #(
-      .DEPTH_LOG2(GROUP_DEPTH),
-      .DATA_W    (GROUP_W)
-  ) u_group (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_en        (ram_init[TGT_GROUP]),
-      .init_addr      (GROUP_DEPTH'(init_addr_q)),
-      .rd             (group_rd),
-      .busy           (key_busy[TGT_GROUP]),
-      .wave_en        (wave_deliver[TGT_GROUP]),
-      .wave_hold      (wave_hold[TGT_GROUP]),
-      .wave_addr      (wave_addr[GROUP_DEPTH-1:0]),
-      .wave_code      (wave_code[GROUP_CODE_W-1:0]),
-      .load           (load[TGT_GROUP]),
-      .load_read      (ram_load_read),
-      .load_addr      (load_addr[GROUP_DEPTH-1:0]),
-      .load_count_m1  (load_count_m1),
-      .load_code      (load_code[GROUP_CODE_W-1:0]),
-      .scrub_read     (scrub_read[TGT_GROUP]),
-      .scrub_addr     (scrub_addr[GROUP_DEPTH-1:0]),
-      .scrub_load     (scrub_load[TGT_GROUP]),
-      .scrub_load_addr(scrub_load_addr[GROUP_DEPTH-1:0]),
-      .scrub_load_code(scrub_load_code[GROUP_CODE_W-1:0]),
-      .scrub_go       (scrub_go[TGT_GROUP]),
-      .pending        (pending[TGT_GROUP]),
-      .op_write       (op_write[TGT_GROUP]),
-      .op_read        (op_read[TGT_GROUP]),
-      .rdata          (group_rdata),
-      .report_sbe     (source_sbe[SRC_GROUP]),
-      .report_dbe     (source_dbe[SRC_GROUP]),
-      .report_addr    (source_addr[SRC_GROUP])
-  );
-
-  logic [MEMBER_COPIES-1:0][MEMBER_CODE_W-1:0] member_rdata;
-  logic [  PAIR_COPIES-1:0][  PAIR_CODE_W-1:0] pair_rdata;
-
-  ar_tmem_copies #(
-      .COPIES    (MEMBER_COPIES),
-      .DEPTH_LOG2(MEMBER_DEPTH),
-      .DATA_W    (MEMBER_W)
-  ) u_member (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_en        (ram_init[TGT_MEMBER_FIRST]),
-      .init_addr      (MEMBER_DEPTH'(init_addr_q)),
-      .rd             (member_rd),
-      .key_busy       (key_busy[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .wave_en        (wave_deliver[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .wave_hold      (wave_hold[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .wave_addr      (wave_addr[MEMBER_DEPTH-1:0]),
-      .wave_code      (wave_code[MEMBER_CODE_W-1:0]),
-      .load           (load[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .load_read      (ram_load_read),
-      .load_addr      ({MEMBER_COPIES{load_addr[MEMBER_DEPTH-1:0]}}),
-      .load_count_m1  (load_count_m1),
-      .load_code      (load_code[MEMBER_CODE_W-1:0]),
-      .scrub_read     (scrub_read[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .scrub_addr     (scrub_addr[MEMBER_DEPTH-1:0]),
-      .scrub_load     (scrub_load[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .scrub_load_addr(scrub_load_addr[MEMBER_DEPTH-1:0]),
-      .scrub_load_code(scrub_load_code[MEMBER_CODE_W-1:0]),
-      .scrub_go       (scrub_go[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .pending        (pending[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .op_write       (op_write[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .op_read        (op_read[TGT_MEMBER_FIRST+:MEMBER_COPIES]),
-      .rdata          (member_rdata),
-      .report_sbe     (source_sbe[SRC_MEMBER_FIRST+:MEMBER_COPIES]),
-      .report_dbe     (source_dbe[SRC_MEMBER_FIRST+:MEMBER_COPIES]),
-      .report_addr    (source_addr[SRC_MEMBER_FIRST+:MEMBER_COPIES])
-  );
-
-  ar_tmem_copies #(
-      .COPIES    (PAIR_COPIES),
-      .DEPTH_LOG2(PAIR_DEPTH),
-      .DATA_W    (PAIR_W)
-  ) u_pair (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_en        (ram_init[TGT_PAIR_FIRST]),
-      .init_addr      (PAIR_DEPTH'(init_addr_q)),
-      .rd             (pair_rd),
-      .key_busy       (key_busy[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .wave_en        (wave_deliver[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .wave_hold      (wave_hold[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .wave_addr      (wave_addr[PAIR_DEPTH-1:0]),
-      .wave_code      (wave_code[PAIR_CODE_W-1:0]),
-      .load           (load[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .load_read      (ram_load_read),
-      .load_addr      ({PAIR_COPIES{load_addr[PAIR_DEPTH-1:0]}}),
-      .load_count_m1  (load_count_m1),
-      .load_code      (load_code[PAIR_CODE_W-1:0]),
-      .scrub_read     (scrub_read[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .scrub_addr     (scrub_addr[PAIR_DEPTH-1:0]),
-      .scrub_load     (scrub_load[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .scrub_load_addr(scrub_load_addr[PAIR_DEPTH-1:0]),
-      .scrub_load_code(scrub_load_code[PAIR_CODE_W-1:0]),
-      .scrub_go       (scrub_go[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .pending        (pending[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .op_write       (op_write[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .op_read        (op_read[TGT_PAIR_FIRST+:PAIR_COPIES]),
-      .rdata          (pair_rdata),
-      .report_sbe     (source_sbe[SRC_PAIR_FIRST+:PAIR_COPIES]),
-      .report_dbe     (source_dbe[SRC_PAIR_FIRST+:PAIR_COPIES]),
-      .report_addr    (source_addr[SRC_PAIR_FIRST+:PAIR_COPIES])
-  );
-
-  for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member
-    assign ram_rdata[TGT_MEMBER_FIRST+copy] = CODE_MAX_W'(member_rdata[copy]);
-    assign source_table[SRC_MEMBER_FIRST+copy] = TBL_MEMBER;
-  end
-
-  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
-    assign ram_rdata[TGT_PAIR_FIRST+copy] = CODE_MAX_W'(pair_rdata[copy]);
-    assign source_table[SRC_PAIR_FIRST+copy] = TBL_PAIR;
-  end
-
-  ar_tmem_table #(
-      .DEPTH_LOG2(ADJ_DEPTH),
-      .DATA_W    (ADJ_DATA_W)
-  ) u_adj (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_en        (ram_init[TGT_ADJ]),
-      .init_addr      (ADJ_DEPTH'(init_addr_q)),
-      .rd             (adj_rd),
-      .busy           (key_busy[TGT_ADJ]),
-      .wave_en        (wave_deliver[TGT_ADJ]),
-      .wave_hold      (wave_hold[TGT_ADJ]),
-      .wave_addr      (wave_addr[ADJ_DEPTH-1:0]),
-      .wave_code      (wave_code[ADJ_CODE_W-1:0]),
-      .load           (load[TGT_ADJ]),
-      .load_read      (ram_load_read),
-      .load_addr      (load_addr[ADJ_DEPTH-1:0]),
-      .load_count_m1  (load_count_m1),
-      .load_code      (load_code[ADJ_CODE_W-1:0]),
-      .scrub_read     (scrub_read[TGT_ADJ]),
-      .scrub_addr     (scrub_addr[ADJ_DEPTH-1:0]),
-      .scrub_load     (scrub_load[TGT_ADJ]),
-      .scrub_load_addr(scrub_load_addr[ADJ_DEPTH-1:0]),
-      .scrub_load_code(scrub_load_code[ADJ_CODE_W-1:0]),
-      .scrub_go       (scrub_go[TGT_ADJ]),
-      .pending        (pending[TGT_ADJ]),
-      .op_write       (op_write[TGT_ADJ]),
-      .op_read        (op_read[TGT_ADJ]),
-      .rdata          (adj_rdata),
-      .report_sbe     (source_sbe[SRC_ADJ]),
-      .report_dbe     (source_dbe[SRC_ADJ]),
-      .report_addr    (source_addr[SRC_ADJ])
-  );
-
-  assign key_busy[TGT_PATH] = path_rd.en;
-  assign key_busy[TGT_GROUP] = group_rd.en;
-  assign key_busy[TGT_ADJ] = adj_rd.en;
-  assign source_table[SRC_PATH] = TBL_PATH;
-  assign source_table[SRC_GROUP] = TBL_GROUP;
-  assign source_table[SRC_ADJ] = TBL_ADJ;
 
   assign ram_rdata[TGT_VRF_BIND] = CODE_MAX_W'(vrf_bind_rdata);
   assign ram_rdata[TGT_ROOT4] = CODE_MAX_W'(root4_rdata);
   assign ram_rdata[TGT_ROOT6] = CODE_MAX_W'(root6_rdata);
-  assign ram_rdata[TGT_PATH] = CODE_MAX_W'(path_rdata);
-  assign ram_rdata[TGT_GROUP] = CODE_MAX_W'(group_rdata);
-  assign ram_rdata[TGT_ADJ] = CODE_MAX_W'(adj_rdata);
 
   // Configuration registers, stash valid bits and rule-set roots
 

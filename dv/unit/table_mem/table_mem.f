@@ -18,6 +18,7 @@ rtl/mem/ar_tmem_ram.sv
 rtl/mem/ar_tmem_table.sv
 rtl/mem/ar_tmem_copies.sv
 rtl/mem/ar_tmem_column.sv
+rtl/mem/ar_tmem_fib.sv
 rtl/mem/ar_tmem_port.sv
 rtl/mem/ar_tmem_cfg.sv
 rtl/mem/ar_tmem_wave.sv

@@ -428,11 +428,11 @@ module tb_table_mem;
     assign port_dbe[P_EM+table_index] = em_rd[table_index].dbe;
   end
   for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_port
-    assign acl_rule_rd[copy].en = port_en[P_RULE+copy];
+    assign acl_rule_rd[copy].en   = port_en[P_RULE+copy];
     assign acl_rule_rd[copy].addr = port_addr[P_RULE+copy][ACL_RULE_LOG2-1:0];
     assign port_data[P_RULE+copy] = NODE_W'(acl_rule_rd[copy].data);
-    assign port_sbe[P_RULE+copy] = acl_rule_rd[copy].sbe;
-    assign port_dbe[P_RULE+copy] = acl_rule_rd[copy].dbe;
+    assign port_sbe[P_RULE+copy]  = acl_rule_rd[copy].sbe;
+    assign port_dbe[P_RULE+copy]  = acl_rule_rd[copy].dbe;
   end
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_port
     assign pair_rd[copy].en = port_en[P_PAIR+copy];
@@ -525,25 +525,25 @@ module tb_table_mem;
 
   typedef struct {
     word_t                    entry[NUM_EM_TABLES];
-    int unsigned              addr [NUM_EM_TABLES];
+    int unsigned              addr[NUM_EM_TABLES];
     logic [NUM_EM_TABLES-1:0] sbe;
     logic [NUM_EM_TABLES-1:0] dbe;
     longint unsigned          sent;
   } quad_expect_t;
-  quad_expect_t             quad_expect    [$];
-  logic [NUM_EM_TABLES-1:0] quad_flags_sbe;
-  logic [NUM_EM_TABLES-1:0] quad_flags_dbe;
-  int unsigned              quad_checks;
+  quad_expect_t                        quad_expect       [$];
+  logic            [NUM_EM_TABLES-1:0] quad_flags_sbe;
+  logic            [NUM_EM_TABLES-1:0] quad_flags_dbe;
+  int unsigned                         quad_checks;
 
   // Hit counters: the responder and the expectation keep their own copies of the same rule,
   // keyed by the rule each side sees, so a wrong rule or clear shows as a wrong value
-  longint unsigned expect_counters[int];
-  longint unsigned answer_counters[int];
-  int unsigned count_reads;
-  int unsigned count_reads_total;
-  int unsigned stash_ops_total;
-  int unsigned count_requests;
-  int unsigned count_checks;
+  longint unsigned                     expect_counters   [int];
+  longint unsigned                     answer_counters   [int];
+  int unsigned                         count_reads;
+  int unsigned                         count_reads_total;
+  int unsigned                         stash_ops_total;
+  int unsigned                         count_requests;
+  int unsigned                         count_checks;
 
   function automatic longint unsigned counter_step(ref longint unsigned counters[int],
                                                    input int unsigned rule, input logic clear);
@@ -675,8 +675,9 @@ module tb_table_mem;
     end else if (roll < 93) begin
       op_queue.push_back(make_quad());
     end else if (roll < 98) begin
-      op_queue.push_back(make_op(OP_READ, TBL_ACL_COUNT, rand_below(table_words(TBL_ACL_COUNT)),
-                                 word_t'(chance(30)), 0));
+      op_queue.push_back(
+          make_op(
+          OP_READ, TBL_ACL_COUNT, rand_below(table_words(TBL_ACL_COUNT)), word_t'(chance(30)), 0));
     end else begin
       // Counters are not written on the operation path, such a write is dropped
       op_queue.push_back(make_op(OP_WRITE, TBL_ACL_COUNT, rand_below(64), rand_word(), 0));
@@ -759,15 +760,15 @@ module tb_table_mem;
         OP_EMQUAD: begin
           quad_expect_t quad;
           for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
-            quad.addr[table_index] = em_addr(table_index, int'(item.data[16*table_index+:16]));
+            quad.addr[table_index]  = em_addr(table_index, int'(item.data[16*table_index+:16]));
             quad.entry[table_index] = newest(TBL_EM, quad.addr[table_index]);
           end
-          quad.sbe = quad_flags_sbe;
-          quad.dbe = quad_flags_dbe;
+          quad.sbe  = quad_flags_sbe;
+          quad.dbe  = quad_flags_dbe;
           quad.sent = cycle;
           quad_expect.push_back(quad);
         end
-        default: ;
+        default:  ;
       endcase
     end
   endfunction
@@ -951,7 +952,7 @@ module tb_table_mem;
       if (count.req) begin
         count_requests++;
         answers.push_back('{cycle + 1 + rand_below(chance(20) ? 40 : 4),
-                            counter_step(answer_counters, int'(count.rule), count.clear)});
+                          counter_step(answer_counters, int'(count.rule), count.clear)});
       end
       if (answers.size() > 0 && answers[0].due <= cycle) begin
         count_ret_q   <= 1'b1;
@@ -1164,17 +1165,25 @@ module tb_table_mem;
           quad_checks++;
           for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
             if (emq.dbe[table_index] !== expect_quad.dbe[table_index])
-              fail($sformatf("quad table %0d word %h: dbe %b, want %b", table_index,
-                             expect_quad.addr[table_index], emq.dbe[table_index],
-                             expect_quad.dbe[table_index]));
+              fail($sformatf(
+                   "quad table %0d word %h: dbe %b, want %b",
+                   table_index,
+                   expect_quad.addr[table_index],
+                   emq.dbe[table_index],
+                   expect_quad.dbe[table_index]
+                   ));
             if (!expect_quad.dbe[table_index]
                 && NODE_W'(emq.entry[table_index]) !== expect_quad.entry[table_index])
-              fail($sformatf("quad table %0d word %h: entry %h, want %h", table_index,
-                             expect_quad.addr[table_index], emq.entry[table_index],
-                             expect_quad.entry[table_index]));
+              fail($sformatf(
+                   "quad table %0d word %h: entry %h, want %h",
+                   table_index,
+                   expect_quad.addr[table_index],
+                   emq.entry[table_index],
+                   expect_quad.entry[table_index]
+                   ));
             if (expect_quad.sbe[table_index] || expect_quad.dbe[table_index])
               ecc_expect.push_back('{expect_quad.dbe[table_index], TBL_EM,
-                                     expect_quad.addr[table_index]});
+                                   expect_quad.addr[table_index]});
           end
         end
       end
@@ -1188,8 +1197,12 @@ module tb_table_mem;
         key = word_key(ecc_table, int'(ecc_addr));
         scrub_reports++;
         if (!scrub_words.exists(key))
-          fail($sformatf("scrub report for a clean word: table %0d word %h dbe %b", ecc_table,
-                         ecc_addr, ecc_dbe));
+          fail($sformatf(
+               "scrub report for a clean word: table %0d word %h dbe %b",
+               ecc_table,
+               ecc_addr,
+               ecc_dbe
+               ));
         else if (ecc_dbe !== (scrub_words[key] < 0))
           fail($sformatf("scrub report table %0d word %h: dbe %b", ecc_table, ecc_addr, ecc_dbe));
         else scrub_words[key] += (scrub_words[key] < 0) ? -1 : 1;
@@ -1226,7 +1239,7 @@ module tb_table_mem;
               fail($sformatf("carve word %0d changed under a key", col));
           end
         end
-        if (key_ring_valid[int'((cycle - 1 - ST_ACL_ROOT) % RING)]) begin
+        if (key_ring_valid[int'((cycle-1-ST_ACL_ROOT)%RING)]) begin
           for (int set = 0; set < NUM_RULE_SETS; set++)
           if (cfg.acl_root[set] != acl_root_seen[set]) fail("rule-set root changed under a key");
         end
@@ -1249,7 +1262,7 @@ module tb_table_mem;
     // cycle on see it
     if (rst_n && stash_op.en) begin
       stash_ops++;
-      if (key_ring_valid[int'((cycle - ST_STASH) % RING)])
+      if (key_ring_valid[int'((cycle-ST_STASH)%RING)])
         fail($sformatf("stash operation on entry %0d beside a key", stash_op.index));
       stash_mirror[stash_op.index] = stash_op.valid;
     end
@@ -1287,12 +1300,12 @@ module tb_table_mem;
   `TB_FREE_CHECK(dut.u_vrf_bind.u_ram.u_ram, port_en[P_VRF_BIND], "VRF binding")
   `TB_FREE_CHECK(dut.u_root4.u_ram.u_ram, port_en[P_ROOT4], "IPv4 root")
   `TB_FREE_CHECK(dut.u_root6.u_ram.u_ram, port_en[P_ROOT6], "IPv6 root")
-  `TB_FREE_CHECK(dut.u_path.u_ram.u_ram, port_en[P_PATH], "path list")
-  `TB_FREE_CHECK(dut.u_group.u_ram.u_ram, port_en[P_GROUP], "group")
-  `TB_FREE_CHECK(dut.u_member.g_copy[0].u_table.u_ram.u_ram, port_en[P_MEMBER], "member")
-  `TB_FREE_CHECK(dut.u_adj.u_ram.u_ram, port_en[P_ADJ], "adjacency")
+  `TB_FREE_CHECK(dut.u_fib.u_path.u_ram.u_ram, port_en[P_PATH], "path list")
+  `TB_FREE_CHECK(dut.u_fib.u_group.u_ram.u_ram, port_en[P_GROUP], "group")
+  `TB_FREE_CHECK(dut.u_fib.u_member.g_copy[0].u_table.u_ram.u_ram, port_en[P_MEMBER], "member")
+  `TB_FREE_CHECK(dut.u_fib.u_adj.u_ram.u_ram, port_en[P_ADJ], "adjacency")
   for (genvar copy = 1; copy < MEMBER_COPIES; copy++) begin : g_member_free
-    `TB_FREE_CHECK(dut.u_member.g_copy[copy].u_table.u_ram.u_ram, port_en[P_MEMBER+copy],
+    `TB_FREE_CHECK(dut.u_fib.u_member.g_copy[copy].u_table.u_ram.u_ram, port_en[P_MEMBER+copy],
                    "member copy")
   end
   for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_free
@@ -1303,11 +1316,13 @@ module tb_table_mem;
     `TB_FREE_CHECK(dut.u_rule.g_copy[copy].u_table.u_ram.u_ram, port_en[P_RULE+copy], "rule copy")
   end
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_free
-    `TB_FREE_CHECK(dut.u_pair.g_copy[copy].u_table.u_ram.u_ram, port_en[P_PAIR+copy], "pair copy")
+    `TB_FREE_CHECK(dut.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram, port_en[P_PAIR+copy],
+                   "pair copy")
   end
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_free
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_free
-      `TB_FREE_CHECK(dut.g_col[col].u_column.g_bank[bank].u_bank.u_ram, bank_read(col, bank), "column bank")
+      `TB_FREE_CHECK(dut.g_col[col].u_column.g_bank[bank].u_bank.u_ram, bank_read(col, bank),
+                     "column bank")
     end
   end
 
@@ -1341,10 +1356,10 @@ module tb_table_mem;
   `TB_FLIP(dut.u_vrf_bind.u_ram.u_ram, flip_table == TBL_VRF_BIND)
   `TB_FLIP(dut.u_root4.u_ram.u_ram, flip_table == TBL_ROOT4)
   `TB_FLIP(dut.u_root6.u_ram.u_ram, flip_table == TBL_ROOT6)
-  `TB_FLIP(dut.u_path.u_ram.u_ram, flip_table == TBL_PATH)
-  `TB_FLIP(dut.u_group.u_ram.u_ram, flip_table == TBL_GROUP)
+  `TB_FLIP(dut.u_fib.u_path.u_ram.u_ram, flip_table == TBL_PATH)
+  `TB_FLIP(dut.u_fib.u_group.u_ram.u_ram, flip_table == TBL_GROUP)
   for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member_flip
-    `TB_FLIP(dut.u_member.g_copy[copy].u_table.u_ram.u_ram,
+    `TB_FLIP(dut.u_fib.u_member.g_copy[copy].u_table.u_ram.u_ram,
              flip_table == TBL_MEMBER && flip_copy == copy)
   end
   for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_flip
@@ -1355,9 +1370,10 @@ module tb_table_mem;
     `TB_FLIP(dut.u_rule.g_copy[copy].u_table.u_ram.u_ram,
              flip_table == TBL_ACL_RULE && flip_copy == copy)
   end
-  `TB_FLIP(dut.u_adj.u_ram.u_ram, flip_table == TBL_ADJ)
+  `TB_FLIP(dut.u_fib.u_adj.u_ram.u_ram, flip_table == TBL_ADJ)
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_flip
-    `TB_FLIP(dut.u_pair.g_copy[copy].u_table.u_ram.u_ram, flip_table == TBL_PAIR && flip_copy == copy)
+    `TB_FLIP(dut.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram,
+             flip_table == TBL_PAIR && flip_copy == copy)
   end
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_flip
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_flip
@@ -1601,7 +1617,7 @@ module tb_table_mem;
     scrub_word_t words[$];
     scrub_word_t bad;
     traffic_on = 1'b0;
-    waves_on = 1'b0;
+    waves_on   = 1'b0;
     words.push_back('{TBL_VRF_BIND, 0, rand_below(4096)});
     words.push_back('{TBL_COL5, 0, rand_below(table_words(TBL_COL5))});
     words.push_back('{TBL_MEMBER, MEMBER_COPIES - 1, rand_below(table_words(TBL_MEMBER))});
@@ -1610,10 +1626,17 @@ module tb_table_mem;
     words.push_back('{TBL_ACL_RULE, ACL_RULE_COPIES - 1, rand_below(table_words(TBL_ACL_RULE))});
     bad = '{TBL_PATH, 0, rand_below(table_words(TBL_PATH))};
     foreach (words[index])
-    op_queue.push_back(make_op(OP_WRITE, words[index].table_id, words[index].addr,
-                               rand_word() & width_mask(words[index].table_id), 0));
-    op_queue.push_back(make_op(OP_WRITE, bad.table_id, bad.addr,
-                               rand_word() & width_mask(bad.table_id), 0));
+      op_queue.push_back(make_op(
+                         OP_WRITE,
+                         words[index].table_id,
+                         words[index].addr,
+                         rand_word() & width_mask(
+                             words[index].table_id
+                         ),
+                         0
+                         ));
+    op_queue.push_back(
+        make_op(OP_WRITE, bad.table_id, bad.addr, rand_word() & width_mask(bad.table_id), 0));
     drain();
     scrub_words.delete();
     foreach (words[index]) begin
@@ -1633,20 +1656,29 @@ module tb_table_mem;
 
     foreach (words[index]) begin
       if (scrub_words[word_key(words[index].table_id, words[index].addr)] != 1)
-        fail($sformatf("single error in table %0d word %h reported %0d times, want once",
-                       words[index].table_id, words[index].addr,
-                       scrub_words[word_key(words[index].table_id, words[index].addr)]));
+        fail($sformatf(
+             "single error in table %0d word %h reported %0d times, want once",
+             words[index].table_id,
+             words[index].addr,
+             scrub_words[word_key(
+                 words[index].table_id, words[index].addr
+             )]
+             ));
       probe(words[index].table_id, words[index].copy, words[index].addr, 1'b0, 1'b0);
     end
     if (scrub_words[word_key(bad.table_id, bad.addr)] != -3)
-      fail($sformatf("double error reported %0d times in two passes",
-                     -1 - scrub_words[word_key(bad.table_id, bad.addr)]));
+      fail($sformatf(
+           "double error reported %0d times in two passes",
+           -1 - scrub_words[word_key(
+               bad.table_id, bad.addr
+           )]
+           ));
     probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b1);
     read_op(bad.table_id, bad.addr, 1'b0, 1'b1);
 
     // Software repairs it
-    op_queue.push_back(make_op(OP_WRITE, bad.table_id, bad.addr,
-                               rand_word() & width_mask(bad.table_id), 0));
+    op_queue.push_back(
+        make_op(OP_WRITE, bad.table_id, bad.addr, rand_word() & width_mask(bad.table_id), 0));
     drain();
     probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b0);
   endtask
@@ -1662,7 +1694,7 @@ module tb_table_mem;
   always @(negedge clk) begin
     int unsigned word;
     if (rst_n && dut.scrub_go[TGT_EM_FIRST+RACE_TABLE])
-      race_read_at[int'(dut.scrub_addr) % table_words(TBL_EM)] = cycle;
+      race_read_at[int'(dut.scrub_addr)%table_words(TBL_EM)] = cycle;
     if (rst_n && dut.op_write[TGT_EM_FIRST+RACE_TABLE]) begin
       word = int'(dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.ram_addr);
       if (word % RACE_SPACING == 0 && race_read_at.exists(word) && cycle - race_read_at[word] <= 4)
@@ -1679,8 +1711,9 @@ module tb_table_mem;
     waves_on = 1'b0;
     op_percent = 100;
     for (int unsigned index = 0; index < words; index++)
-    op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, index),
-                               rand_word() & width_mask(TBL_EM), 0));
+      op_queue.push_back(
+          make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, index), rand_word() & width_mask(TBL_EM), 0
+          ));
     drain();
     scrub_words.delete();
     for (int unsigned index = 0; index < words; index += RACE_SPACING) begin
@@ -1696,9 +1729,17 @@ module tb_table_mem;
     while (int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE) begin
       ahead = RACE_SPACING - int'(dut.u_scrub.word_q) % RACE_SPACING;
       if (op_queue.size() == 0 && !op_valid_q && ahead <= 1 + rand_below(3)) begin
-        op_queue.push_back(make_op(OP_WRITE, TBL_EM,
-                                   em_addr(RACE_TABLE, int'(dut.u_scrub.word_q) + ahead),
-                                   rand_word() & width_mask(TBL_EM), 0));
+        op_queue.push_back(make_op(
+                           OP_WRITE,
+                           TBL_EM,
+                           em_addr(
+                               RACE_TABLE, int'(dut.u_scrub.word_q) + ahead
+                           ),
+                           rand_word() & width_mask(
+                               TBL_EM
+                           ),
+                           0
+                           ));
       end
       step();
     end
@@ -1716,7 +1757,7 @@ module tb_table_mem;
     run_cycles(20);
     scrub_phase = 1'b0;
     for (int unsigned index = 0; index < words; index++)
-    read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
+      read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
 
   initial begin
