@@ -370,13 +370,18 @@ module tb_top;
     always @(negedge clk) begin
       if (flip_valid && flip_lane == lane) begin
         case (flip_ram)
-          FlipVrfBind: u_dut.g_lane[lane].u_table_mem.u_vrf_bind.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipVrfBind:
+          u_dut.g_lane[lane].u_table_mem.u_vrf_bind.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipRoot4: u_dut.g_lane[lane].u_table_mem.u_root4.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipRoot6: u_dut.g_lane[lane].u_table_mem.u_root6.u_ram.u_ram.flip(flip_row, flip_mask);
-          FlipPath: u_dut.g_lane[lane].u_table_mem.u_path.u_ram.u_ram.flip(flip_row, flip_mask);
-          FlipGroup: u_dut.g_lane[lane].u_table_mem.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
-          FlipMember: u_dut.g_lane[lane].u_table_mem.u_member.g_copy[0].u_table.u_ram.u_ram.flip(flip_row, flip_mask);
-          FlipAdj: u_dut.g_lane[lane].u_table_mem.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipPath:
+          u_dut.g_lane[lane].u_table_mem.u_fib.u_path.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipGroup:
+          u_dut.g_lane[lane].u_table_mem.u_fib.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipMember:
+          u_dut.g_lane[lane].u_table_mem.u_fib.u_member.g_copy[0].u_table.u_ram.u_ram.flip(
+              flip_row, flip_mask);
+          FlipAdj: u_dut.g_lane[lane].u_table_mem.u_fib.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
           default: ;
         endcase
       end
@@ -385,7 +390,8 @@ module tb_top;
     for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
       always @(negedge clk) begin
         if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
-          u_dut.g_lane[lane].u_table_mem.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(flip_row, flip_mask);
+          u_dut.g_lane[lane].u_table_mem.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(
+              flip_row, flip_mask);
         end
       end
     end
