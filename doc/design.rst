@@ -169,6 +169,35 @@ by the other owner returns a zero word, which is an empty node.
 After reset the table memory writes every word of every RAM to zero with
 valid check bits, all RAMs in parallel, before any port accepts a transfer.
 
+The table memory is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``ar_tmem_dispatch``
+     - Operation input, decode of the head to its targets, check bits, fill
+       splitting at bank boundaries, hand-over of wave groups
+   * - ``ar_tmem_wave``
+     - Wave buffer and delivery at each slot's stage
+   * - ``ar_tmem_ram``, ``ar_tmem_pend``
+     - One RAM with its port arbitration (initialisation, key read, wave
+       write, pending operation, scrub read in that order) and its pending
+       register
+   * - ``ar_tmem_table``, ``ar_tmem_copies``, ``ar_tmem_column``
+     - A RAM with its key port, a table kept in several RAMs, a search column
+       of four banks
+   * - ``ar_tmem_fib``
+     - Path list, ECMP groups, member and pair copies, adjacencies
+   * - ``ar_tmem_cfg``
+     - Configuration registers, stash valid bits and rule-set roots
+   * - ``ar_tmem_quad``, ``ar_tmem_read``
+     - Exact-match quad reads, indirect and hit-counter reads
+   * - ``ar_tmem_scrub``, ``ar_tmem_report``
+     - Scrubber and the per-lane error report
+
 The four exact-match tables share one free condition: a cycle is free for
 any of them only when no key reads any of them and no wave write for any of
 them is waiting. A quad read loads all four pending registers at once, and

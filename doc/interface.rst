@@ -940,7 +940,8 @@ again from the first. Configuration registers are not scrubbed.
 A scrub read becomes due ``SCRUB_INTERVAL`` cycles after the previous one was
 made (or after reset). It is made in the first cycle from then on in which its
 RAM has no key read, no operation waiting or in progress, and no wave write
-waiting, so it never delays a key, an operation or a wave. While
+waiting, so it never delays a key, an operation or a wave. The four
+exact-match tables count as one RAM here, as they do for quad reads. While
 ``SCRUB_INTERVAL`` is 0 no scrub read is made, and the walk resumes where it
 stopped when the interval is set again. The register is 256 after reset,
 so a lane scrubs one word every 256 cycles unless software changes it.
@@ -949,8 +950,9 @@ A scrub read that finds a corrected error is counted and logged as a
 corrected error, and the corrected word is written back with fresh check
 bits as an ordinary operation of its RAM. The write-back is dropped, and the
 word is left for the next pass, when any operation or wave write on that RAM
-was taken or performed between the scrub read and the write-back, or when
-the RAM's operation register is busy. A write-back can therefore never
+was taken or performed between the scrub read and the write-back, when a
+wave write for that RAM is waiting, or when the RAM's operation register is
+busy (for example with the write-back of the word read just before). A write-back can therefore never
 overwrite a newer write. A scrub read that finds an uncorrectable error is
 counted and logged as one and never written back, so the word keeps failing
 every key that reads it until software rewrites it.
