@@ -1869,7 +1869,7 @@ module tb_table_mem;
     error_walk(TBL_PATH, 0, rand_below(table_words(TBL_PATH)));
     error_walk(TBL_GROUP, 0, rand_below(table_words(TBL_GROUP)));
     error_walk(TBL_MEMBER, 0, rand_below(table_words(TBL_MEMBER)));
-    error_walk(TBL_PAIR, 2, rand_below(table_words(TBL_PAIR)));
+    error_walk(TBL_PAIR, PAIR_COPIES - 1, rand_below(table_words(TBL_PAIR)));
     error_walk(TBL_ADJ, 0, rand_below(table_words(TBL_ADJ)));
     error_walk(TBL_MEMBER, 1, rand_below(table_words(TBL_MEMBER)));
     error_walk(TBL_ACL_RULE, 0, rand_below(table_words(TBL_ACL_RULE)));
