@@ -266,12 +266,243 @@ and 0 to 128 for IPv6. How prefixes are stored is described under Search
 tables; the answer depends only on the prefixes that the committed tables
 encode.
 
-Exact match and ACL
-~~~~~~~~~~~~~~~~~~~
+Exact match
+~~~~~~~~~~~
 
-The exact-match engine and the ACL pipeline are not built in this release.
-Neither source ever decides, and ``res_acl_hit`` is always 0. Their rules are
-specified under Planned units.
+The exact-match engine is not built in this release, so it never decides.
+Its rules are specified under Planned units.
+
+ACL
+~~~
+
+When the profile's ``acl_en`` is set, the ACL key is classified against rule
+set ``acl_set``, one of 16. A rule set is an ordered list of rules from the
+lane's rule table (table 17, 8K rules), and a lower rule number has priority.
+The answer is the lowest-numbered rule of the set that matches the key, or a
+miss when none matches. With ``acl_en`` clear the ACL reads nothing, never
+hits and counts nothing.
+
+The hardware never scans a list. Each rule set is compiled by software into a
+program of instructions: one root instruction in the set's root register
+(table 16), and a tree of instructions in the search-column banks that the
+carve map gives to the ACL. The walk of the key through the program ends in a
+leaf naming up to four candidate rules. The candidates are read and checked
+in full against the key, and the matching candidate with the lowest rule
+number is the answer. The compiler must therefore put into every leaf the
+first match of every key that can reach it. The answer then equals a
+sequential first match over the set's list, which is how the reference model
+computes it. The scheme follows the n-ary comparison search over sorted
+boundaries and the pipelined instruction program with skip of the thesis
+"Packet filtration in 100G networks" (sections 5.1 and 5.2).
+
+.. list-table:: ACL result
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - hit
+     - A rule matched
+   * - rule
+     - 13-bit number of the matching rule
+   * - action
+     - 0 permit, 1 deny, 2 redirect, 3 to CPU
+   * - value
+     - 16-bit rule value: the path-list index of a redirect, or the CPU
+       queue in bits 3:0 for to CPU
+
+A hit of any action sets ``res_acl_hit``, ``res_acl_rule`` and
+``res_acl_action``, whichever source decides the key. Only a hit whose action
+is not permit decides (see Merging the sources). For example, a profile with
+precedence ACL then LPM and a deny rule that matches gives status drop with
+reason ACL deny, while a permit rule that matches leaves the answer to the LPM
+and still reports the rule.
+
+Rules
+^^^^^
+
+A rule word (table 17) is 371 bits. Fields A to E are slices of the ACL key,
+where key byte 0 is the most significant (key bits 295:288).
+
+.. list-table:: Rule word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Match on key bytes
+   * - 127:0
+     - ``a_value``
+     - A, bytes 0 to 15
+   * - 135:128
+     - ``a_len``
+     - 
+   * - 263:136
+     - ``b_value``
+     - B, bytes 16 to 31
+   * - 271:264
+     - ``b_len``
+     - 
+   * - 287:272
+     - ``c_low``
+     - C, bytes 32 and 33
+   * - 303:288
+     - ``c_high``
+     - 
+   * - 319:304
+     - ``d_low``
+     - D, bytes 34 and 35
+   * - 335:320
+     - ``d_high``
+     - 
+   * - 343:336
+     - ``e_value``
+     - E, byte 36
+   * - 351:344
+     - ``e_mask``
+     - 
+   * - 352
+     - ``valid``
+     - 
+   * - 354:353
+     - ``action``
+     - 
+   * - 370:355
+     - ``value``
+     - 
+
+A rule matches when it is valid and all five fields match:
+
+* A and B are prefixes. The top ``min(len, 128)`` bits of the field must equal
+  those of the value, so a length of 0 matches every key.
+* C and D are ranges, ``low <= field <= high`` as unsigned numbers. A range
+  with ``low > high`` matches nothing.
+* E matches when ``(E & e_mask) == (e_value & e_mask)``.
+
+The fields are compared with the masked ACL key, so a byte that the profile's
+``acl_mask`` clears is compared as zero.
+
+Program
+^^^^^^^
+
+Every instruction is a 512-bit word with this header in bits 31:0.
+
+.. list-table:: Instruction header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - ``kind``: 0 empty, 1 compare, 2 hash, 3 leaf
+   * - 4:2
+     - ``count``
+   * - 7:5
+     - ``skip``, columns passed over before the children
+   * - 23:8
+     - ``base``, column address of the child block
+   * - 30:24
+     - ``child_field``, the field selector of every instruction in the
+       child block
+   * - 31
+     - Spare, ignored
+
+An instruction works on one field of the ACL key, named by a 7-bit field
+selector. Bits 5:0 are the offset of the field's first key byte, and bit 6
+(wide) selects a 128-bit field (key bytes ``offset`` to ``offset + 15``)
+instead of a 32-bit one (bytes ``offset`` to ``offset + 3``). The first byte
+is the most significant, and bytes past byte 36 read as zero. The root
+instruction's own selector is in bits 510:504 of the root word. Every other
+instruction works on the field that its parent's ``child_field`` names.
+
+.. list-table:: Instruction kinds
+   :header-rows: 1
+
+   * - Kind
+     - Bits used
+     - Child index ``i``
+   * - Compare
+     - 32-bit field: seven boundaries, boundary ``j`` in bits
+       ``32j+63:32j+32``. 128-bit field: three boundaries, boundary ``j`` in
+       bits ``128j+159:128j+32``
+     - The number of the first ``count`` boundaries that are less than or
+       equal to the field, unsigned. A 128-bit compare uses at most three
+       boundaries, also when ``count`` is larger.
+   * - Hash
+     - Header only
+     - The low ``count`` bits of the CRC-16 of the field (polynomial 0x2F15,
+       computed like the other hashes over 32 or 128 bits)
+   * - Leaf
+     - Candidate ``j`` (0 to 3) in bits ``14j+45:14j+32``, as
+       ``{valid, rule[12:0]}``
+     - None, the walk ends
+   * - Empty
+     - Header only
+     - None, the walk ends with a miss
+
+A compare or hash instruction continues at column address ``base | i`` in
+column ``own + 1 + skip``, where the root is column 0 and the search columns
+are 1 to 8. The compiler keeps each child block aligned to a power of two at
+least as large as the block, because the index is ORed into the base and not
+added. A child past column 8 ends the walk with a miss. Column addresses and
+banks work as for LPM nodes (see Search tables). A read of a bank that the
+carve map gives to the LPM returns zeros, which is an empty instruction.
+
+A leaf's valid candidates are read and checked. Its invalid candidates are
+ignored, and a leaf without valid candidates is a miss. When several
+candidates match, the lowest rule number wins, whatever their order in the
+leaf.
+
+For example, a root with selector 0x00 (32-bit field, key bytes 0 to 3),
+kind compare, ``count`` 2, boundaries 0x0A000000 and 0x0B000000, ``skip`` 0
+and ``base`` 0x0104 sends a key whose first four bytes are 10.1.2.3 to
+address 0x0105 of column 1, a key below 10.0.0.0 to 0x0104 and a key at or
+above 11.0.0.0 to 0x0106. With ``skip`` 2 the same children are in column 3.
+
+Rule numbers and column addresses use only as many low bits as the table
+needs, so at a reduced ``TABLE_SHIFT`` the rule table and the hit counters
+ignore the upper bits of a rule number.
+
+Errors
+^^^^^^
+
+The ACL reads made for a key are the column words its walk visits and the
+rule words of its leaf's valid candidates. An uncorrectable error in any of
+them turns the key's result into an error punt (see Results). Such a key is
+not an ACL hit, and it is not counted. The root registers carry no check
+bits.
+
+Hit counters
+^^^^^^^^^^^^
+
+Each lane counts, per rule, the keys of that lane that hit the rule, in a
+48-bit counter (table 18). A key that hits is counted once, whatever its
+action and whichever source decides it. At one hit per cycle and 425 MHz a
+48-bit counter wraps after 2\ :sup:`48` / 425e6 s, or 7.6 days, which
+leaves software ample time between reads, while 32 bits would wrap in ten
+seconds. A counter that reaches 2\ :sup:`48` - 1 wraps to zero. Every counter
+is zero after reset, before ``init_done``.
+
+Software reads a counter with an indirect read of table 18 at the rule
+number, which returns the count in ``IND_DATA0`` and ``IND_DATA1`` (bits
+47:0). With ``IND_CTRL`` bit 24 set the read also clears the counter (read
+and clear). On the operation path the clear flag of a table-18 read is
+``data[0]``. The counters carry no check bits, so a counter read never
+reports an error.
+
+Reads and hits are ordered in one pipeline per lane, which takes one hit or
+one counter read per cycle. A hit enters it when its key is at stage 34. A
+read waits for the first cycle in which no hit enters, and it is performed in
+that cycle. The value returned contains every hit that entered before the
+read and none that entered after it. A read and clear sets the counter to
+zero in the same cycle, so each hit is in exactly one of the values that
+successive reads and clears return, and no hit is lost. Seen from the ports,
+the returned value contains the hits of every key of the lane whose result
+was presented before ``IND_CTRL`` was written, and none of a key accepted
+after ``IND_STATUS`` showed the data valid. Keys in between can fall on
+either side. Note that a read waits while hits arrive in every cycle, as any
+table operation waits for a free cycle, so a long burst of hitting keys
+delays it.
+
+The counter unit holds up to four requests from the table memory. Requests
+are answered in order, each exactly once.
 
 Merging the sources
 ~~~~~~~~~~~~~~~~~~~
@@ -996,7 +1227,6 @@ the units are built.
   tables, each naming the other. A delete never clears a slot that has a
   pending publish. A repair message clears one slot and its partner half in
   both lanes through the commit.
-* ACL: sixteen rule sets, 8K rules, first match by rule number.
 * Fast reroute: the candidates are the four slots of the hashed row and the
   four slots of its partner row (the hashed row offset XOR half the group's
   row count), eight in all. A member is alive when its primary is up or its
