@@ -105,6 +105,8 @@ module ar_key_builder
     if (!rst_n) stage3.valid <= 1'b0;
   end
 
+  assign kb.acl_root_set = stage3.profile.w0.acl_set;
+
   // Byte selection at stage 3
   assign hdr_shifted = stage3.hdr << (8 * stage3.profile.w0.lpm_offset);
   assign lpm_window  = hdr_shifted[HDR_W-1-:128];
