@@ -36,6 +36,13 @@ rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
+rtl/acl/ar_acl_window.sv
+rtl/acl/ar_acl_hash.sv
+rtl/acl/ar_acl_insn.sv
+rtl/acl/ar_acl_root.sv
+rtl/acl/ar_acl_check.sv
+rtl/acl/ar_acl_pipe.sv
+rtl/acl/ar_acl_count.sv
 rtl/result/ar_result_builder.sv
 rtl/result/ar_fib_resolver.sv
 rtl/update/ar_upd_header_check.sv

@@ -1,3 +1,5 @@
+rtl/check/ar_acl_count_chk.sv
+rtl/check/ar_acl_pipe_chk.sv
 rtl/check/ar_csr_chk.sv
 rtl/check/ar_fib_resolver_chk.sv
 rtl/check/ar_lane_ctrl_chk.sv

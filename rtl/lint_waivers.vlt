@@ -5,15 +5,15 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ar_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ar_top.sv" -match "*'live_bits'*"
 // An interface instance is named after its payload (op.op, slot.slot)
 lint_off -rule VARHIDDEN -file "*rtl/if/*"
-// Exact-match and ACL fields of the key builder have no consumer until those units exist
+// Exact-match fields of the key builder have no consumer until that unit exists
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_kb_if.sv"
 // Node bits above the IPv6 leaf results are reserved
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_rd_if.sv" -match "*'data'[511:488]*"
 // Interfaces of the exact-match, ACL, fast-reroute and statistics units, which have no
 // reader on one side until those units are built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_count_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_count_if.sv" -match "*'ret'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_count_if.sv" -match "*'count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_fo_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_stash_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_stat_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_cfg_if.sv" -match "*'acl_root'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_rd_if.sv"

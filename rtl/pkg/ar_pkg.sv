@@ -406,6 +406,7 @@ package ar_pkg;
   localparam int unsigned ACL_RULE_COPIES = 4;
   localparam int unsigned INSN_ROOT_FIELD_LSB = 504;
   localparam logic [HASH_W-1:0] POLY_ACL = 16'h2F15;
+  localparam int unsigned ACL_INDEX_W = 7;
 
   typedef struct packed {
     logic              valid;

@@ -71,6 +71,7 @@ module ar_top
 );
 
   logic [NUM_LANES-1:0] lane_init_done;
+  logic [NUM_LANES-1:0] count_init_done;
   logic                 init_done;
   logic [ NUM_LIVE-1:0] live_bits;
 
@@ -85,7 +86,7 @@ module ar_top
 
   logic                 ports_open;
 
-  assign init_done = &lane_init_done;
+  assign init_done = &lane_init_done && &count_init_done;
   assign stat.init_done = init_done;
 
   // The lane and liveness ports register their ready from init_done, so the
@@ -292,25 +293,36 @@ module ar_top
         .src       (src)
     );
 
-    // The ACL pipeline and the exact-match engine are not built yet: their
-    // column reads stay idle and their results never hit.
-    for (genvar col = 0; col < NUM_COLS; col++) begin : g_acl_idle
-      assign acl_col_rd[col].en   = 1'b0;
-      assign acl_col_rd[col].addr = '0;
-    end
-    assign src.em  = '0;
-    assign src.acl = '0;
+    // ACL lookup and hit counters
+    ar_acl_pipe u_acl (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .slot       (slot),
+        .kb         (kb),
+        .cfg        (cfg),
+        .acl_col_rd (acl_col_rd),
+        .acl_rule_rd(acl_rule_rd),
+        .src        (src)
+    );
+
+    ar_acl_count #(
+        .TABLE_SHIFT(TABLE_SHIFT)
+    ) u_acl_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .result   (src.acl),
+        .count    (count),
+        .acl_hit  (stat.acl_hit[lane]),
+        .init_done(count_init_done[lane])
+    );
+
+    // The exact-match engine is not built yet, so its result never hits
+    assign src.em = '0;
 
     for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em_idle
       assign em_rd[table_index].en   = 1'b0;
       assign em_rd[table_index].addr = '0;
     end
-    for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule_idle
-      assign acl_rule_rd[copy].en   = 1'b0;
-      assign acl_rule_rd[copy].addr = '0;
-    end
-    assign count.ret   = 1'b0;
-    assign count.count = '0;
 
     // Second member copy waits for the fast-reroute selector
     assign member_rd[1].en   = 1'b0;
@@ -320,7 +332,6 @@ module ar_top
     assign stat.result_reason[lane] = res_data.reason;
     assign stat.em_hit[lane]        = 1'b0;
     assign stat.stash_hit[lane]     = 1'b0;
-    assign stat.acl_hit[lane]       = 1'b0;
     assign stat.failover[lane]      = 1'b0;
 
     ar_result_builder #(
