@@ -39,7 +39,8 @@ module ar_acl_check
     logic [ACL_CANDIDATES-1:0][15:0]     value;
   } pick_stage_t;
 
-  rule_stage_t [DATA_STAGE+1:0] rule_stage;
+  rule_stage_t rule_in;
+  rule_stage_t [DATA_STAGE+1:1] rule_stage;
   acl_rule_t [ACL_CANDIDATES-1:0] rule_q;
   logic [ACL_RULE_COPIES-1:0] rule_read;
   logic [ACL_RULE_COPIES-1:0] rule_dbe;
@@ -85,10 +86,11 @@ module ar_acl_check
     always_ff @(posedge clk) rule_q[j] <= acl_rule_t'(acl_rule_rd[j].data);
   end
 
-  assign rule_stage[0] = '{valid: valid, candidates: candidates, dbe: walk_dbe, key: key};
+  assign rule_in = '{valid: valid, candidates: candidates, dbe: walk_dbe, key: key};
 
   always_ff @(posedge clk) begin
-    for (int unsigned s = 1; s <= DATA_STAGE; s++) rule_stage[s] <= rule_stage[s-1];
+    rule_stage[1] <= rule_in;
+    for (int unsigned s = 2; s <= DATA_STAGE; s++) rule_stage[s] <= rule_stage[s-1];
     rule_stage[DATA_STAGE+1]     <= rule_stage[DATA_STAGE];
     rule_stage[DATA_STAGE+1].dbe <= rule_stage[DATA_STAGE].dbe || (|data_dbe);
     if (!rst_n) begin
