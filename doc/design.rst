@@ -36,6 +36,13 @@ Units
    * - ``ar_lpm_pipe``
      - per lane
      - Root node compare and eight search columns
+   * - ``ar_acl_pipe``
+     - per lane
+     - Rule-set root, ACL walk through the ACL banks of the eight search
+       columns, rule check
+   * - ``ar_acl_count``
+     - per lane
+     - ACL hit counters and their read-modify-write pipeline
    * - ``ar_result_builder``
      - per lane
      - Precedence merge and the default unit
@@ -79,18 +86,21 @@ registers the next address. A search column therefore costs three cycles.
      - VRF binding, port binding, both root tables
    * - 2
      - Profile registers, after the binding data returns
+   * - 3
+     - ACL rule-set root registers
    * - 4
-     - LPM key and ACL key ready, root node compare
+     - LPM key and ACL key ready, LPM root node compare, ACL root
+       instruction
    * - 5
      - Hashes ready, search column 1
    * - 8 to 26
      - Search columns 2 to 8, three cycles apart
    * - 29
-     - LPM result of column 8 ready
-   * - 29 to 33
-     - Reserved for the ACL rule read and check
+     - LPM result of column 8 ready, the four ACL rule copies
+   * - 32, 33
+     - ACL rule check, then the pick of the lowest matching rule
    * - 34
-     - Source results meet, result configuration
+     - Source results meet, result configuration, ACL hit counters
    * - 35, 38, 41, 44
      - Path list, ECMP group, member row, the four pair copies
    * - 47
@@ -145,6 +155,65 @@ issued in cycle 1000, the root write lands in cycle 1000 and the path-list
 write in cycle 1036. A key issued in cycle 999 reads the old root in cycle 999
 and the old path list in cycle 1034. A key issued in cycle 1002 reads the new
 root in cycle 1002 and the new path list in cycle 1037.
+
+ACL pipeline
+------------
+
+The ACL walks a compiled program in the same columns as the LPM, in the
+banks that the carve map gives it, and in lockstep with the LPM levels, so
+column ``c`` is read at the same stage by both. The mechanism is the n-ary
+comparison search over sorted boundaries and the pipelined instruction
+program with skip from the thesis "Packet filtration in 100G networks"
+(sections 5.1 and 5.2). A key whose next instruction is in a later column
+rides through the columns in between without a read.
+
+The root needs the rule set at stage 3, one stage before the keys, so the
+key builder passes the profile's ``acl_set`` on its own signal
+(``acl_root_set``). We mux the 16 root registers with it at stage 3, decode
+the root's field offset to one-hot and register both. At stage 4 the field
+is cut from the ACL key with a flat AND-OR, and the boundary compare (the
+same digit tree as the LPM root) and the CRC run side by side. The column 1
+address is registered at the end of stage 4.
+
+Each column keeps the LPM's three cycles, and we fill the two cycles that
+wait for the RAM (design review finding R8). In the address cycle the field
+named by the parent's ``child_field`` is selected from the key, in the wait
+cycle its CRC-16 is computed, and in the third cycle the corrected word
+arrives and only the compare, the one-count and the OR into ``base`` are
+left. Both field widths are compared side by side and the width picks the
+index afterwards, as in the LPM. The ACL key (296 bits) travels with the
+walk from stage 4 to stage 32.
+
+A leaf's four candidates go to the four rule copies at stage 29, one copy
+each, so the rules of a leaf cost a single read slot. The words are
+registered when they arrive at stage 31, each candidate is checked in full at
+stage 32 (the prefix masks, the two 16-bit range compares and the masked
+byte), and stage 33 picks the matching candidate with the lowest rule number.
+The result register feeds the source merge at stage 34.
+
+Hit counters
+~~~~~~~~~~~~
+
+Each lane keeps 8K 48-bit counters in a 1R1W RAM behind ``ar_ram_1r1w``. A
+hit and a counter read go through one pipeline: the RAM is read in the entry
+cycle, the word is registered in the next, the add runs in the third and the
+new value is written in the fourth. Up to three updates are therefore in
+flight when an operation reads the RAM, so we compare its rule with the
+three operations ahead of it one cycle early and take the youngest matching
+value instead of the RAM word (design review finding R9). The loop from the
+update register through the mux and the incrementer back into that register
+is one cycle, which lets the same rule hit in every cycle.
+
+A read from the table memory (``ar_count_if``) waits in a four-entry queue
+and takes the first cycle in which no hit enters. It writes back the value
+it read, or zero for a read and clear, and answers on ``ret`` three cycles
+after it entered. A hit is never held back, because keys do not stall. The
+table memory must keep at most four requests outstanding, which the bound
+checker asserts. The counter RAM has no check bits.
+
+After reset the counters write zero to every word, one per cycle, and hold
+their ``init_done`` low meanwhile. The top level waits for it together with
+the table memory before it opens the ports.
 
 Table memory
 ------------

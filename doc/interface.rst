@@ -489,8 +489,8 @@ reports an error.
 
 Reads and hits are ordered in one pipeline per lane, which takes one hit or
 one counter read per cycle. A hit enters it when its key is at stage 34. A
-read waits for the first cycle in which no hit enters, and it is performed in
-that cycle. The value returned contains every hit that entered before the
+read is performed in the first cycle after its request in which no hit enters
+and no earlier read waits. The value returned contains every hit that entered before the
 read and none that entered after it. A read and clear sets the counter to
 zero in the same cycle, so each hit is in exactly one of the values that
 successive reads and clears return, and no hit is lost. Seen from the ports,
@@ -500,9 +500,6 @@ after ``IND_STATUS`` showed the data valid. Keys in between can fall on
 either side. Note that a read waits while hits arrive in every cycle, as any
 table operation waits for a free cycle, so a long burst of hitting keys
 delays it.
-
-The counter unit holds up to four requests from the table memory. Requests
-are answered in order, each exactly once.
 
 Merging the sources
 ~~~~~~~~~~~~~~~~~~~
