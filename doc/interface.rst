@@ -466,8 +466,9 @@ Errors
 The ACL reads made for a key are the column words its walk visits and the
 rule words of its leaf's valid candidates. An uncorrectable error in any of
 them turns the key's result into an error punt (see Results). Such a key is
-not an ACL hit, and it is not counted. The root registers carry no check
-bits.
+not an ACL hit, and it is not counted. A key punted only for an error in
+another table still counts its ACL hit, although its result shows none. The
+root registers carry no check bits.
 
 Hit counters
 ^^^^^^^^^^^^
