@@ -42,6 +42,7 @@ rtl/acl/ar_acl_insn.sv
 rtl/acl/ar_acl_root.sv
 rtl/acl/ar_acl_check.sv
 rtl/acl/ar_acl_pipe.sv
+rtl/acl/ar_acl_increment.sv
 rtl/acl/ar_acl_count.sv
 rtl/result/ar_result_builder.sv
 rtl/result/ar_fib_resolver.sv

@@ -77,6 +77,7 @@ module ar_acl_count
   logic [HIT_COUNT_W-1:0] ram_data;
   logic [HIT_COUNT_W-1:0] ram_data_q;
   logic [HIT_COUNT_W-1:0] current;
+  logic [HIT_COUNT_W-1:0] incremented;
   logic [HIT_COUNT_W-1:0] next_value;
   update_t [IN_FLIGHT-1:0] update_q;
   logic ret_q;
@@ -85,6 +86,7 @@ module ar_acl_count
   logic ram_we;
   logic [COUNT_LOG2-1:0] ram_waddr;
   logic [HIT_COUNT_W-1:0] ram_wdata;
+
 
   // Clearing after reset
   always_ff @(posedge clk) begin
@@ -160,6 +162,11 @@ module ar_acl_count
   end
 
   // Add stage, youngest update first
+  ar_acl_increment u_increment (
+      .value      (current),
+      .incremented(incremented)
+  );
+
   always_comb begin
     if (forward_q[0]) current = update_q[0].value;
     else if (forward_q[1]) current = update_q[1].value;
@@ -167,7 +174,7 @@ module ar_acl_count
     else current = ram_data_q;
 
     case (add_q.op)
-      COUNT_HIT: next_value = current + HIT_COUNT_W'(1);
+      COUNT_HIT: next_value = incremented;
       COUNT_CLEAR: next_value = '0;
       default: next_value = current;
     endcase

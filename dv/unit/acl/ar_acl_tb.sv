@@ -18,6 +18,7 @@ module ar_acl_tb;
   localparam int unsigned MAX_SET_RULES = 40;
   localparam int unsigned MIN_KEYS = 3000;
   localparam int unsigned MIN_HITS = 800;
+  localparam int unsigned INCREMENT_CHECKS = 20000;
 
   typedef struct {
     slot_e       kind;
@@ -126,6 +127,28 @@ module ar_acl_tb;
   always_comb begin
     for (int unsigned s = 0; s < NUM_RULE_SETS; s++) cfg.acl_root[s] = roots[s];
   end
+
+  // The counters' incrementer alone, against the add operator, with long runs of ones
+  logic [HIT_COUNT_W-1:0] increment_value;
+  logic [HIT_COUNT_W-1:0] increment_result;
+
+  ar_acl_increment u_increment_check (
+      .value      (increment_value),
+      .incremented(increment_result)
+  );
+
+  task automatic check_increment();
+    int unsigned ones;
+    for (int unsigned n = 0; n < INCREMENT_CHECKS; n++) begin
+      increment_value = {$urandom, $urandom};
+      ones = $urandom_range(0, HIT_COUNT_W);
+      for (int unsigned b = 0; b < ones; b++) increment_value[b] = 1'b1;
+      #1;
+      if (increment_result !== increment_value + HIT_COUNT_W'(1)) begin
+        fail($sformatf("increment of %h gives %h", increment_value, increment_result));
+      end
+    end
+  endtask
 
   function automatic void fail(string message);
     errors++;
@@ -539,6 +562,7 @@ module ar_acl_tb;
     count.rule = '0;
     count.clear = 1'b0;
     build_tables();
+    check_increment();
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -13,6 +13,7 @@ rtl/acl/ar_acl_insn.sv
 rtl/acl/ar_acl_root.sv
 rtl/acl/ar_acl_check.sv
 rtl/acl/ar_acl_pipe.sv
+rtl/acl/ar_acl_increment.sv
 rtl/acl/ar_acl_count.sv
 rtl/check/ar_acl_pipe_chk.sv
 rtl/check/ar_acl_count_chk.sv
