@@ -202,7 +202,9 @@ flight when an operation reads the RAM, so we compare its rule with the
 three operations ahead of it one cycle early and take the youngest matching
 value instead of the RAM word (design review finding R9). The loop from the
 update register through the mux and the incrementer back into that register
-is one cycle, which lets the same rule hit in every cycle.
+is one cycle, which lets the same rule hit in every cycle. The incrementer
+looks the carry ahead in 8-bit groups (``ar_acl_increment``), because the
+plain add came out of synthesis as a 48-bit ripple with 11 ps to spare.
 
 A read from the table memory (``ar_count_if``) waits in a four-entry queue
 and takes the first cycle in which no hit enters. It writes back the value
