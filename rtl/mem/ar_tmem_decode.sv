@@ -133,7 +133,13 @@ module ar_tmem_decode
     endcase
   end
 
-  assign sbe = width_sbe[width];
-  assign dbe = width_dbe[width];
+  // width never passes NUM_WIDTHS - 1, the padding only keeps the index in range
+  logic [15:0] sbe_padded;
+  logic [15:0] dbe_padded;
+
+  assign sbe_padded = 16'(width_sbe);
+  assign dbe_padded = 16'(width_dbe);
+  assign sbe = sbe_padded[width];
+  assign dbe = dbe_padded[width];
 
 endmodule

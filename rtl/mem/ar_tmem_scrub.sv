@@ -36,6 +36,16 @@ module ar_tmem_scrub
 
   typedef logic [TARGET_W-1:0] target_t;
 
+  // Per-RAM inputs padded to a power of two, so that no index can run past them. The walk
+  // never reaches the padding.
+  localparam int unsigned TARGETS = 1 << TARGET_W;
+
+  logic [TARGETS-1:0][CODE_MAX_W-1:0] rdata_padded;
+  logic [TARGETS-1:0]                 busy_padded;
+
+  assign rdata_padded = (TARGETS * CODE_MAX_W)'(ram_rdata);
+  assign busy_padded  = TARGETS'(load) | TARGETS'(wave_deliver) | TARGETS'(wave_hold) | TARGETS'(pending);
+
   // Walk position and interval
   target_t              target_q;
   logic    [WORD_W-1:0] word_q;
@@ -44,10 +54,14 @@ module ar_tmem_scrub
   logic                 started;
   logic                 last_word;
   logic                 pass_q;
-  logic    [WORD_W-1:0] last_word_of[NUM_RAMS];
+  logic    [WORD_W-1:0] last_word_of[TARGETS];
 
-  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_depth
-    assign last_word_of[target] = WORD_W'((1 << ram_depth_log2(target, TABLE_SHIFT)) - 1);
+  for (genvar target = 0; target < TARGETS; target++) begin : g_depth
+    if (target < NUM_RAMS) begin : g_ram
+      assign last_word_of[target] = WORD_W'((1 << ram_depth_log2(target, TABLE_SHIFT)) - 1);
+    end else begin : g_pad
+      assign last_word_of[target] = '0;
+    end
   end
 
   assign due = init_done && interval != '0 && wait_q >= interval - 16'd1;
@@ -97,11 +111,11 @@ module ar_tmem_scrub
   logic    [   STEPS-1:0][WORD_W-1:0] step_word_q;
   logic    [   STEPS-1:0]             step_stale_q;
   logic    [   STEPS-1:0]             stale_now;
-  logic    [NUM_RAMS-1:0]             touched;
+  logic    [ TARGETS-1:0]             touched;
 
   // Anything that could put newer data into a RAM. Our own write-backs are left out, because
   // each rewrites only the word it read and no two reads of one word are in flight together.
-  assign touched = load | wave_deliver;
+  assign touched = TARGETS'(load | wave_deliver);
 
   assign stale_now[0] = touched[target_q];
   for (genvar step = 0; step + 1 < STEPS; step++) begin : g_stale
@@ -133,7 +147,7 @@ module ar_tmem_scrub
   logic                    dbe_q;
 
   always_ff @(posedge clk) begin
-    raw_q <= ram_rdata[step_target_q[1]];
+    raw_q <= rdata_padded[step_target_q[1]];
   end
 
   assign raw_table = ram_table(32'(step_target_q[2]));
@@ -164,10 +178,14 @@ module ar_tmem_scrub
   target_t              done_target;
   table_e               done_table;
   logic    [ADDR_W-1:0] done_prefix;
-  logic    [ADDR_W-1:0] prefix_of   [NUM_RAMS];
+  logic    [ADDR_W-1:0] prefix_of   [TARGETS];
 
-  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_prefix
-    assign prefix_of[target] = ram_addr_prefix(target, TABLE_SHIFT);
+  for (genvar target = 0; target < TARGETS; target++) begin : g_prefix
+    if (target < NUM_RAMS) begin : g_ram
+      assign prefix_of[target] = ram_addr_prefix(target, TABLE_SHIFT);
+    end else begin : g_pad
+      assign prefix_of[target] = '0;
+    end
   end
 
   assign done_target = step_target_q[STEPS-1];
@@ -183,8 +201,7 @@ module ar_tmem_scrub
   // An uncorrectable word is never written back, its check bits must stay wrong
   always_comb begin
     write_back = '0;
-    write_back[done_target] = sbe_q && !step_stale_q[STEPS-1] && !load[done_target]
-        && !wave_deliver[done_target] && !wave_hold[done_target] && !pending[done_target];
+    write_back[done_target] = sbe_q && !step_stale_q[STEPS-1] && !busy_padded[done_target];
   end
 
   assign write_back_addr = step_word_q[STEPS-1];
