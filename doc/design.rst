@@ -50,6 +50,10 @@ Units
      - shared
      - Update stream parser, per-lane operation queues, commit sorting and
        completion records
+   * - ``ar_cuckoo_insert``
+     - shared
+     - Exact-match insert, delete and repair: the walk, moves, locks, stash
+       allocation and the batch's exact-match commit writes
    * - ``ar_live_map``
      - shared
      - Liveness bitmap
@@ -145,6 +149,53 @@ issued in cycle 1000, the root write lands in cycle 1000 and the path-list
 write in cycle 1036. A key issued in cycle 999 reads the old root in cycle 999
 and the old path list in cycle 1034. A key issued in cycle 1002 reads the new
 root in cycle 1002 and the new path list in cycle 1037.
+
+Exact-match insert engine
+-------------------------
+
+The insert engine is the only writer of the exact-match tables and the stash.
+The parser hands it each insert, delete, repair and class limit write in
+stream order, and it works on one message at a time. It reads the tables with
+quad reads (``OP_EMQUAD``) that go through lane 0's operation queue and come
+back on ``emq[0]``, so they only use cycles that keys leave free. Moves are
+ordinary ``OP_WRITE TBL_EM`` operations pushed into both lane queues, and
+everything a lookup can see change (publishes, clears and stash valid bits)
+is kept in the engine's pending list until the commit, when the list is
+copied into the commit buffer ahead of the commit's own writes.
+
+An insert first reads the key's four slots. When none is free it walks:
+every occupant found in the previous step gets one quad read of its own four
+slots, issued back to back, and the walk ends at the first free alternative
+slot. If there is none, one occupant picked by a rotating pointer becomes the
+next parent, and its three alternative occupants are the next step. A walk
+step fails only when about nine slots are full (design review finding R10).
+Nothing is written while the walk searches. The path is then executed from
+its free end back to the key's slot, one move per cycle, so each entry is
+written at its new slot before the write that overwrites its old slot. The
+key itself is published by the commit.
+
+Make-before-break only holds in a lane if the lane performs the four
+exact-match tables' ordinary writes in queue order. We rely on the table
+memory giving the four tables and their side RAMs one pending-operation
+register, which is natural because every key reads all four in the same
+cycle.
+
+The pending list holds at most 16 slot writes and doubles as the lock table
+for the batch being parsed. At the commit each entry is tagged with the
+commit, and it stays in the lock table until that commit's completion record
+is pushed. Up to 32 landing entries are held, and the engine stops taking
+messages while the next batch could not fit. A stash reservation is released
+the same way. When a batch is aborted, the publish writes are dropped and the
+engine writes zero, with ordinary writes in both lanes, into every publish
+slot that a move had vacated, because that slot still holds the old copy of
+the moved entry.
+
+For example, with key ``K`` whose four slots hold ``A``, ``B``, ``C`` and
+``D``, and ``A`` whose alternative slot in table 2 is free, the engine writes
+``A`` into table 2 with an ordinary write, then keeps a publish of ``K`` in
+``A``'s old slot in the pending list. Until the commit both copies of ``A``
+answer with ``A``'s result. If the batch aborts, ``A``'s old slot is zeroed
+after the aborted commit.
 
 Table memory
 ------------

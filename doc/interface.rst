@@ -497,9 +497,163 @@ than its beats is zero-extended.
      - Table must be 14, ``aux[1:0]`` names the exact-match table and
        ``addr`` the slot. One data beat follows and is ignored.
 
-Until the exact-match insert engine is built, insert, delete and repair
-messages are checked for form, perform nothing, and are counted as
-unsupported in the completion record.
+Exact-match updates
+~~~~~~~~~~~~~~~~~~~
+
+Insert, delete and repair messages change the exact-match tables and the
+stash. They are not shadow writes: every change they make to what a lookup can
+find is published by the in-place writes of their batch's commit, so a batch
+of inserts and deletes takes effect atomically in each lane, together with the
+batch's own in-place writes. The insert engine handles the messages one at a
+time in stream order, and the messages of a batch see the effect of the
+earlier messages of the same batch. For example, a batch that deletes key
+``A`` and then inserts ``A`` again leaves ``A`` present with the new result,
+and a batch that inserts ``A`` and then deletes it leaves ``A`` absent.
+
+To make room, an insert may move existing entries to their alternative slots
+before the commit. Moves are ordinary writes to both lanes and never change
+the answer of a lookup: an entry is written at its new slot before its old
+slot is overwritten, so a key that is present before and after a move hits
+at every moment, possibly in two slots with the same result for a while.
+
+.. list-table:: Exact-match messages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Message
+     - Effect at the batch's commit
+   * - Insert
+     - If the key (with its class and width) is present, its result is
+       rewritten. Otherwise the key is added to one or two table slots, or to
+       the stash, or the insert fails (see below).
+   * - Delete
+     - Every copy of the key is removed from the tables and from the stash.
+       A delete of an absent key changes nothing and is not counted.
+   * - Repair
+     - Slot ``addr`` of table ``aux[1:0]`` is cleared in both lanes. When the
+       slot reads without an uncorrectable error and holds a valid
+       double-width half, the partner slot named by its link is cleared too.
+       When the read is uncorrectable the link cannot be trusted, so only the
+       named slot is cleared and software repairs the partner with a second
+       repair message. The index is the low bits of ``addr`` that the table's
+       depth needs.
+
+A key is present when a table slot or a stash entry holds it with the same
+key class and width. A double-width key is present in the tables only as a
+pair of halves that name each other, as the lookup requires. Each key is
+counted once, whether it sits in one slot, two halves or the stash.
+
+Insert placement
+^^^^^^^^^^^^^^^^
+
+A single-width key goes to the first free slot among its four hash slots
+(lowest table first). When all four are taken, the engine searches for a path
+of moves that ends in a free slot and moves at most ``KICK_BOUND`` entries
+(10 after reset). With ``KICK_BOUND`` 0 no entry is moved. When no such path
+is found the key goes to a free stash entry. A double-width key needs two of
+its four slots: it takes the two lowest free ones, or, when exactly one is
+free, it frees a second with one path of moves as a single does. When fewer
+than two slots can be had, it goes to the stash.
+
+Only valid single-width entries are moved. A double-width half, a slot whose
+read had an uncorrectable error, and a slot that is locked (see below) are
+never moved and are not free. A slot with an uncorrectable read error met by
+any exact-match message sets bit 29 of the batch's completion record, and
+software clears it with a repair message.
+
+An insert fails only when its key is new and either the stash has no free
+entry or the key's class has reached its limit. A failed insert changes
+nothing. A stash entry is free when it is valid in neither lane and not
+reserved by a message whose commit has not completed.
+
+Class limits
+^^^^^^^^^^^^
+
+Table 26 holds four class limit words, word ``c`` for key class ``c``:
+``limit[16:0]`` and ``enable`` at bit 17. The words are written with write,
+burst and fill messages outside a commit and are zero after reset (no limit).
+They are not table words of a lane: a limit word takes effect for the
+exact-match messages that follow it in the stream, and a commit does not
+change it. An insert of a new key fails while ``enable`` is set and the
+class holds ``limit`` keys or more. The class counts include the keys added
+and removed by earlier messages of the batch, and a batch that is aborted
+leaves them as they were before it. A repair subtracts one from the class of
+a valid entry that it clears when the read was clean, and nothing otherwise.
+A write of table 26 inside a commit is malformed with code 8.
+
+Commit writes and locks
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Every change that the exact-match messages of a batch publish is an in-place
+write of the batch's commit, added to the ``n`` writes that the commit
+message carries.
+
+.. list-table:: In-place writes of exact-match messages
+   :header-rows: 1
+
+   * - Message
+     - In-place writes
+   * - Insert of a new key
+     - One per half (1 or 2), or one stash valid bit set
+   * - Insert of a present key
+     - One per half, or two for a stash key (a new stash entry is set and the
+       old one cleared)
+   * - Delete
+     - One per copy or half cleared, and one per stash entry cleared
+   * - Repair
+     - One or two
+
+Writes to one slot merge, so a slot is written at most once per commit. When
+the batch's exact-match writes ``e`` and the commit's ``n`` exceed 16 in all,
+the commit is malformed with code 7 and the batch is aborted. The record's
+in-place write count is ``n + e`` for an applied commit.
+
+A slot with a pending in-place write is locked from the message that queued
+the write until the completion record of its commit is pushed. A locked slot
+is never moved and never chosen as a free slot. A delete never queues a clear
+for a slot that has a pending publish of another key, and an entry with a
+pending delete is locked, so it is never moved.
+
+A stash entry is written in the stash register array while it is invalid in
+both lanes, and its valid bit is set in each lane by the commit. A cleared
+stash entry is reused only after the completion record of the clearing
+commit.
+
+Ordering
+^^^^^^^^
+
+The commit message of a batch waits (``upd_tready`` may stay low) until the
+engine has finished every exact-match message before it, and an exact-match
+message waits while the engine works on the previous one. Moves of a batch
+are performed in each lane before its commit. An insert reads the tables
+only in cycles that no key uses, so keys are never delayed by it, but a long
+key burst delays the insert.
+
+When a batch is aborted, none of its exact-match changes take effect. Moves
+already made stay, and the old copies they left behind are cleared by
+ordinary writes after the aborted commit, so every key keeps exactly one
+placement. The completion record of an aborted batch still carries the
+counts of its messages.
+
+Counts and statistics
+^^^^^^^^^^^^^^^^^^^^^
+
+The completion record counts, saturating at 255, the inserts that succeeded
+(new or rewritten, in the tables or the stash), the inserts that failed, and
+the deletes that found their key. The unsupported count is always zero.
+The statistics pulse ``em_insert_ok``, ``em_insert_fail`` or ``em_delete``
+once per message when the engine decides it, and ``stash_used`` is the number
+of stash entries that are valid in either lane or reserved.
+
+What software may rely on
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+From the epoch of a batch's commit, each lane finds exactly the keys the batch
+left present, with their last results, and before it exactly the keys of the
+previous state. A key that the batch does not touch hits with the same result
+throughout, also while entries move. Where a key was placed is not part of the
+interface: indirect reads of tables 14 and 15 show it, and it can change with
+every later insert.
 
 Tables
 ~~~~~~
@@ -613,6 +767,12 @@ banks of its per-bank rows, each scaled the same way.
      - 2
      - 47
      - Both-down policy (0 drop, 1 punt, 2 keep the hashed primary)
+   * - 26
+     - Exact-match class limits
+     - 4
+     - 18
+     - 
+     - Held by the insert engine, not by the lanes (see Exact-match updates)
 
 The stage is the cycle after a key enters the lookup pipeline in which that
 table is read, and a commit's in-place write to the table lands in the same
@@ -745,7 +905,10 @@ the update stream is not accepted after the next commit header. Records leave in
      - Status: 0 applied, 1 aborted
    * - 28:24
      - In-place writes applied
-   * - 31:29
+   * - 29
+     - An exact-match message of the batch met a slot with an uncorrectable
+       error
+   * - 31:30
      - Zero
    * - 39:32
      - Inserts that succeeded
@@ -754,7 +917,7 @@ the update stream is not accepted after the next commit header. Records leave in
    * - 55:48
      - Deletes performed
    * - 63:56
-     - Exact-match messages not supported, saturating at 255
+     - Zero (formerly unsupported exact-match messages)
 
 Malformed messages
 ~~~~~~~~~~~~~~~~~~
@@ -775,8 +938,8 @@ gives an aborted record, and the logged header is the commit's header. When a
 header has several faults the lowest code is reported, and the range rule uses
 ``count`` for a write too. A commit header that arrives while the block
 discards up to ``upd_tlast`` is discarded with the rest and is not a commit.
-Exact-match messages count as unsupported only when they are well formed, and
-a repair's ``addr`` is not range-checked in this release. Words of an aborted
+A repair's ``addr`` is not range-checked, because only its low bits are used.
+Words of an aborted
 batch that were written in shadow,
 including those of a burst cut short, have undefined contents.
 
