@@ -111,7 +111,8 @@ package ar_pkg;
     TBL_MEMBER     = 5'd22,
     TBL_PAIR       = 5'd23,
     TBL_ADJ        = 5'd24,
-    TBL_FRR_CFG    = 5'd25
+    TBL_FRR_CFG    = 5'd25,
+    TBL_EM_LIMIT   = 5'd26
   } table_e;
 
   localparam int unsigned PROFILE_WORDS = 3;
@@ -380,6 +381,22 @@ package ar_pkg;
     logic [KEY_W-1:0]      key;
   } stash_entry_t;
 
+  // Exact-match insert engine: messages from the parser and class limit words
+  localparam int unsigned MAX_KICK = 16;
+  localparam int unsigned EM_LIMIT_W = 17;
+
+  typedef enum logic [1:0] {
+    EMR_INSERT = 2'd0,
+    EMR_DELETE = 2'd1,
+    EMR_REPAIR = 2'd2,
+    EMR_LIMIT  = 2'd3
+  } em_req_e;
+
+  typedef struct packed {
+    logic                  enable;
+    logic [EM_LIMIT_W-1:0] limit;
+  } em_limit_t;
+
   // ACL instruction word, in the ACL banks of the search columns and in the rule-set roots
   typedef enum logic [1:0] {
     INSN_EMPTY   = 2'd0,
@@ -558,7 +575,8 @@ package ar_pkg;
     logic [7:0]         delete_ok;
     logic [7:0]         insert_fail;
     logic [7:0]         insert_ok;
-    logic [2:0]         spare;
+    logic [1:0]         spare;
+    logic               em_dbe;
     logic [4:0]         writes;
     commit_status_e     status;
     logic [3:0]         error_count;
