@@ -15,6 +15,7 @@ rtl/if/ar_stat_if.sv
 rtl/if/ar_emq_if.sv
 rtl/if/ar_stash_op_if.sv
 rtl/if/ar_stash_if.sv
+rtl/if/ar_em_req_if.sv
 rtl/if/ar_count_if.sv
 rtl/if/ar_fo_if.sv
 rtl/mem/ar_ram_sp.sv
@@ -38,6 +39,14 @@ rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
 rtl/result/ar_result_builder.sv
 rtl/result/ar_fib_resolver.sv
+rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_home.sv
+rtl/em/ar_cuckoo_path.sv
+rtl/em/ar_cuckoo_pending.sv
+rtl/em/ar_cuckoo_locks.sv
+rtl/em/ar_cuckoo_stash.sv
+rtl/em/ar_cuckoo_plan.sv
+rtl/em/ar_cuckoo_insert.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv
 rtl/update/ar_upd_commit_sort.sv

@@ -1,4 +1,5 @@
 rtl/check/ar_csr_chk.sv
+rtl/check/ar_cuckoo_insert_chk.sv
 rtl/check/ar_fib_resolver_chk.sv
 rtl/check/ar_lane_ctrl_chk.sv
 rtl/check/ar_lpm_pipe_chk.sv

@@ -1,0 +1,883 @@
+// Unit test of the exact-match insert engine with two behavioural lanes
+module ar_cuckoo_tb;
+  import ar_pkg::*;
+  import ar_upd_pkg::*;
+  import ar_cuckoo_tb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned MAX_KEYS = 4096;
+  localparam int unsigned MAX_BATCHES = 8192;
+  localparam int unsigned SAMPLES_PER_CYCLE = 2;
+  localparam int unsigned CHURN_BATCHES = 150;
+
+  typedef struct {
+    bit          wave;
+    int unsigned batch;
+    op_t         operation;
+  } item_t;
+
+  typedef struct {
+    int unsigned                   due;
+    em_entry_t [NUM_EM_TABLES-1:0] entry;
+    logic [NUM_EM_TABLES-1:0]      dbe;
+  } quad_return_t;
+
+  typedef struct packed {
+    logic        stash;
+    logic [1:0]  table_sel;
+    logic [13:0] index;
+    em_entry_t   data;
+  } part_rec_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  ar_em_req_if req ();
+  ar_emq_if emq ();
+  ar_stash_if stash ();
+
+  logic [7:0] kick_bound;
+  logic op_valid;
+  logic op_ready;
+  logic [NUM_LANES-1:0] op_lanes;
+  op_t op;
+  logic part_valid;
+  logic [PART_W-1:0] part_index;
+  table_e part_table;
+  logic [ADDR_W-1:0] part_addr;
+  logic [NODE_W-1:0] part_data;
+  logic [STAGE_W-1:0] part_stage;
+  logic landed;
+  logic [7:0] insert_ok_count;
+  logic [7:0] insert_fail_count;
+  logic [7:0] delete_count;
+  logic dbe_count;
+  logic em_insert_ok;
+  logic em_insert_fail;
+  logic em_delete;
+  logic [STASH_INDEX_W:0] stash_used;
+
+  always #5 clk = !clk;
+
+  ar_cuckoo_insert #(
+      .TABLE_SHIFT(TB_TABLE_SHIFT)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req              (req),
+      .kick_bound       (kick_bound),
+      .op_valid         (op_valid),
+      .op_ready         (op_ready),
+      .op_lanes         (op_lanes),
+      .op               (op),
+      .emq              (emq),
+      .stash            (stash),
+      .part_valid       (part_valid),
+      .part_index       (part_index),
+      .part_table       (part_table),
+      .part_addr        (part_addr),
+      .part_data        (part_data),
+      .part_stage       (part_stage),
+      .landed           (landed),
+      .insert_ok_count  (insert_ok_count),
+      .insert_fail_count(insert_fail_count),
+      .delete_count     (delete_count),
+      .dbe_count        (dbe_count),
+      .em_insert_ok     (em_insert_ok),
+      .em_insert_fail   (em_insert_fail),
+      .em_delete        (em_delete),
+      .stash_used       (stash_used)
+  );
+
+  // Lane state
+  em_entry_t mem[NUM_LANES][NUM_EM_TABLES][TB_DEPTH];
+  logic [NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid;
+  stash_entry_t stash_data[STASH_DEPTH];
+  item_t lane_queue[NUM_LANES][$];
+  quad_return_t returns[$];
+  int unsigned lane_applied[NUM_LANES];
+  int unsigned landed_count;
+  int unsigned land_wait;
+  bit dbe_flag[NUM_EM_TABLES][TB_DEPTH];
+
+  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
+    assign stash.entry[index] = stash_data[index];
+  end
+  assign stash.valid = stash_valid;
+
+  // Commit parts by batch
+  part_rec_t batch_parts[MAX_BATCHES][MAX_WAVE];
+  int unsigned batch_part_count[MAX_BATCHES];
+
+  // Key pool and the reference model: which keys each committed state holds
+  logic [KEY_W-1:0] pool_key[MAX_KEYS];
+  bit pool_wide[MAX_KEYS];
+  logic [EM_CLASS_W-1:0] pool_class[MAX_KEYS];
+  int unsigned pool_slot[MAX_KEYS][NUM_EM_TABLES];
+  int unsigned pool_size;
+  bit done_present[MAX_KEYS];
+  leaf_res_t done_result[MAX_KEYS];
+  bit batch_present[MAX_KEYS];
+  leaf_res_t batch_result[MAX_KEYS];
+  int last_touch[MAX_KEYS];
+  int unsigned done_class[NUM_EM_CLASSES];
+  int unsigned batch_class[NUM_EM_CLASSES];
+  em_limit_t limit_model[NUM_EM_CLASSES];
+
+  // Test state
+  prng random;
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned batch;
+  int unsigned ok_seen;
+  int unsigned fail_seen;
+  int unsigned delete_seen;
+  int unsigned moves_seen;
+  int unsigned moves_total;
+  int unsigned stash_full_recent;
+  int unsigned batch_inserts;
+  int unsigned batch_deletes;
+  bit batch_dbe;
+  int unsigned walk_count;
+  int unsigned ready_percent;
+  int unsigned pop_percent[NUM_LANES];
+  logic [KEY_W-1:0] dbe_keys[$];
+
+  // Some simulators stop at the first $error, so the verdict comes first
+  function automatic void fail(string message);
+    failures++;
+    if (failures == 1) $display("TEST FAILED");
+    if (failures <= MAX_REPORTS) $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  // Independent lookup of one pool key in one lane, as the specification states it
+  function automatic void lookup(int unsigned lane, int unsigned id, output bit hit,
+                                 output leaf_res_t result, output int unsigned copies,
+                                 output bit in_stash);
+    logic [EM_HALF_W-1:0] high;
+    logic [EM_HALF_W-1:0] low;
+    high = pool_key[id][KEY_W-1-:EM_HALF_W];
+    low = EM_HALF_W'(pool_key[id][EM_SINGLE_LSB-1:0]);
+    hit = 1'b0;
+    result = '0;
+    copies = 0;
+    in_stash = 1'b0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      em_entry_t entry = mem[lane][t][pool_slot[id][t]];
+      if (!pool_wide[id]) begin
+        if (entry.side.valid && !entry.side.wide && entry.side.key_class == pool_class[id] &&
+            entry.key == high) begin
+          copies++;
+          if (!hit) result = entry.side.result;
+          hit = 1'b1;
+        end
+      end else if (entry.side.valid && entry.side.wide && !entry.side.half &&
+                   entry.side.key_class == pool_class[id] && entry.key == high) begin
+        int unsigned u = entry.side.partner_table;
+        if (u != t && entry.side.partner_index == 14'(pool_slot[id][u])) begin
+          em_entry_t other = mem[lane][u][pool_slot[id][u]];
+          if (other.side.valid && other.side.wide && other.side.half &&
+              other.side.key_class == pool_class[id] && other.key == low &&
+              other.side.partner_table == 2'(t) && other.side.partner_index == 14'(pool_slot[id][t])) begin
+            copies++;
+            if (!hit) result = entry.side.result;
+            hit = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      if (stash_valid[lane][index] && stash_data[index].key == pool_key[id] &&
+          stash_data[index].wide == pool_wide[id] && stash_data[index].key_class == pool_class[id]) begin
+        copies++;
+        if (!hit) begin
+          result   = stash_data[index].result;
+          in_stash = 1'b1;
+        end
+        hit = 1'b1;
+      end
+    end
+  endfunction
+
+  // A key whose last change this lane has applied must answer as committed
+  function automatic void check_key(int unsigned lane, int unsigned id);
+    bit hit;
+    bit in_stash;
+    leaf_res_t result;
+    int unsigned copies;
+    if (last_touch[id] >= int'(lane_applied[lane])) return;
+    lookup(lane, id, hit, result, copies, in_stash);
+    check(hit == done_present[id], $sformatf(
+          "lane %0d key %0d: hit %0b, expected %0b (last change in batch %0d, lane at %0d)",
+          lane,
+          id,
+          hit,
+          done_present[id],
+          last_touch[id],
+          lane_applied[lane]
+          ));
+    if (hit && done_present[id]) begin
+      check(result == done_result[id], $sformatf(
+            "lane %0d key %0d: result %h, expected %h", lane, id, result, done_result[id]));
+    end
+  endfunction
+
+  // Copies of an entry's key in one lane, to check that a write loses no key
+  function automatic int unsigned table_copies(int unsigned lane, em_entry_t entry);
+    int unsigned count = 0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned index = 0; index < TB_DEPTH; index++) begin
+        em_entry_t other = mem[lane][t][index];
+        if (other.side.valid && other.key == entry.key && other.side.wide == entry.side.wide &&
+            other.side.half == entry.side.half && other.side.key_class == entry.side.key_class) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void apply_wave(int unsigned lane, int unsigned number);
+    for (int unsigned part = 0; part < batch_part_count[number]; part++) begin
+      part_rec_t rec = batch_parts[number][part];
+      if (rec.stash) stash_valid[lane][rec.index[STASH_INDEX_W-1:0]] = rec.data.key[0];
+      else mem[lane][rec.table_sel][rec.index] = rec.data;
+    end
+    lane_applied[lane]++;
+    for (int unsigned id = 0; id < pool_size; id++) check_key(lane, id);
+  endfunction
+
+  // One operation leaves a lane queue
+  function automatic void perform(int unsigned lane, item_t item);
+    op_t operation = item.operation;
+    if (item.wave) begin
+      apply_wave(lane, item.batch);
+      return;
+    end
+    check(operation.table_id == TBL_EM && !operation.wave,
+          "operation is not an ordinary exact-match op");
+    if (operation.kind == OP_EMQUAD) begin
+      quad_return_t ret;
+      check(lane == 0, "quad read sent to lane 1");
+      ret.due = cycle + random.range(2, 8);
+      if (returns.size() != 0 && ret.due <= returns[$].due) ret.due = returns[$].due + 1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        int unsigned index = operation.data[HASH_W*t+:HASH_W];
+        check(index < TB_DEPTH, "quad read index past the table");
+        ret.entry[t] = mem[lane][t][index%TB_DEPTH];
+        ret.dbe[t]   = dbe_flag[t][index%TB_DEPTH];
+        // An uncorrectable read returns garbage
+        if (ret.dbe[t]) ret.entry[t] = em_entry_t'(random.key());
+      end
+      if (ret.dbe != '0) batch_dbe = 1'b1;
+      returns.push_back(ret);
+    end else if (operation.kind == OP_WRITE) begin
+      int unsigned t = operation.addr[15:14];
+      int unsigned index = operation.addr[13:0];
+      em_entry_t   data = em_entry_t'(operation.data[EM_ENTRY_W-1:0]);
+      em_entry_t   old;
+      check(index < TB_DEPTH, "write index past the table");
+      old = mem[lane][t][index%TB_DEPTH];
+      if (old.side.valid && old != data) begin
+        check(
+            table_copies(lane, old) >= 2, $sformatf(
+            "lane %0d: write to table %0d slot %0d drops the only copy of an entry", lane, t, index
+            ));
+      end
+      if (data.side.valid) begin
+        check(!data.side.wide, "a double-width half was moved");
+        foreach (dbe_keys[k]) begin
+          check(data.key != dbe_keys[k][KEY_W-1-:EM_HALF_W],
+                "an entry in an uncorrectable slot was moved");
+        end
+        if (lane == 0) moves_seen++;
+      end
+      mem[lane][t][index%TB_DEPTH] = data;
+    end else begin
+      fail($sformatf("unexpected operation kind %0d", operation.kind));
+    end
+  endfunction
+
+  // Lanes, quad read returns and completions, all on the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit ready_next;
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog");
+        $finish;
+      end
+
+      // Operation port
+      ready_next = random.chance(ready_percent);
+      if (op_valid && ready_next) begin
+        check(op_lanes == 2'b01 || op_lanes == 2'b11, "operation lane mask");
+        for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+          item_t item;
+          item.wave = 1'b0;
+          item.batch = 0;
+          item.operation = op;
+          if (op_lanes[lane]) lane_queue[lane].push_back(item);
+        end
+      end
+      op_ready <= ready_next;
+
+      // Lanes
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_queue[lane].size() != 0 && random.chance(pop_percent[lane])) begin
+          perform(lane, lane_queue[lane].pop_front());
+        end
+      end
+
+      // Quad read returns, at most one per cycle
+      emq.valid <= 1'b0;
+      if (returns.size() != 0 && returns[0].due <= cycle) begin
+        quad_return_t ret;
+        ret = returns.pop_front();
+        emq.valid <= 1'b1;
+        emq.entry <= ret.entry;
+        emq.dbe   <= ret.dbe;
+      end
+
+      // Completion of a commit once both lanes applied it
+      landed <= 1'b0;
+      if (lane_applied[0] > landed_count && lane_applied[1] > landed_count) begin
+        if (land_wait == 0) begin
+          landed <= 1'b1;
+          landed_count++;
+          land_wait = random.range(0, 6);
+        end else begin
+          land_wait--;
+        end
+      end
+
+      // Stash data goes only into an entry that neither lane holds
+      if (stash.wr_en) begin
+        check(!stash_valid[0][stash.wr_index] && !stash_valid[1][stash.wr_index],
+              "stash data written into a valid entry");
+        stash_data[stash.wr_index] = stash.wr_entry;
+      end
+
+      // Outcome pulses and a short history of a full stash
+      ok_seen += int'(em_insert_ok);
+      fail_seen += int'(em_insert_fail);
+      delete_seen += int'(em_delete);
+      stash_full_recent = ((stash_full_recent << 1) | int'(stash_used == 7'(STASH_DEPTH))) & 'hff;
+
+      // Sampled lookups of settled keys
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        for (int unsigned sample = 0; sample < SAMPLES_PER_CYCLE; sample ++) begin
+          if (pool_size != 0) check_key(lane, random.range(0, pool_size - 1));
+        end
+      end
+    end
+  end
+
+  // Keys
+  function automatic int unsigned new_key(bit wide, int unsigned key_class);
+    int unsigned id = pool_size;
+    logic [KEY_W-1:0] key = random.key();
+    if (!wide) key[EM_SINGLE_LSB-1:0] = '0;
+    pool_key[id]   = key;
+    pool_wide[id]  = wide;
+    pool_class[id] = EM_CLASS_W'(key_class);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) pool_slot[id][t] = slot_of(key, t);
+    done_present[id] = 1'b0;
+    batch_present[id] = 1'b0;
+    last_touch[id] = -1;
+    pool_size++;
+    return id;
+  endfunction
+
+  function automatic leaf_res_t new_result();
+    leaf_res_t result;
+    result.kind  = leaf_e'(random.range(1, 3));
+    result.value = 16'(random.next());
+    return result;
+  endfunction
+
+  // One message to the engine, waiting until it is done
+  task automatic send(em_req_e kind, int unsigned id, leaf_res_t result, int unsigned table_sel,
+                      int unsigned addr);
+    int unsigned moves_start = moves_seen;
+    req.kind      <= kind;
+    req.key       <= pool_key[id];
+    req.wide      <= pool_wide[id];
+    req.key_class <= pool_class[id];
+    req.result    <= result;
+    req.table_sel <= EM_TABLE_W'(table_sel);
+    req.addr      <= EM_LOG2'(addr);
+    req.valid     <= 1'b1;
+    // Ready comes from a register, so it is settled on the falling edge
+    while (!req.ready) @(negedge clk);
+    @(negedge clk);
+    req.valid <= 1'b0;
+    @(negedge clk);
+    while (!req.idle) @(negedge clk);
+    repeat (2) @(negedge clk);
+    // Moves are counted when lane 0 performs them, so wait for its queue
+    while (lane_queue[0].size() != 0) @(negedge clk);
+    if (moves_seen != moves_start) walk_count++;
+    check(moves_seen - moves_start <= (kick_bound > 16 ? 16 : kick_bound), $sformatf(
+          "%0d moves with kick-out bound %0d", moves_seen - moves_start, kick_bound));
+    moves_total += moves_seen - moves_start;
+  endtask
+
+  function automatic bit class_full(int unsigned key_class);
+    return limit_model[key_class].enable && batch_class[key_class] >= limit_model[key_class].limit;
+  endfunction
+
+  task automatic insert(int unsigned id, leaf_res_t result, output bit ok);
+    int unsigned ok_start = ok_seen;
+    int unsigned fail_start = fail_seen;
+    bit is_new = !batch_present[id];
+    bit full = class_full(pool_class[id]);
+    send(EMR_INSERT, id, result, 0, 0);
+    ok = ok_seen != ok_start;
+    check((ok_seen - ok_start) + (fail_seen - fail_start) == 1, $sformatf(
+          "insert of key %0d (present %0b): %0d successes and %0d failures",
+          id,
+          !is_new,
+          ok_seen - ok_start,
+          fail_seen - fail_start
+          ));
+    if (ok) begin
+      check(!(is_new && full), $sformatf("insert of key %0d past its class limit", id));
+      batch_present[id] = 1'b1;
+      batch_result[id]  = result;
+      if (is_new) batch_class[pool_class[id]]++;
+    end else begin
+      check((is_new && full) || stash_full_recent != 0, $sformatf(
+            "insert of key %0d failed with room in the stash (used %0d)", id, stash_used));
+    end
+    last_touch[id] = int'(batch);
+    batch_inserts++;
+  endtask
+
+  task automatic delete(int unsigned id);
+    int unsigned deletes_start = delete_seen;
+    send(EMR_DELETE, id, '0, 0, 0);
+    check((delete_seen - deletes_start) == int'(batch_present[id]), $sformatf(
+          "delete of key %0d: %0d pulses, key present %0b",
+          id,
+          delete_seen - deletes_start,
+          batch_present[id]
+          ));
+    if (batch_present[id]) begin
+      batch_deletes++;
+      if (batch_class[pool_class[id]] != 0) batch_class[pool_class[id]]--;
+    end
+    batch_present[id] = 1'b0;
+    last_touch[id] = int'(batch);
+  endtask
+
+  task automatic set_limit(int unsigned key_class, em_limit_t limit);
+    req.kind       <= EMR_LIMIT;
+    req.addr       <= EM_LOG2'(key_class);
+    req.limit_last <= EM_CLASS_W'(key_class);
+    req.limit      <= limit;
+    req.valid      <= 1'b1;
+    while (!req.ready) @(negedge clk);
+    @(negedge clk);
+    req.valid <= 1'b0;
+    @(negedge clk);
+    limit_model[key_class] = limit;
+  endtask
+
+  // The parser's side of a commit: wait for the engine, check the wave size,
+  // flush, end the batch and hand the wave to both lanes
+  task automatic commit(int unsigned stream_writes, bit abort_after_flush);
+    int unsigned parts;
+    bit over;
+    bit aborted;
+    int unsigned seen = 0;
+    while (!req.idle) @(negedge clk);
+    parts = req.parts;
+    over = req.overflow || stream_writes + parts > MAX_WAVE;
+    aborted = over || abort_after_flush;
+    batch_part_count[batch] = 0;
+    if (!over && parts != 0) begin
+      req.flush <= 1'b1;
+      @(negedge clk);
+      req.flush <= 1'b0;
+      forever begin
+        if (req.idle) break;
+        if (part_valid) begin
+          part_rec_t rec;
+          check(32'(part_index) == seen, "commit part out of order");
+          rec.stash = part_table == TBL_STASH;
+          check(part_table == TBL_STASH || part_table == TBL_EM, "commit part table");
+          check(part_stage == STAGE_W'(rec.stash ? ST_STASH : ST_EM), "commit part stage");
+          rec.table_sel = rec.stash ? 2'd0 : part_addr[15:14];
+          rec.index = rec.stash ? 14'(part_addr[STASH_INDEX_W-1:0]) : part_addr[13:0];
+          rec.data = em_entry_t'(part_data[EM_ENTRY_W-1:0]);
+          if (seen < MAX_WAVE) batch_parts[batch][seen] = rec;
+          seen++;
+        end
+        @(negedge clk);
+      end
+      check(seen == parts, $sformatf("flush gave %0d parts, expected %0d", seen, parts));
+      if (!aborted) batch_part_count[batch] = seen;
+    end
+
+    // Counts of the batch, checked against the messages sent
+    check(
+        int'(insert_ok_count) + int'(insert_fail_count) == (batch_inserts > 255 ? 255 : batch_inserts),
+        "insert counts do not add up to the inserts of the batch");
+    check(int'(delete_count) == batch_deletes, $sformatf(
+          "delete count %0d, expected %0d", delete_count, batch_deletes));
+    check(dbe_count == batch_dbe, "uncorrectable flag of the batch");
+
+    req.batch_end <= 1'b1;
+    req.aborted   <= aborted;
+    @(negedge clk);
+    req.batch_end <= 1'b0;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      item_t item;
+      item.wave = 1'b1;
+      item.batch = batch;
+      item.operation = '0;
+      lane_queue[lane].push_back(item);
+    end
+    for (int unsigned id = 0; id < pool_size; id++) begin
+      if (!aborted) begin
+        done_present[id] = batch_present[id];
+        done_result[id]  = batch_result[id];
+      end else begin
+        batch_present[id] = done_present[id];
+        batch_result[id]  = done_result[id];
+      end
+    end
+    for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
+      if (!aborted) done_class[c] = batch_class[c];
+      else batch_class[c] = done_class[c];
+    end
+    batch++;
+    batch_inserts = 0;
+    batch_deletes = 0;
+    batch_dbe = 1'b0;
+  endtask
+
+  // Wait until both lanes and the engine are idle, then check that every key
+  // has exactly one placement and no entry is left without a key
+  task automatic settle(string phase);
+    int unsigned table_entries = 0;
+    int unsigned stash_entries = 0;
+    while (!req.idle || lane_queue[0].size() != 0 || lane_queue[1].size() != 0 ||
+           returns.size() != 0 || landed_count != batch) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      int unsigned used_slots = 0;
+      int unsigned used_stash = 0;
+      int unsigned want_slots = 0;
+      int unsigned want_stash = 0;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        for (int unsigned index = 0; index < TB_DEPTH; index++) begin
+          used_slots += int'(mem[lane][t][index].side.valid);
+        end
+      end
+      for (int unsigned index = 0; index < STASH_DEPTH; index++)
+      used_stash += int'(stash_valid[lane][index]);
+      for (int unsigned id = 0; id < pool_size; id++) begin
+        bit hit;
+        bit in_stash;
+        leaf_res_t result;
+        int unsigned copies;
+        lookup(lane, id, hit, result, copies, in_stash);
+        check(copies == int'(done_present[id]), $sformatf(
+              "%s: lane %0d key %0d has %0d copies, present %0b",
+              phase,
+              lane,
+              id,
+              copies,
+              done_present[id]
+              ));
+        if (done_present[id] && hit) begin
+          check(result == done_result[id], $sformatf("%s: lane %0d key %0d result", phase, lane, id
+                ));
+          if (in_stash) want_stash++;
+          else want_slots += pool_wide[id] ? 2 : 1;
+        end
+      end
+      check(used_slots == want_slots && used_stash == want_stash, $sformatf(
+            "%s: lane %0d holds %0d slots and %0d stash entries, keys need %0d and %0d",
+            phase,
+            lane,
+            used_slots,
+            used_stash,
+            want_slots,
+            want_stash
+            ));
+      if (lane == 0) begin
+        table_entries = used_slots;
+        stash_entries = used_stash;
+      end
+    end
+    $display("%s: %0d of %0d slots used (%0d%%), stash %0d, used level %0d, %0d batches, %0d moves",
+             phase, table_entries, TB_SLOTS, 100 * table_entries / TB_SLOTS, stash_entries,
+             stash_used, batch, moves_total);
+  endtask
+
+  function automatic int unsigned present_count();
+    int unsigned count = 0;
+    for (int unsigned id = 0; id < pool_size; id++) count += int'(batch_present[id]);
+    return count;
+  endfunction
+
+  function automatic int unsigned random_present();
+    int unsigned start = random.range(0, pool_size - 1);
+    for (int unsigned step = 0; step < pool_size; step++) begin
+      int unsigned id = (start + step) % pool_size;
+      if (batch_present[id]) return id;
+    end
+    return start;
+  endfunction
+
+  // Fraction of the table slots that hold keys, in percent
+  function automatic int unsigned fill_percent();
+    int unsigned slots = 0;
+    for (int unsigned id = 0; id < pool_size; id++) begin
+      if (batch_present[id]) slots += pool_wide[id] ? 2 : 1;
+    end
+    return 100 * slots / TB_SLOTS;
+  endfunction
+
+  // Phases
+  task automatic fill_to_failure();
+    bit ok = 1'b1;
+    bit reported = 1'b0;
+    while (ok) begin
+      int unsigned count = random.range(1, 8);
+      for (int unsigned message = 0; message < count && ok; message++) begin
+        insert(new_key(1'b0, 0), new_result(), ok);
+      end
+      if (!reported && fill_percent() >= 90) begin
+        $display("fill: keys reach 90%% of the table slots with %0d stash entries used",
+                 stash_used);
+        reported = 1'b1;
+      end
+      commit(random.range(0, 4), 1'b0);
+    end
+    settle("fill to first failure");
+  endtask
+
+  task automatic churn(int unsigned batches, int unsigned low, int unsigned high, bit doubles);
+    for (int unsigned round = 0; round < batches; round++) begin
+      int unsigned count = random.range(1, 5);
+      bit ok;
+      for (int unsigned message = 0; message < count; message++) begin
+        int unsigned choice = random.range(0, 99);
+        int unsigned fill = fill_percent();
+        if (choice < 15) begin
+          // delete then insert of one key
+          int unsigned id = random_present();
+          delete(id);
+          insert(id, new_result(), ok);
+        end else if (choice < 30) begin
+          // insert then delete of one new key
+          int unsigned id = new_key(doubles && random.chance(30), random.range(0, 1));
+          insert(id, new_result(), ok);
+          delete(id);
+        end else if (choice < 40) begin
+          insert(random_present(), new_result(), ok);
+        end else if (fill < low || (fill <= high && choice < 70)) begin
+          insert(new_key(doubles && random.chance(30), random.range(0, 1)), new_result(), ok);
+        end else begin
+          delete(random_present());
+        end
+      end
+      commit(random.range(0, 6), random.chance(12));
+    end
+    settle("churn");
+  endtask
+
+  task automatic doubles_sharing_half();
+    int unsigned first = new_key(1'b1, 1);
+    int unsigned second = new_key(1'b1, 1);
+    bit ok;
+    pool_key[second][KEY_W-1-:EM_HALF_W] = pool_key[first][KEY_W-1-:EM_HALF_W];
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++)
+      pool_slot[second][t] = slot_of(pool_key[second], t);
+    insert(first, new_result(), ok);
+    insert(second, new_result(), ok);
+    commit(0, 1'b0);
+    settle("two doubles sharing a half");
+    delete(first);
+    commit(0, 1'b0);
+    settle("one of two doubles deleted");
+  endtask
+
+  task automatic uncorrectable_on_path();
+    int unsigned flagged = 0;
+    bit ok;
+    // Flag occupied single-width slots of lane 0
+    for (int unsigned t = 0; t < NUM_EM_TABLES && flagged < 6; t++) begin
+      for (int unsigned index = 0; index < TB_DEPTH && flagged < 6; index += 7) begin
+        if (mem[0][t][index].side.valid && !mem[0][t][index].side.wide) begin
+          dbe_flag[t][index] = 1'b1;
+          dbe_keys.push_back({mem[0][t][index].key, EM_SINGLE_LSB'(0)});
+          flagged++;
+        end
+      end
+    end
+    for (int unsigned round = 0; round < 20; round++) begin
+      insert(new_key(1'b0, 0), new_result(), ok);
+      commit(0, 1'b0);
+    end
+    settle("uncorrectable slots on the walk");
+
+    // Repair every flagged slot in a batch of its own
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned index = 0; index < TB_DEPTH; index++) begin
+        if (dbe_flag[t][index]) begin
+          em_entry_t entry = mem[0][t][index];
+          for (int unsigned id = 0; id < pool_size; id++) begin
+            if (batch_present[id] && !pool_wide[id] && pool_slot[id][t] == index &&
+                pool_key[id][KEY_W-1-:EM_HALF_W] == entry.key && pool_class[id] == entry.side.key_class) begin
+              batch_present[id] = 1'b0;
+              last_touch[id] = int'(batch);
+            end
+          end
+          batch_dbe = 1'b1;
+          send(EMR_REPAIR, 0, '0, t, index);
+          commit(0, 1'b0);
+          dbe_flag[t][index] = 1'b0;
+        end
+      end
+    end
+    dbe_keys.delete();
+    settle("repaired");
+  endtask
+
+  task automatic stash_full();
+    bit ok;
+    int unsigned failed = 0;
+    kick_bound <= 8'd0;
+    for (int unsigned round = 0; round < 40 && failed < 4; round++) begin
+      for (int unsigned message = 0; message < 4; message++) begin
+        insert(new_key(1'b0, 0), new_result(), ok);
+        failed += int'(!ok);
+      end
+      commit(0, 1'b0);
+    end
+    check(failed != 0, "the stash never filled with the kick-out bound at 0");
+    settle("stash full");
+    kick_bound <= 8'd10;
+  endtask
+
+  task automatic class_limit();
+    em_limit_t limit;
+    bit ok;
+    int unsigned start;
+    // Make room first, so only the limit can fail an insert
+    for (int unsigned round = 0; round < 12; round++) begin
+      delete(random_present());
+      if (round % 4 == 3) commit(0, 1'b0);
+    end
+    commit(0, 1'b0);
+    start = batch_class[2];
+    limit.enable = 1'b1;
+    limit.limit = EM_LIMIT_W'(start + 2);
+    set_limit(2, limit);
+    for (int unsigned message = 0; message < 4; message++) begin
+      insert(new_key(1'b0, 2), new_result(), ok);
+      if (message >= 2) check(!ok, "insert past the class limit succeeded");
+    end
+    commit(0, 1'b0);
+    set_limit(2, '0);
+    settle("class limit");
+  endtask
+
+  task automatic abort_after_moves();
+    bit ok;
+    for (int unsigned round = 0; round < 10; round++) begin
+      int unsigned moves_start = moves_total;
+      for (int unsigned message = 0; message < 4; message++) begin
+        insert(new_key(1'b0, 0), new_result(), ok);
+      end
+      commit(0, moves_total != moves_start || random.chance(30));
+    end
+    settle("abort after moves");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    random = new(seed);
+    ready_percent = 80;
+    pop_percent[0] = 70;
+    pop_percent[1] = 40;
+    kick_bound = 8'd10;
+    op_ready = 1'b0;
+    landed = 1'b0;
+    emq.valid = 1'b0;
+    emq.entry = '0;
+    emq.dbe = '0;
+    req.valid = 1'b0;
+    req.flush = 1'b0;
+    req.batch_end = 1'b0;
+    req.aborted = 1'b0;
+    req.kind = EMR_INSERT;
+    req.key = '0;
+    req.wide = 1'b0;
+    req.key_class = '0;
+    req.result = '0;
+    req.table_sel = '0;
+    req.addr = '0;
+    req.limit_last = '0;
+    req.limit = '0;
+    stash_valid = '0;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        for (int unsigned index = 0; index < TB_DEPTH; index++) mem[lane][t][index] = '0;
+      end
+    end
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned index = 0; index < TB_DEPTH; index++) dbe_flag[t][index] = 1'b0;
+    end
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) stash_data[index] = '0;
+    for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
+      limit_model[c] = '0;
+      done_class[c]  = 0;
+      batch_class[c] = 0;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    fill_to_failure();
+    // Back to about 90% of the slots and the stash, then churn between 85 and 95%
+    while (fill_percent() > 90) begin
+      for (int unsigned message = 0; message < 6; message++) delete(random_present());
+      commit(0, 1'b0);
+    end
+    settle("after deletes");
+    churn(CHURN_BATCHES, 85, 95, 1'b0);
+    abort_after_moves();
+    doubles_sharing_half();
+    churn(CHURN_BATCHES / 2, 85, 95, 1'b1);
+    uncorrectable_on_path();
+    class_limit();
+    kick_bound <= 8'd1;
+    churn(CHURN_BATCHES / 4, 85, 95, 1'b0);
+    kick_bound <= 8'd10;
+    stash_full();
+
+    $display("%0d checks, %0d batches, %0d moves, %0d inserts that moved entries, %0d failures",
+             checks, batch, moves_total, walk_count, failures);
+    if (failures == 0 && checks > 10_000 && walk_count > 0) $display("TEST PASSED");
+    else if (failures == 0) $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

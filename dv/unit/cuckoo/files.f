@@ -1,0 +1,17 @@
+rtl/pkg/ar_pkg.sv
+rtl/update/ar_upd_pkg.sv
+rtl/if/ar_emq_if.sv
+rtl/if/ar_stash_if.sv
+rtl/if/ar_em_req_if.sv
+rtl/search/ar_crc16.sv
+rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_home.sv
+rtl/em/ar_cuckoo_path.sv
+rtl/em/ar_cuckoo_pending.sv
+rtl/em/ar_cuckoo_locks.sv
+rtl/em/ar_cuckoo_stash.sv
+rtl/em/ar_cuckoo_plan.sv
+rtl/em/ar_cuckoo_insert.sv
+rtl/check/ar_cuckoo_insert_chk.sv
+dv/unit/cuckoo/ar_cuckoo_tb_pkg.sv
+dv/unit/cuckoo/ar_cuckoo_tb.sv

@@ -1,0 +1,246 @@
+// Assertions of the exact-match insert engine
+module ar_cuckoo_insert_chk
+  import ar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  op_valid,
+    input logic                  op_ready,
+    input logic [ NUM_LANES-1:0] op_lanes,
+    input op_t                   op,
+    input logic                  op_load,
+    input logic [    ADDR_W-1:0] move_addr,
+    input logic [EM_ENTRY_W-1:0] move_data,
+    input logic                  moving,
+    input logic                  idle,
+    input logic [           7:0] kick_bound,
+
+    input logic                                      emq_valid,
+    input logic                                      stash_write,
+    input logic [STASH_INDEX_W-1:0]                  stash_index,
+    input logic [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
+
+    input logic                  move_source_valid,
+    input logic [EM_TABLE_W-1:0] move_source_table,
+    input logic [   EM_LOG2-1:0] move_source_index,
+
+    // listed and landing slots, as the engine's own bookkeeping sees them
+    input logic                  list_write,
+    input logic                  list_write_stash,
+    input logic [EM_TABLE_W-1:0] list_write_table,
+    input logic [   EM_LOG2-1:0] list_write_index,
+    input logic                  list_clear,
+    input logic                  flush,
+    input logic                  landed,
+
+    input logic       part_valid,
+    input logic [4:0] parts,
+    input logic       req_valid,
+    input logic       req_ready
+);
+
+  localparam int unsigned SHADOW_DEPTH = 64;
+  localparam int unsigned SEQ_W = 8;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Operation port
+  a_op_held :
+  assert property (op_valid && !op_ready |=> op_valid && $stable(op) && $stable(op_lanes));
+
+  a_quad_lane0 :
+  assert property (op_valid && op.kind == OP_EMQUAD |-> op_lanes == NUM_LANES'(1));
+
+  a_write_both_lanes :
+  assert property (op_valid && op.kind == OP_WRITE |-> op_lanes == '1 && !op.wave &&
+                   op.table_id == TBL_EM);
+
+  a_op_kind :
+  assert property (op_valid |-> op.kind inside {OP_EMQUAD, OP_WRITE});
+
+  // Every quad read return answers a quad read sent
+  int unsigned quads_sent;
+  int unsigned quads_back;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quads_sent <= 0;
+      quads_back <= 0;
+    end else begin
+      if (op_valid && op_ready && op.kind == OP_EMQUAD) quads_sent <= quads_sent + 1;
+      if (emq_valid) quads_back <= quads_back + 1;
+    end
+  end
+
+  a_return_asked :
+  assert property (emq_valid |-> quads_back < quads_sent);
+
+  // Messages and commit parts
+  a_message_when_idle :
+  assert property (req_valid && req_ready |-> idle);
+
+  a_parts_bounded :
+  assert property (parts <= 5'(MAX_WAVE));
+
+  a_part_not_idle :
+  assert property (part_valid |-> !idle);
+
+  // Stash data only into an entry that neither lane holds
+  a_stash_write_invalid :
+  assert property (stash_write |-> !stash_valid[0][stash_index] && !stash_valid[1][stash_index]);
+
+  // Moves of one message stay within the kick-out bound
+  int unsigned moves;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) moves <= 0;
+    else if (op_load && moving) moves <= moves + 1;
+  end
+
+  a_bound :
+  assert property (op_load && moving |-> moves < (kick_bound > 8'(MAX_KICK) ? MAX_KICK :
+                                                  int'(kick_bound)));
+
+  // Make-before-break: each move after the first writes the slot that the
+  // entry moved just before it came from
+  logic                  chain_valid;
+  logic [EM_TABLE_W-1:0] chain_table;
+  logic [   EM_LOG2-1:0] chain_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) begin
+      chain_valid <= 1'b0;
+    end else if (op_load && moving) begin
+      chain_valid <= 1'b1;
+      chain_table <= move_source_table;
+      chain_index <= move_source_index;
+    end
+  end
+
+  a_move_chain :
+  assert property (op_load && moving && chain_valid |-> move_addr == ADDR_W'({chain_table, chain_index}));
+
+  // Slots with a pending or landing in-place write, kept here apart from the
+  // engine's own tables. Commits land in order, so a sequence number per
+  // slot is enough to release them.
+  logic [SHADOW_DEPTH-1:0]                 shadow_valid;
+  logic [SHADOW_DEPTH-1:0]                 shadow_listed;
+  logic [SHADOW_DEPTH-1:0][EM_TABLE_W-1:0] shadow_table;
+  logic [SHADOW_DEPTH-1:0][   EM_LOG2-1:0] shadow_index;
+  logic [SHADOW_DEPTH-1:0][     SEQ_W-1:0] shadow_seq;
+  logic [       SEQ_W-1:0]                 flush_seq;
+  logic [       SEQ_W-1:0]                 land_seq;
+  logic                                    flushing;
+  logic                                    source_locked;
+  logic                                    dest_locked;
+  logic                                    already_listed;
+  int                                      free_entry;
+
+  always_comb begin
+    source_locked = 1'b0;
+    dest_locked = 1'b0;
+    already_listed = 1'b0;
+    free_entry = -1;
+    for (int entry = SHADOW_DEPTH - 1; entry >= 0; entry--) begin
+      if (!shadow_valid[entry]) free_entry = entry;
+      if (shadow_valid[entry] && shadow_table[entry] == move_source_table &&
+          shadow_index[entry] == move_source_index) begin
+        source_locked = 1'b1;
+      end
+      if (shadow_valid[entry] && ADDR_W'({shadow_table[entry], shadow_index[entry]}) == move_addr) begin
+        dest_locked = 1'b1;
+      end
+      if (shadow_valid[entry] && shadow_listed[entry] && shadow_table[entry] == list_write_table &&
+          shadow_index[entry] == list_write_index) begin
+        already_listed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      flush_seq <= '0;
+      land_seq <= '0;
+      flushing <= 1'b0;
+    end else begin
+      flushing <= flush;
+      // a flush tags the batch's slots with its commit
+      if (flush && !flushing) begin
+        for (int unsigned entry = 0; entry < SHADOW_DEPTH; entry++) begin
+          if (shadow_valid[entry] && shadow_listed[entry]) begin
+            shadow_listed[entry] <= 1'b0;
+            shadow_seq[entry] <= flush_seq;
+          end
+        end
+      end
+      if (list_clear) begin
+        for (int unsigned entry = 0; entry < SHADOW_DEPTH; entry++) begin
+          if (shadow_listed[entry]) shadow_valid[entry] <= 1'b0;
+        end
+        flush_seq <= flush_seq + 1'b1;
+      end
+      if (landed) begin
+        for (int unsigned entry = 0; entry < SHADOW_DEPTH; entry++) begin
+          if (shadow_valid[entry] && !shadow_listed[entry] && shadow_seq[entry] == land_seq) begin
+            shadow_valid[entry] <= 1'b0;
+          end
+        end
+        land_seq <= land_seq + 1'b1;
+      end
+      if (list_write && !list_write_stash && !already_listed && free_entry >= 0) begin
+        shadow_valid[free_entry]  <= 1'b1;
+        shadow_listed[free_entry] <= 1'b1;
+        shadow_table[free_entry]  <= list_write_table;
+        shadow_index[free_entry]  <= list_write_index;
+      end
+    end
+  end
+
+  a_shadow_room :
+  assert property (list_write && !list_write_stash && !already_listed |-> free_entry >= 0);
+
+  a_move_source_unlocked :
+  assert property (op_load && moving && move_source_valid |-> !source_locked);
+
+  a_move_dest_unlocked :
+  assert property (op_load && moving && move_data != '0 |-> !dest_locked);
+
+endmodule
+
+bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .op_valid         (op_valid),
+    .op_ready         (op_ready),
+    .op_lanes         (op_lanes),
+    .op               (op),
+    .op_load          (op_load),
+    .move_addr        (op_d.addr),
+    .move_data        (op_d.data[ar_pkg::EM_ENTRY_W-1:0]),
+    .moving           (state_q == S_MOVE),
+    .idle             (state_q == S_IDLE),
+    .kick_bound       (kick_bound),
+    .emq_valid        (emq.valid),
+    .stash_write      (stash.wr_en),
+    .stash_index      (stash.wr_index),
+    .stash_valid      (stash.valid),
+    .move_source_valid(state_q == S_MOVE),
+    .move_source_table(path_table),
+    .move_source_index(path_index),
+    .list_write       (pend_write),
+    .list_write_stash (pend_write_stash),
+    .list_write_table (pend_write_table),
+    .list_write_index (pend_write_index),
+    .list_clear       (pend_clear),
+    .flush            (state_q == S_FLUSH),
+    .landed           (landed),
+    .part_valid       (part_valid),
+    .parts            (req.parts),
+    .req_valid        (req.valid),
+    .req_ready        (req.ready)
+);

@@ -1,0 +1,948 @@
+// The insert engine takes exact-match messages one at a time. It reads the
+// key's four slots with a quad read through lane 0, and when an insert finds
+// no free slot it walks: one quad read per occupant of the last step, issued
+// back to back, until a free alternative slot turns up or the kick-out bound
+// is reached. The path is then moved from its free end with ordinary writes
+// to both lanes, and every publish or clear waits in the pending list until
+// the commit copies it into the commit buffer.
+module ar_cuckoo_insert
+  import ar_pkg::*;
+  import ar_upd_pkg::*;
+#(
+    parameter int unsigned TABLE_SHIFT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ar_em_req_if.engine req,
+    input logic [7:0] kick_bound,
+
+    // operations into the lane queues
+    output logic                 op_valid,
+    input  logic                 op_ready,
+    output logic [NUM_LANES-1:0] op_lanes,
+    output op_t                  op,
+
+    ar_emq_if.dst      emq,
+    ar_stash_if.insert stash,
+
+    // exact-match writes of the commit
+    output logic                 part_valid,
+    output logic   [ PART_W-1:0] part_index,
+    output table_e               part_table,
+    output logic   [ ADDR_W-1:0] part_addr,
+    output logic   [ NODE_W-1:0] part_data,
+    output logic   [STAGE_W-1:0] part_stage,
+
+    // a completion record was pushed
+    input logic landed,
+
+    // counts of the batch, read at its commit
+    output logic [7:0] insert_ok_count,
+    output logic [7:0] insert_fail_count,
+    output logic [7:0] delete_count,
+    output logic       dbe_count,
+
+    output logic                   em_insert_ok,
+    output logic                   em_insert_fail,
+    output logic                   em_delete,
+    output logic [STASH_INDEX_W:0] stash_used
+);
+
+  localparam int unsigned INDEX_W = scaled_log2(EM_LOG2, TABLE_SHIFT);
+  localparam int unsigned SEQ_W = 5;
+  localparam int unsigned LOCK_DEPTH = 2 * MAX_WAVE;
+  localparam int unsigned LOCK_COUNT_W = $clog2(LOCK_DEPTH) + 1;
+  localparam int unsigned PEND_PTR_W = $clog2(MAX_WAVE);
+  localparam int unsigned PEND_COUNT_W = PEND_PTR_W + 1;
+  localparam int unsigned PATH_PTR_W = $clog2(MAX_KICK);
+  localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES);
+  localparam int unsigned COUNT_MAX = 255;
+  // most list entries one message adds: four table slots and a stash entry
+  localparam int unsigned MESSAGE_WRITES_MAX = NUM_EM_TABLES + 1;
+  localparam int unsigned PLAN_STASH = 2;
+  localparam int unsigned PLAN_SLOTS = NUM_EM_TABLES + PLAN_STASH;
+  localparam int unsigned PLAN_PTR_W = $clog2(PLAN_SLOTS);
+  localparam int unsigned CLASS_COUNT_W = EM_LIMIT_W;
+
+  typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_HASH,
+    S_HOME_READ,
+    S_HOME_WAIT,
+    S_HOME_EVAL,
+    S_DECIDE,
+    S_WALK_HASH,
+    S_WALK_READ,
+    S_WALK_WAIT,
+    S_WALK_NEXT,
+    S_MOVE,
+    S_STASH,
+    S_APPLY,
+    S_FLUSH,
+    S_CLEANUP
+  } state_e;
+
+  state_e state_q;
+
+  // Message
+  em_req_e req_kind_q;
+  logic [KEY_W-1:0] req_key_q;
+  logic req_wide_q;
+  logic [EM_CLASS_W-1:0] req_class_q;
+  leaf_res_t req_result_q;
+  logic [EM_TABLE_W-1:0] req_table_q;
+  logic [EM_LOG2-1:0] req_index_q;
+  logic req_take;
+  logic room;
+
+  // Hashes
+  logic [KEY_W-1:0] hash_key;
+  logic [NUM_EM_TABLES-1:0][INDEX_W-1:0] hash_out;
+  slot_index_t hash_slots;
+  slot_index_t home_q;
+
+  // Operation register
+  logic op_valid_q;
+  logic op_free;
+  logic op_load;
+  logic [NUM_LANES-1:0] op_lanes_d;
+  op_t op_d;
+
+  // Quad read returns
+  logic ret_valid_q;
+  em_entry_t [NUM_EM_TABLES-1:0] ret_entry_q;
+  logic [NUM_EM_TABLES-1:0] ret_dbe_q;
+  logic [TABLE_IDX_W-1:0] ret_member_q;
+  logic [2:0] capture_count_q;
+
+  // Queries of the pending list, the locks and the path
+  slot_index_t query_index;
+  logic [NUM_EM_TABLES-1:0] listed_hit;
+  em_entry_t [NUM_EM_TABLES-1:0] listed_entry;
+  logic [NUM_EM_TABLES-1:0] lock_hit;
+  logic [NUM_EM_TABLES-1:0] path_hit;
+
+  // Home evaluation
+  em_entry_t [NUM_EM_TABLES-1:0] home_effective;
+  logic [NUM_EM_TABLES-1:0] home_single;
+  logic [NUM_EM_TABLES-1:0] home_pair;
+  logic [NUM_EM_TABLES-1:0] home_free;
+  logic [NUM_EM_TABLES-1:0] home_movable;
+  em_entry_t [NUM_EM_TABLES-1:0] eff_q;
+  em_entry_t [NUM_EM_TABLES-1:0] raw_q;
+  logic [NUM_EM_TABLES-1:0] raw_dbe_q;
+  logic [NUM_EM_TABLES-1:0] single_q;
+  logic [NUM_EM_TABLES-1:0] pair_q;
+  logic [NUM_EM_TABLES-1:0] free_q;
+  logic [NUM_EM_TABLES-1:0] movable_q;
+
+  // Walk
+  logic [NUM_EM_TABLES-1:0] frontier_valid_q;
+  em_entry_t [NUM_EM_TABLES-1:0] frontier_entry_q;
+  slot_index_t frontier_index_q;
+  slot_index_t [NUM_EM_TABLES-1:0] member_hash_q;
+  logic [NUM_EM_TABLES-1:0] issued_q;
+  logic [NUM_EM_TABLES-1:0][TABLE_IDX_W-1:0] order_q;
+  logic [2:0] issue_count_q;
+  logic [2:0] evaluated_q;
+  logic [TABLE_IDX_W-1:0] issue_member_q;
+  logic [TABLE_IDX_W-1:0] chosen_q;
+  logic [TABLE_IDX_W-1:0] rotate_q;
+  logic [PATH_PTR_W-1:0] depth_q;
+  logic [PATH_PTR_W:0] bound;
+  logic reserved_valid_q;
+  logic [EM_TABLE_W-1:0] reserved_table_q;
+  logic [NUM_EM_TABLES-1:0] issue_pending;
+  logic [TABLE_IDX_W-1:0] issue_next;
+
+  logic eval_valid_q;
+  logic [TABLE_IDX_W-1:0] eval_member_q;
+  em_entry_t [NUM_EM_TABLES-1:0] eval_entry_q;
+  slot_index_t eval_index_q;
+  logic [NUM_EM_TABLES-1:0] eval_free_q;
+  logic [NUM_EM_TABLES-1:0] eval_movable_q;
+  logic [NUM_EM_TABLES-1:0] walk_excluded;
+  logic [NUM_EM_TABLES-1:0] walk_free;
+  logic [NUM_EM_TABLES-1:0] walk_movable;
+  logic walking;
+
+  logic end_found_q;
+  logic [TABLE_IDX_W-1:0] end_member_q;
+  logic [EM_TABLE_W-1:0] end_table_q;
+  logic [EM_LOG2-1:0] end_index_q;
+  logic [NUM_EM_TABLES-1:0] next_valid_q;
+  em_entry_t [NUM_EM_TABLES-1:0] next_entry_q;
+  slot_index_t next_index_q;
+
+  // Path and moves
+  logic path_clear;
+  logic path_push;
+  em_entry_t path_push_entry;
+  logic [EM_TABLE_W-1:0] path_push_table;
+  logic [EM_LOG2-1:0] path_push_index;
+  logic [PATH_PTR_W-1:0] move_ptr_q;
+  em_entry_t path_entry;
+  logic [EM_TABLE_W-1:0] path_table;
+  logic [EM_LOG2-1:0] path_index;
+  logic [EM_TABLE_W-1:0] dest_table_q;
+  logic [EM_LOG2-1:0] dest_index_q;
+
+  // Planned list writes of one message
+  logic [NUM_EM_TABLES-1:0] plan_valid_q;
+  slot_index_t plan_index_q;
+  em_entry_t [NUM_EM_TABLES-1:0] plan_entry_q;
+  logic [NUM_EM_TABLES-1:0] plan_abort_q;
+  logic [PLAN_STASH-1:0] plan_stash_valid_q;
+  logic [PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q;
+  logic [PLAN_STASH-1:0] plan_stash_bit_q;
+  logic [PLAN_PTR_W-1:0] apply_ptr_q;
+
+  // Pending list
+  logic pend_write;
+  logic pend_write_stash;
+  logic [EM_TABLE_W-1:0] pend_write_table;
+  logic [EM_LOG2-1:0] pend_write_index;
+  em_entry_t pend_write_entry;
+  logic pend_write_abort;
+  logic pend_clear;
+  logic [STASH_DEPTH-1:0] stash_listed;
+  logic [STASH_DEPTH-1:0] stash_listed_bit;
+  logic [PEND_PTR_W-1:0] list_ptr_q;
+  logic read_stash;
+  logic [EM_TABLE_W-1:0] read_table;
+  logic [EM_LOG2-1:0] read_index;
+  em_entry_t read_entry;
+  logic read_abort_clear;
+  logic [PEND_COUNT_W-1:0] pend_count;
+  logic pend_overflow;
+
+  // Locks and commits
+  logic lock_push;
+  logic [LOCK_COUNT_W-1:0] lock_count;
+  logic [SEQ_W-1:0] commit_seq_q;
+  logic [SEQ_W-1:0] landed_seq_q;
+  logic batch_publish;
+
+  // Stash view
+  logic stash_lookup;
+  logic stash_match;
+  logic [STASH_INDEX_W-1:0] stash_match_index;
+  logic stash_match_listed;
+  logic stash_free;
+  logic [STASH_INDEX_W-1:0] stash_free_index;
+  logic stash_write;
+  logic [STASH_INDEX_W-1:0] stash_write_index;
+
+  // Classes and outcomes
+  em_limit_t [NUM_EM_CLASSES-1:0] limit_q;
+  logic [NUM_EM_CLASSES-1:0][CLASS_COUNT_W-1:0] class_live_q;
+  logic [NUM_EM_CLASSES-1:0][CLASS_COUNT_W-1:0] class_done_q;
+  logic class_full;
+  logic outcome_ok;
+  logic outcome_fail;
+  logic outcome_delete;
+  logic class_add;
+  logic class_sub;
+  logic [EM_CLASS_W-1:0] class_sub_class;
+  logic dbe_now;
+
+  // Message intake
+  assign room = LOCK_COUNT_W'(lock_count) + LOCK_COUNT_W'(pend_count) +
+      LOCK_COUNT_W'(MESSAGE_WRITES_MAX) <= LOCK_COUNT_W'(LOCK_DEPTH);
+  // A batch end or flush never meets a message, because both come from a commit
+  assign req.ready = state_q == S_IDLE && room;
+  assign req_take = req.valid && req.ready;
+  assign req.idle = state_q == S_IDLE && !op_valid_q;
+  assign req.parts = WAVE_CNT_W'(pend_count);
+  assign req.overflow = pend_overflow;
+
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      req_kind_q   <= req.kind;
+      req_wide_q   <= req.wide;
+      req_class_q  <= req.key_class;
+      req_result_q <= req.result;
+      req_table_q  <= req.table_sel;
+      req_index_q  <= EM_LOG2'(req.addr[INDEX_W-1:0]);
+      // A single-width key is its top 160 bits
+      req_key_q    <= req.wide ? req.key : {req.key[KEY_W-1-:EM_HALF_W], EM_SINGLE_LSB'(0)};
+    end
+  end
+
+  // Class limits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+    end else if (req_take && req.kind == EMR_LIMIT) begin
+      for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
+        if (EM_CLASS_W'(c) >= req.addr[EM_CLASS_W-1:0] && EM_CLASS_W'(c) <= req.limit_last) begin
+          limit_q[c] <= req.limit;
+        end
+      end
+    end
+  end
+
+  assign class_full = limit_q[req_class_q].enable &&
+      class_live_q[req_class_q] >= limit_q[req_class_q].limit;
+
+  // Hashes of the message key, or of the walk member being issued
+  assign hash_key = state_q == S_HASH ? req_key_q :
+      {frontier_entry_q[issue_member_q].key, EM_SINGLE_LSB'(0)};
+
+  ar_cuckoo_hash #(
+      .INDEX_W(INDEX_W)
+  ) u_hash (
+      .key  (hash_key),
+      .index(hash_out)
+  );
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash_slot
+    assign hash_slots[t] = EM_LOG2'(hash_out[t]);
+  end
+
+  // Operation register
+  assign op_free  = !op_valid_q || op_ready;
+  assign op_valid = op_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+    end else if (op_load) begin
+      op_valid_q <= 1'b1;
+    end else if (op_ready) begin
+      op_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_load) begin
+      op       <= op_d;
+      op_lanes <= op_lanes_d;
+    end
+  end
+
+  function automatic op_t quad_op(slot_index_t slots);
+    quad_op = '0;
+    quad_op.kind = OP_EMQUAD;
+    quad_op.table_id = TBL_EM;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      quad_op.data[HASH_W*t+:HASH_W] = HASH_W'(slots[t]);
+    end
+  endfunction
+
+  function automatic op_t write_op(logic [EM_TABLE_W-1:0] table_sel, logic [EM_LOG2-1:0] index,
+                                   em_entry_t entry);
+    write_op = '0;
+    write_op.kind = OP_WRITE;
+    write_op.table_id = TBL_EM;
+    write_op.addr = ADDR_W'({table_sel, index});
+    write_op.data = NODE_W'(entry);
+  endfunction
+
+  // Quad read returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+      capture_count_q <= '0;
+    end else begin
+      ret_valid_q <= emq.valid;
+      if (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT}) capture_count_q <= '0;
+      else if (emq.valid) capture_count_q <= capture_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emq.valid) begin
+      ret_entry_q  <= emq.entry;
+      ret_dbe_q    <= emq.dbe;
+      ret_member_q <= order_q[capture_count_q[TABLE_IDX_W-1:0]];
+    end
+  end
+
+  // The home step queries the key's own slots, a walk step the member's slots
+  assign query_index = (state_q == S_HOME_WAIT || state_q == S_HOME_EVAL) ? home_q :
+      member_hash_q[ret_member_q];
+
+  ar_cuckoo_home u_home (
+      .key         (req_key_q),
+      .wide        (req_wide_q),
+      .key_class   (req_class_q),
+      .index       (home_q),
+      .entry       (ret_entry_q),
+      .dbe         (ret_dbe_q),
+      .listed      (listed_hit),
+      .listed_entry(listed_entry),
+      .locked      (lock_hit),
+      .effective   (home_effective),
+      .single_match(home_single),
+      .pair_match  (home_pair),
+      .free        (home_free),
+      .movable     (home_movable)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_HOME_EVAL) begin
+      eff_q     <= home_effective;
+      raw_q     <= ret_entry_q;
+      raw_dbe_q <= ret_dbe_q;
+      single_q  <= home_single;
+      pair_q    <= home_pair;
+      free_q    <= home_free;
+      movable_q <= home_movable;
+    end
+  end
+
+  // Walk step evaluation. A slot already on the path, in the frontier or among
+  // the key's own slots is neither free nor movable, so the path never loops.
+  always_comb begin
+    for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+      walk_excluded[u] = u == 32'(ret_member_q) || query_index[u] == home_q[u] || path_hit[u] ||
+          (frontier_valid_q[u] && frontier_index_q[u] == query_index[u]);
+      walk_free[u] = !walk_excluded[u] && !ret_entry_q[u].side.valid && !ret_dbe_q[u] &&
+          !listed_hit[u] && !lock_hit[u];
+      walk_movable[u] = !walk_excluded[u] && ret_entry_q[u].side.valid &&
+          !ret_entry_q[u].side.wide && !ret_dbe_q[u] && !listed_hit[u] && !lock_hit[u];
+    end
+  end
+
+
+  assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval_valid_q <= 1'b0;
+    end else begin
+      eval_valid_q <= ret_valid_q && walking;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_valid_q) begin
+      eval_member_q  <= ret_member_q;
+      eval_entry_q   <= ret_entry_q;
+      eval_index_q   <= query_index;
+      eval_free_q    <= walk_free;
+      eval_movable_q <= walk_movable;
+    end
+  end
+
+  // Walk step results: the first free slot in return order, and the
+  // alternatives of the chosen member for the next step
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_found_q  <= 1'b0;
+      next_valid_q <= '0;
+      evaluated_q  <= '0;
+    end else if (state_q == S_DECIDE || state_q == S_WALK_NEXT) begin
+      end_found_q  <= 1'b0;
+      next_valid_q <= '0;
+      evaluated_q  <= '0;
+    end else if (eval_valid_q) begin
+      evaluated_q <= evaluated_q + 1'b1;
+      if (!end_found_q && eval_free_q != '0) end_found_q <= 1'b1;
+      if (eval_member_q == chosen_q) next_valid_q <= eval_movable_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eval_valid_q && !end_found_q && eval_free_q != '0) begin
+      end_member_q <= eval_member_q;
+      for (int u = NUM_EM_TABLES - 1; u >= 0; u--) begin
+        if (eval_free_q[u]) begin
+          end_table_q <= EM_TABLE_W'(u);
+          end_index_q <= eval_index_q[u];
+        end
+      end
+    end
+    if (eval_valid_q && eval_member_q == chosen_q) begin
+      next_entry_q <= eval_entry_q;
+      next_index_q <= eval_index_q;
+    end
+  end
+
+  // Next member to issue
+  assign issue_pending = frontier_valid_q & ~issued_q;
+
+  always_comb begin
+    issue_next = '0;
+    for (int t = NUM_EM_TABLES - 1; t >= 0; t--) begin
+      if (issue_pending[t]) issue_next = TABLE_IDX_W'(t);
+    end
+  end
+
+  // The kick-out bound counts moved entries and the path holds at most MAX_KICK
+  assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
+      (PATH_PTR_W + 1)'(kick_bound);
+
+  ar_cuckoo_path u_path (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (path_clear),
+      .push       (path_push),
+      .push_entry (path_push_entry),
+      .push_table (path_push_table),
+      .push_index (path_push_index),
+      .read_ptr   (move_ptr_q),
+      .read_entry (path_entry),
+      .read_table (path_table),
+      .read_index (path_index),
+      .query_index(query_index),
+      .query_hit  (path_hit)
+  );
+
+  ar_cuckoo_pending #(
+      .DEPTH(MAX_WAVE)
+  ) u_pending (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write            (pend_write),
+      .write_stash      (pend_write_stash),
+      .write_table      (pend_write_table),
+      .write_index      (pend_write_index),
+      .write_entry      (pend_write_entry),
+      .write_abort_clear(pend_write_abort),
+      .clear            (pend_clear),
+      .query_index      (query_index),
+      .query_hit        (listed_hit),
+      .query_entry      (listed_entry),
+      .stash_listed     (stash_listed),
+      .stash_bit        (stash_listed_bit),
+      .read_ptr         (list_ptr_q),
+      .read_stash       (read_stash),
+      .read_table       (read_table),
+      .read_index       (read_index),
+      .read_entry       (read_entry),
+      .read_abort_clear (read_abort_clear),
+      .count            (pend_count),
+      .overflow         (pend_overflow)
+  );
+
+  ar_cuckoo_locks #(
+      .DEPTH(LOCK_DEPTH),
+      .SEQ_W(SEQ_W)
+  ) u_locks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (lock_push),
+      .push_table (read_table),
+      .push_index (read_index),
+      .push_seq   (commit_seq_q),
+      .landed     (landed),
+      .landed_seq (landed_seq_q),
+      .query_index(query_index),
+      .query_hit  (lock_hit),
+      .count      (lock_count)
+  );
+
+  ar_cuckoo_stash #(
+      .SEQ_W(SEQ_W)
+  ) u_stash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lane_valid  (stash.valid),
+      .entry       (stash.entry),
+      .listed      (stash_listed),
+      .listed_bit  (stash_listed_bit),
+      .publish     (batch_publish),
+      .publish_seq (commit_seq_q),
+      .landed      (landed),
+      .landed_seq  (landed_seq_q),
+      .lookup      (stash_lookup),
+      .lookup_key  (req_key_q),
+      .lookup_wide (req_wide_q),
+      .lookup_class(req_class_q),
+      .match       (stash_match),
+      .match_index (stash_match_index),
+      .match_listed(stash_match_listed),
+      .free        (stash_free),
+      .free_index  (stash_free_index),
+      .used        (stash_used)
+  );
+
+  assign stash_lookup = state_q == S_HASH;
+
+  // Stash data, written only into an entry that neither lane holds
+  always_comb begin
+    stash.wr_en = stash_write;
+    stash.wr_index = stash_write_index;
+    stash.wr_entry = '0;
+    stash.wr_entry.key = req_key_q;
+    stash.wr_entry.wide = req_wide_q;
+    stash.wr_entry.key_class = req_class_q;
+    stash.wr_entry.result = req_result_q;
+  end
+
+  // Commit bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_seq_q <= '0;
+      landed_seq_q <= '0;
+    end else begin
+      if (req.batch_end) commit_seq_q <= commit_seq_q + 1'b1;
+      if (landed) landed_seq_q <= landed_seq_q + 1'b1;
+    end
+  end
+
+  assign batch_publish = state_q == S_IDLE && req.batch_end && !req.aborted;
+
+  // Commit parts
+  assign part_valid = state_q == S_FLUSH;
+  assign part_index = list_ptr_q;
+  assign part_table = read_stash ? TBL_STASH : TBL_EM;
+  assign part_addr = read_stash ? ADDR_W'(read_index[STASH_INDEX_W-1:0]) :
+      ADDR_W'({read_table, read_index});
+  assign part_data = read_stash ? NODE_W'(read_entry.key[0]) : NODE_W'(read_entry);
+  assign part_stage = read_stash ? STAGE_W'(ST_STASH) : STAGE_W'(ST_EM);
+  assign lock_push = state_q == S_FLUSH && !read_stash;
+
+  // Main sequence
+  logic [NUM_EM_TABLES-1:0] lowest_free;
+  logic [NUM_EM_TABLES-1:0] second_free;
+  logic [2:0] free_count;
+  logic [TABLE_IDX_W-1:0] first_free_table;
+  logic [TABLE_IDX_W-1:0] second_free_table;
+  logic [TABLE_IDX_W-1:0] rotate_pick;
+  logic [TABLE_IDX_W-1:0] next_pick;
+
+  always_comb begin
+    free_count = '0;
+    first_free_table = '0;
+    second_free_table = '0;
+    for (int t = NUM_EM_TABLES - 1; t >= 0; t--) begin
+      free_count += 3'(free_q[t]);
+      if (free_q[t]) begin
+        second_free_table = first_free_table;
+        first_free_table  = TABLE_IDX_W'(t);
+      end
+    end
+    lowest_free = '0;
+    second_free = '0;
+    lowest_free[first_free_table] = free_count != '0;
+    second_free[second_free_table] = free_count > 3'd1;
+  end
+
+  // Rotating pointer: first valid member at or after the pointer
+  function automatic logic [TABLE_IDX_W-1:0] pick(logic [NUM_EM_TABLES-1:0] valid,
+                                                  logic [TABLE_IDX_W-1:0] start);
+    pick = start;
+    for (int step = NUM_EM_TABLES - 1; step >= 0; step--) begin
+      if (valid[TABLE_IDX_W'(32'(start)+32'(step))]) pick = TABLE_IDX_W'(32'(start) + 32'(step));
+    end
+  endfunction
+
+  assign rotate_pick = pick(movable_q, rotate_q);
+  assign next_pick   = pick(next_valid_q, rotate_q + 1'b1);
+
+  always_comb begin
+    op_load = 1'b0;
+    op_d = '0;
+    op_lanes_d = '0;
+    path_clear = 1'b0;
+    path_push = 1'b0;
+    path_push_entry = frontier_entry_q[end_member_q];
+    path_push_table = EM_TABLE_W'(end_member_q);
+    path_push_index = frontier_index_q[end_member_q];
+    pend_write = 1'b0;
+    pend_write_stash = 1'b0;
+    pend_write_table = '0;
+    pend_write_index = '0;
+    pend_write_entry = '0;
+    pend_write_abort = 1'b0;
+    pend_clear = 1'b0;
+
+    case (state_q)
+      S_HOME_READ: begin
+        op_load = op_free;
+        op_d = quad_op(home_q);
+        op_lanes_d = NUM_LANES'(1);
+      end
+      S_WALK_READ: begin
+        op_load = op_free;
+        op_d = quad_op(hash_slots);
+        op_lanes_d = NUM_LANES'(1);
+      end
+      S_DECIDE: path_clear = 1'b1;
+      S_WALK_NEXT: begin
+        if (end_found_q) begin
+          path_push = 1'b1;
+        end else begin
+          path_push = 1'b1;
+          path_push_entry = frontier_entry_q[chosen_q];
+          path_push_table = EM_TABLE_W'(chosen_q);
+          path_push_index = frontier_index_q[chosen_q];
+        end
+      end
+      S_MOVE: begin
+        op_load = op_free;
+        op_d = write_op(dest_table_q, dest_index_q, path_entry);
+        op_lanes_d = '1;
+      end
+      S_APPLY: begin
+        if (32'(apply_ptr_q) < NUM_EM_TABLES) begin
+          pend_write = plan_valid_q[apply_ptr_q[TABLE_IDX_W-1:0]];
+          pend_write_table = EM_TABLE_W'(apply_ptr_q);
+          pend_write_index = plan_index_q[apply_ptr_q[TABLE_IDX_W-1:0]];
+          pend_write_entry = plan_entry_q[apply_ptr_q[TABLE_IDX_W-1:0]];
+          pend_write_abort = plan_abort_q[apply_ptr_q[TABLE_IDX_W-1:0]];
+        end else begin
+          pend_write = plan_stash_valid_q[apply_ptr_q[0]];
+          pend_write_stash = 1'b1;
+          pend_write_index = EM_LOG2'(plan_stash_index_q[apply_ptr_q[0]]);
+          pend_write_entry.key[0] = plan_stash_bit_q[apply_ptr_q[0]];
+        end
+      end
+      S_CLEANUP: begin
+        if (pend_count != '0 && !read_stash && read_abort_clear) begin
+          op_load = op_free;
+          op_d = write_op(read_table, read_index, '0);
+          op_lanes_d = '1;
+        end
+        pend_clear = pend_count == '0 ||
+            (PEND_COUNT_W'(list_ptr_q) == pend_count - 1'b1 && (op_free || read_stash ||
+            !read_abort_clear));
+      end
+      S_IDLE:   pend_clear = req.batch_end && !req.aborted;
+      default:  ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      list_ptr_q <= '0;
+      apply_ptr_q <= '0;
+      rotate_q <= '0;
+    end else begin
+      case (state_q)
+        S_IDLE: begin
+          list_ptr_q <= '0;
+          if (req.batch_end && req.aborted) state_q <= S_CLEANUP;
+          else if (req.flush) state_q <= S_FLUSH;
+          else if (req_take && req.kind != EMR_LIMIT) state_q <= S_HASH;
+        end
+        S_HASH: state_q <= S_HOME_READ;
+        S_HOME_READ: if (op_free) state_q <= S_HOME_WAIT;
+        S_HOME_WAIT: if (ret_valid_q) state_q <= S_HOME_EVAL;
+        S_HOME_EVAL: state_q <= S_DECIDE;
+        S_DECIDE: begin
+          apply_ptr_q <= '0;
+          state_q <= S_APPLY;
+          if (req_kind_q == EMR_INSERT) begin
+            if (single_q != '0 || pair_q != '0) begin
+              state_q <= S_APPLY;
+            end else if (stash_match) begin
+              state_q <= S_STASH;
+            end else if (class_full) begin
+              state_q <= S_IDLE;
+            end else if ((!req_wide_q && free_count != '0) || (req_wide_q && free_count > 3'd1)) begin
+              state_q <= S_APPLY;
+            end else if ((!req_wide_q || free_count == 3'd1) && bound != '0 && movable_q != '0) begin
+              state_q <= S_WALK_HASH;
+            end else begin
+              state_q <= S_STASH;
+            end
+          end
+        end
+        S_WALK_HASH: begin
+          if (issue_pending == '0) state_q <= S_WALK_WAIT;
+          else state_q <= S_WALK_READ;
+        end
+        S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
+        S_WALK_WAIT: if (evaluated_q == issue_count_q && !eval_valid_q) state_q <= S_WALK_NEXT;
+        S_WALK_NEXT: begin
+          if (end_found_q) begin
+            state_q <= S_MOVE;
+          end else if (32'(depth_q) + 2 <= 32'(bound) && next_valid_q != '0 &&
+                       32'(depth_q) + 1 < MAX_KICK) begin
+            state_q  <= S_WALK_HASH;
+            rotate_q <= rotate_q + 1'b1;
+          end else begin
+            state_q <= S_STASH;
+          end
+        end
+        S_MOVE: begin
+          if (op_free && move_ptr_q == '0) begin
+            apply_ptr_q <= '0;
+            state_q <= S_APPLY;
+          end
+        end
+        S_STASH: begin
+          apply_ptr_q <= '0;
+          if (stash_match && stash_match_listed) state_q <= S_IDLE;
+          else if (stash_free) state_q <= S_APPLY;
+          else state_q <= S_IDLE;
+        end
+        S_APPLY: begin
+          apply_ptr_q <= apply_ptr_q + 1'b1;
+          if (32'(apply_ptr_q) == PLAN_SLOTS - 1) state_q <= S_IDLE;
+        end
+        S_FLUSH: begin
+          list_ptr_q <= list_ptr_q + 1'b1;
+          if (PEND_COUNT_W'(list_ptr_q) == pend_count - 1'b1) state_q <= S_IDLE;
+        end
+        S_CLEANUP: begin
+          if (pend_clear) begin
+            state_q <= S_IDLE;
+          end else if (op_free || read_stash || !read_abort_clear) begin
+            list_ptr_q <= list_ptr_q + 1'b1;
+          end
+        end
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Key slots and walk state
+  always_ff @(posedge clk) begin
+    case (state_q)
+      S_HASH: begin
+        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+        end
+      end
+      S_DECIDE: begin
+        frontier_valid_q <= movable_q;
+        frontier_entry_q <= raw_q;
+        frontier_index_q <= home_q;
+        issued_q <= '0;
+        issue_count_q <= '0;
+        depth_q <= '0;
+        chosen_q <= rotate_pick;
+        reserved_valid_q <= req_wide_q;
+        reserved_table_q <= first_free_table;
+      end
+      S_WALK_HASH: issue_member_q <= issue_next;
+      S_WALK_READ: begin
+        member_hash_q[issue_member_q] <= hash_slots;
+        if (op_free) begin
+          issued_q[issue_member_q] <= 1'b1;
+          order_q[issue_count_q[TABLE_IDX_W-1:0]] <= issue_member_q;
+          issue_count_q <= issue_count_q + 1'b1;
+        end
+      end
+      S_WALK_NEXT: begin
+        if (end_found_q) begin
+          move_ptr_q   <= depth_q;
+          dest_table_q <= end_table_q;
+          dest_index_q <= end_index_q;
+        end else begin
+          frontier_valid_q <= next_valid_q;
+          frontier_entry_q <= next_entry_q;
+          frontier_index_q <= next_index_q;
+          issued_q <= '0;
+          issue_count_q <= '0;
+          depth_q <= depth_q + 1'b1;
+          chosen_q <= next_pick;
+        end
+      end
+      S_MOVE: begin
+        if (op_free) begin
+          dest_table_q <= path_table;
+          dest_index_q <= path_index;
+          if (move_ptr_q != '0) move_ptr_q <= move_ptr_q - 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+
+  ar_cuckoo_plan #(
+      .INDEX_W(INDEX_W)
+  ) u_plan (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .decide            (state_q == S_DECIDE),
+      .publish           (state_q == S_MOVE && op_free && move_ptr_q == '0),
+      .stashing          (state_q == S_STASH),
+      .msg_kind          (req_kind_q),
+      .msg_key           (req_key_q),
+      .msg_wide          (req_wide_q),
+      .msg_class         (req_class_q),
+      .msg_result        (req_result_q),
+      .msg_table         (req_table_q),
+      .class_full        (class_full),
+      .home              (home_q),
+      .effective         (eff_q),
+      .raw               (raw_q),
+      .raw_dbe           (raw_dbe_q),
+      .single            (single_q),
+      .pair              (pair_q),
+      .free_count        (free_count),
+      .first_free_table  (first_free_table),
+      .second_free_table (second_free_table),
+      .lowest_free       (lowest_free),
+      .second_free       (second_free),
+      .path_table        (path_table),
+      .path_index        (path_index),
+      .reserved_valid    (reserved_valid_q),
+      .reserved_table    (reserved_table_q),
+      .stash_match       (stash_match),
+      .stash_match_index (stash_match_index),
+      .stash_match_listed(stash_match_listed),
+      .stash_free        (stash_free),
+      .stash_free_index  (stash_free_index),
+      .plan_valid_q      (plan_valid_q),
+      .plan_index_q      (plan_index_q),
+      .plan_entry_q      (plan_entry_q),
+      .plan_abort_q      (plan_abort_q),
+      .plan_stash_valid_q(plan_stash_valid_q),
+      .plan_stash_index_q(plan_stash_index_q),
+      .plan_stash_bit_q  (plan_stash_bit_q),
+      .outcome_ok        (outcome_ok),
+      .outcome_fail      (outcome_fail),
+      .outcome_delete    (outcome_delete),
+      .class_add         (class_add),
+      .class_sub         (class_sub),
+      .class_sub_class   (class_sub_class)
+  );
+
+  assign stash_write = state_q == S_STASH && (stash_free || (stash_match && stash_match_listed));
+  assign stash_write_index = (stash_match && stash_match_listed) ? stash_match_index :
+      stash_free_index;
+
+
+  assign dbe_now = ret_valid_q && (walking || state_q == S_HOME_WAIT) && ret_dbe_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      em_insert_ok <= 1'b0;
+      em_insert_fail <= 1'b0;
+      em_delete <= 1'b0;
+      insert_ok_count <= '0;
+      insert_fail_count <= '0;
+      delete_count <= '0;
+      dbe_count <= 1'b0;
+      class_live_q <= '0;
+      class_done_q <= '0;
+    end else begin
+      em_insert_ok <= outcome_ok;
+      em_insert_fail <= outcome_fail;
+      em_delete <= outcome_delete;
+      if (req.batch_end) begin
+        insert_ok_count <= '0;
+        insert_fail_count <= '0;
+        delete_count <= '0;
+        dbe_count <= 1'b0;
+        if (req.aborted) class_live_q <= class_done_q;
+        else class_done_q <= class_live_q;
+      end else begin
+        if (outcome_ok && insert_ok_count != 8'(COUNT_MAX))
+          insert_ok_count <= insert_ok_count + 1'b1;
+        if (outcome_fail && insert_fail_count != 8'(COUNT_MAX)) begin
+          insert_fail_count <= insert_fail_count + 1'b1;
+        end
+        if (outcome_delete && delete_count != 8'(COUNT_MAX)) delete_count <= delete_count + 1'b1;
+        if (dbe_now) dbe_count <= 1'b1;
+        if (class_add) class_live_q[req_class_q] <= class_live_q[req_class_q] + 1'b1;
+        if (class_sub && class_live_q[class_sub_class] != '0) begin
+          class_live_q[class_sub_class] <= class_live_q[class_sub_class] - 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,273 @@
+// Decides what one message writes into the pending list, from its four
+// slots as the batch sees them, and reports the outcome. A walk or a stash
+// entry adds its writes when it ends.
+module ar_cuckoo_plan
+  import ar_pkg::*;
+#(
+    parameter  int unsigned INDEX_W     = EM_LOG2,
+    localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES),
+    localparam int unsigned PLAN_STASH  = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // steps of the main sequence
+    input logic decide,
+    input logic publish,
+    input logic stashing,
+
+    // message
+    input em_req_e                    msg_kind,
+    input logic      [     KEY_W-1:0] msg_key,
+    input logic                       msg_wide,
+    input logic      [EM_CLASS_W-1:0] msg_class,
+    input leaf_res_t                  msg_result,
+    input logic      [EM_TABLE_W-1:0] msg_table,
+    input logic                       class_full,
+
+    // the message's slots
+    input logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home,
+    input em_entry_t [NUM_EM_TABLES-1:0]              effective,
+    input em_entry_t [NUM_EM_TABLES-1:0]              raw,
+    input logic      [NUM_EM_TABLES-1:0]              raw_dbe,
+    input logic      [NUM_EM_TABLES-1:0]              single,
+    input logic      [NUM_EM_TABLES-1:0]              pair,
+    input logic      [              2:0]              free_count,
+    input logic      [  TABLE_IDX_W-1:0]              first_free_table,
+    input logic      [  TABLE_IDX_W-1:0]              second_free_table,
+    input logic      [NUM_EM_TABLES-1:0]              lowest_free,
+    input logic      [NUM_EM_TABLES-1:0]              second_free,
+
+    // end of a walk
+    input logic [EM_TABLE_W-1:0] path_table,
+    input logic [   EM_LOG2-1:0] path_index,
+    input logic                  reserved_valid,
+    input logic [EM_TABLE_W-1:0] reserved_table,
+
+    // stash
+    input logic                     stash_match,
+    input logic [STASH_INDEX_W-1:0] stash_match_index,
+    input logic                     stash_match_listed,
+    input logic                     stash_free,
+    input logic [STASH_INDEX_W-1:0] stash_free_index,
+
+    output logic      [NUM_EM_TABLES-1:0]                    plan_valid_q,
+    output logic      [NUM_EM_TABLES-1:0][      EM_LOG2-1:0] plan_index_q,
+    output em_entry_t [NUM_EM_TABLES-1:0]                    plan_entry_q,
+    output logic      [NUM_EM_TABLES-1:0]                    plan_abort_q,
+    output logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q,
+    output logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q,
+    output logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q,
+
+    output logic                  outcome_ok,
+    output logic                  outcome_fail,
+    output logic                  outcome_delete,
+    output logic                  class_add,
+    output logic                  class_sub,
+    output logic [EM_CLASS_W-1:0] class_sub_class
+);
+
+  // Entries for a new key
+  function automatic em_entry_t new_half(
+      logic [KEY_W-1:0] key, logic wide, logic high, logic [EM_CLASS_W-1:0] key_class,
+      leaf_res_t result, logic [EM_TABLE_W-1:0] partner_table, logic [EM_LOG2-1:0] partner_index);
+    new_half = '0;
+    new_half.key = high ? key[KEY_W-1-:EM_HALF_W] : EM_HALF_W'(key[EM_SINGLE_LSB-1:0]);
+    new_half.side.valid = 1'b1;
+    new_half.side.key_class = key_class;
+    new_half.side.result = result;
+    if (wide) begin
+      new_half.side.wide = 1'b1;
+      new_half.side.half = !high;
+      new_half.side.partner_table = partner_table;
+      new_half.side.partner_index = partner_index;
+    end
+  endfunction
+
+  function automatic em_entry_t with_result(em_entry_t entry, leaf_res_t result);
+    with_result = entry;
+    with_result.side.result = result;
+  endfunction
+
+  // Planned list writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_valid_q <= '0;
+      plan_stash_valid_q <= '0;
+    end else begin
+      case (1'b1)
+        decide: begin
+          plan_valid_q <= '0;
+          plan_stash_valid_q <= '0;
+          plan_index_q <= home;
+          plan_abort_q <= '0;
+          case (msg_kind)
+            EMR_INSERT: begin
+              if (single != '0) begin
+                plan_valid_q <= single;
+                for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+                  plan_entry_q[t] <= with_result(effective[t], msg_result);
+                end
+              end else if (pair != '0) begin
+                for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+                  if (pair[t]) begin
+                    plan_valid_q[t] <= 1'b1;
+                    plan_valid_q[effective[t].side.partner_table] <= 1'b1;
+                    plan_entry_q[t] <= with_result(effective[t], msg_result);
+                    plan_entry_q[effective[t].side.partner_table] <= with_result(
+                        effective[effective[t].side.partner_table], msg_result
+                    );
+                  end
+                end
+              end else if (!stash_match && !class_full) begin
+                if (!msg_wide && free_count != '0) begin
+                  plan_valid_q <= lowest_free;
+                  plan_entry_q[first_free_table] <= new_half(
+                      msg_key, 1'b0, 1'b1, msg_class, msg_result, '0, '0
+                  );
+                end else if (msg_wide && free_count > 3'd1) begin
+                  plan_valid_q <= lowest_free | second_free;
+                  plan_entry_q[first_free_table] <= new_half(
+                      msg_key,
+                      1'b1,
+                      1'b1,
+                      msg_class,
+                      msg_result,
+                      second_free_table,
+                      home[second_free_table]
+                  );
+                  plan_entry_q[second_free_table] <= new_half(
+                      msg_key,
+                      1'b1,
+                      1'b0,
+                      msg_class,
+                      msg_result,
+                      first_free_table,
+                      home[first_free_table]
+                  );
+                end
+              end
+            end
+            EMR_DELETE: begin
+              plan_valid_q <= single;
+              for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+                plan_entry_q[t] <= '0;
+                if (pair[t]) begin
+                  plan_valid_q[t] <= 1'b1;
+                  plan_valid_q[effective[t].side.partner_table] <= 1'b1;
+                end
+              end
+              if (stash_match) begin
+                plan_stash_valid_q[0] <= 1'b1;
+                plan_stash_index_q[0] <= stash_match_index;
+                plan_stash_bit_q[0]   <= 1'b0;
+              end
+            end
+            EMR_REPAIR: begin
+              for (int unsigned t = 0; t < NUM_EM_TABLES; t++) plan_entry_q[t] <= '0;
+              plan_valid_q[msg_table] <= 1'b1;
+              // The partner link is trusted only when the read was clean
+              if (!raw_dbe[msg_table] && raw[msg_table].side.valid &&
+                  raw[msg_table].side.wide &&
+                  raw[msg_table].side.partner_table != msg_table) begin
+                plan_valid_q[raw[msg_table].side.partner_table] <= 1'b1;
+                plan_index_q[raw[msg_table].side.partner_table] <=
+                    EM_LOG2'(raw[msg_table].side.partner_index[INDEX_W-1:0]);
+              end
+            end
+            default: ;
+          endcase
+        end
+        publish: begin
+          // Publish the key in the slot its first mover left. The old copy
+          // stays there until the commit, so an abort must clear it.
+          begin
+            plan_valid_q[path_table] <= 1'b1;
+            plan_index_q[path_table] <= path_index;
+            plan_abort_q[path_table] <= 1'b1;
+            if (reserved_valid) begin
+              plan_valid_q[reserved_table] <= 1'b1;
+              plan_index_q[reserved_table] <= home[reserved_table];
+              if (path_table < reserved_table) begin
+                plan_entry_q[path_table] <= new_half(
+                    msg_key, 1'b1, 1'b1, msg_class, msg_result, reserved_table, home[reserved_table]
+                );
+                plan_entry_q[reserved_table] <= new_half(
+                    msg_key, 1'b1, 1'b0, msg_class, msg_result, path_table, path_index
+                );
+              end else begin
+                plan_entry_q[reserved_table] <= new_half(
+                    msg_key, 1'b1, 1'b1, msg_class, msg_result, path_table, path_index
+                );
+                plan_entry_q[path_table] <= new_half(
+                    msg_key, 1'b1, 1'b0, msg_class, msg_result, reserved_table, home[reserved_table]
+                );
+              end
+            end else begin
+              plan_entry_q[path_table] <=
+                  new_half(msg_key, 1'b0, 1'b1, msg_class, msg_result, '0, '0);
+            end
+          end
+        end
+        stashing: begin
+          // A stash key moves to a fresh entry, because entry data may only be
+          // written while neither lane holds the entry
+          plan_stash_valid_q[0] <= stash_free && !(stash_match && stash_match_listed);
+          plan_stash_index_q[0] <= stash_free_index;
+          plan_stash_bit_q[0]   <= 1'b1;
+          plan_stash_valid_q[1] <= stash_free && stash_match && !stash_match_listed;
+          plan_stash_index_q[1] <= stash_match_index;
+          plan_stash_bit_q[1]   <= 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Outcomes
+  always_comb begin
+    outcome_ok = 1'b0;
+    outcome_fail = 1'b0;
+    outcome_delete = 1'b0;
+    class_add = 1'b0;
+    class_sub = 1'b0;
+    class_sub_class = msg_class;
+    case (1'b1)
+      decide: begin
+        case (msg_kind)
+          EMR_INSERT: begin
+            if (single != '0 || pair != '0) begin
+              outcome_ok = 1'b1;
+            end else if (!stash_match && class_full) begin
+              outcome_fail = 1'b1;
+            end else if (!stash_match && ((!msg_wide && free_count != '0) ||
+                                          (msg_wide && free_count > 3'd1))) begin
+              outcome_ok = 1'b1;
+              class_add  = 1'b1;
+            end
+          end
+          EMR_DELETE: begin
+            outcome_delete = single != '0 || pair != '0 || stash_match;
+            class_sub = outcome_delete;
+          end
+          EMR_REPAIR: begin
+            class_sub = !raw_dbe[msg_table] && raw[msg_table].side.valid;
+            class_sub_class = raw[msg_table].side.key_class;
+          end
+          default: ;
+        endcase
+      end
+      publish: begin
+        outcome_ok = 1'b1;
+        class_add  = outcome_ok;
+      end
+      stashing: begin
+        outcome_ok   = stash_free || (stash_match && stash_match_listed);
+        outcome_fail = !outcome_ok;
+        class_add    = outcome_ok && !stash_match;
+      end
+      default: ;
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,125 @@
+// The insert engine's view of the stash. We keep the valid state that the
+// parsed commits leave (published), and hold every entry that a commit wrote
+// until that commit has completed in both lanes, so an entry is handed out
+// again only once both lanes have dropped it.
+module ar_cuckoo_stash
+  import ar_pkg::*;
+#(
+    parameter  int unsigned SEQ_W  = 5,
+    localparam int unsigned USED_W = STASH_INDEX_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         [NUM_LANES-1:0][STASH_DEPTH-1:0] lane_valid,
+    input stash_entry_t                                  entry     [STASH_DEPTH],
+
+    // listed writes of the batch
+    input logic [STASH_DEPTH-1:0] listed,
+    input logic [STASH_DEPTH-1:0] listed_bit,
+
+    // end of a batch that was applied, and completion of a commit
+    input logic             publish,
+    input logic [SEQ_W-1:0] publish_seq,
+    input logic             landed,
+    input logic [SEQ_W-1:0] landed_seq,
+
+    // key lookup, one cycle after the key
+    input  logic                     lookup,
+    input  logic [        KEY_W-1:0] lookup_key,
+    input  logic                     lookup_wide,
+    input  logic [   EM_CLASS_W-1:0] lookup_class,
+    output logic                     match,
+    output logic [STASH_INDEX_W-1:0] match_index,
+    output logic                     match_listed,
+
+    // lowest free entry, registered
+    output logic                     free,
+    output logic [STASH_INDEX_W-1:0] free_index,
+
+    output logic [USED_W-1:0] used
+);
+
+  logic [STASH_DEPTH-1:0]            published_q;
+  logic [STASH_DEPTH-1:0]            held_q;
+  logic [STASH_DEPTH-1:0][SEQ_W-1:0] held_seq_q;
+  logic [STASH_DEPTH-1:0]            present;
+  logic [STASH_DEPTH-1:0]            busy;
+  logic [STASH_DEPTH-1:0]            key_equal;
+
+  // Published and held state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      published_q <= '0;
+      held_q      <= '0;
+    end else begin
+      for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+        if (publish && listed[index]) begin
+          published_q[index] <= listed_bit[index];
+          held_q[index] <= 1'b1;
+        end else if (landed && held_seq_q[index] == landed_seq) begin
+          held_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      if (publish && listed[index]) held_seq_q[index] <= publish_seq;
+    end
+  end
+
+  // A listed bit overrides the published one for the messages of this batch
+  assign present = (listed & listed_bit) | (~listed & published_q);
+  assign busy = lane_valid[0] | lane_valid[1] | published_q | held_q | listed;
+
+  // Key lookup
+  always_comb begin
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      key_equal[index] = entry[index].key == lookup_key && entry[index].wide == lookup_wide &&
+          entry[index].key_class == lookup_class;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      match <= 1'b0;
+    end else if (lookup) begin
+      match <= |(key_equal & present);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      match_index  <= '0;
+      match_listed <= 1'b0;
+      for (int index = STASH_DEPTH - 1; index >= 0; index--) begin
+        if (key_equal[index] && present[index]) begin
+          match_index  <= STASH_INDEX_W'(index);
+          match_listed <= listed[index];
+        end
+      end
+    end
+  end
+
+  // Lowest free entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free       <= 1'b0;
+      free_index <= '0;
+    end else begin
+      free       <= !(&busy);
+      free_index <= '0;
+      for (int index = STASH_DEPTH - 1; index >= 0; index--) begin
+        if (!busy[index]) free_index <= STASH_INDEX_W'(index);
+      end
+    end
+  end
+
+  always_comb begin
+    used = '0;
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) used += USED_W'(busy[index]);
+  end
+
+endmodule
