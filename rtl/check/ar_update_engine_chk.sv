@@ -47,6 +47,8 @@ module ar_update_engine_chk
       TBL_PAIR: return ST_PAIR;
       TBL_ADJ: return ST_ADJ;
       TBL_FRR_CFG: return ST_FRR_CFG;
+      TBL_EM: return ST_EM;
+      TBL_STASH: return ST_STASH;
       default: return col_stage(32'(table_id) - 32'(TBL_COL1));
     endcase
   endfunction
@@ -151,7 +153,8 @@ module ar_update_engine_chk
                      (lane_op[lane].kind == OP_NOP && !in_group && lane_op[lane].wave_last));
 
     a_op_kind :
-    assert property (take |-> lane_op[lane].kind inside {OP_WRITE, OP_FILL, OP_READ, OP_NOP});
+    assert property (take |-> lane_op[lane].kind inside {OP_WRITE, OP_FILL, OP_READ, OP_NOP} ||
+                     (lane == 0 && lane_op[lane].kind == OP_EMQUAD));
   end
 
 endmodule

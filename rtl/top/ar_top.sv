@@ -85,6 +85,10 @@ module ar_top
 
   logic                 ports_open;
 
+  // Exact-match messages stay unsupported until the table memory answers quad
+  // reads, because an insert waits for its quad read
+  localparam bit EM_UPDATES = 1'b0;
+
   assign init_done = &lane_init_done;
   assign stat.init_done = init_done;
 
@@ -97,7 +101,8 @@ module ar_top
 
   // shared units
   ar_update_engine #(
-      .TABLE_SHIFT(TABLE_SHIFT)
+      .TABLE_SHIFT(TABLE_SHIFT),
+      .EM_ENABLE  (EM_UPDATES)
   ) u_update (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -108,6 +113,8 @@ module ar_top
       .upd_tlast (upd_tlast),
       .op        (op),
       .wave      (wave),
+      .emq       (emq[0]),
+      .stash     (stash),
       .stat      (stat)
   );
 
@@ -149,18 +156,17 @@ module ar_top
       .live_bits (live_bits)
   );
 
-  // Exact-match stash, insert engine and failover log are not in this build yet
-  assign stash.wr_en    = 1'b0;
-  assign stash.wr_index = '0;
-  assign stash.wr_entry = '0;
+  // Exact-match stash and failover log are not in this build yet
   for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash_idle
     assign stash.entry[index] = '0;
   end
   assign stash.valid = '0;
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_emq_idle
-    logic emq_unused;
-    assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe) ^ stash_op[lane].en
-        ^ (^stash_op[lane].index) ^ stash_op[lane].valid;
+  // Quad reads go to lane 0 only
+  logic emq_unused;
+  assign emq_unused = emq[1].valid ^ (^emq[1].entry) ^ (^emq[1].dbe);
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_stash_op_idle
+    logic stash_op_unused;
+    assign stash_op_unused = stash_op[lane].en ^ (^stash_op[lane].index) ^ stash_op[lane].valid;
   end
   assign fo.valid    = 1'b0;
   assign fo.entry    = '0;

@@ -14,8 +14,13 @@ module ar_completion
     input  logic        [  PART_COUNT_W-1:0] commit_writes,
     input  logic        [               3:0] commit_errors,
     input  logic        [               7:0] commit_unsupported,
+    input  logic        [               7:0] commit_inserts,
+    input  logic        [               7:0] commit_insert_fail,
+    input  logic        [               7:0] commit_deletes,
+    input  logic                             commit_em_dbe,
     input  logic        [     NUM_LANES-1:0] retire,
     output logic                             record_free,
+    output logic                             landed,
     output logic                             comp_valid,
     output completion_t                      comp,
     output logic        [RECORD_COUNT_W-1:0] comp_count,
@@ -50,6 +55,7 @@ module ar_completion
 
   // A record is held back in a pop cycle so that every push raises comp_count
   assign complete = &lane_retired && !comp_pop;
+  assign landed   = complete;
 
   // New record
   always_comb begin
@@ -59,6 +65,10 @@ module ar_completion
     record_new.status = commit_aborted ? CMP_ABORTED : CMP_OK;
     record_new.writes = commit_writes;
     record_new.unsupported = commit_unsupported;
+    record_new.insert_ok = commit_inserts;
+    record_new.insert_fail = commit_insert_fail;
+    record_new.delete_ok = commit_deletes;
+    record_new.em_dbe = commit_em_dbe;
   end
 
   always_ff @(posedge clk) begin

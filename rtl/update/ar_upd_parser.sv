@@ -7,7 +7,8 @@ module ar_upd_parser
   import ar_pkg::*;
   import ar_upd_pkg::*;
 #(
-    parameter int unsigned TABLE_SHIFT = 0
+    parameter int unsigned TABLE_SHIFT = 0,
+    parameter bit          EM_ENABLE   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,9 @@ module ar_upd_parser
     // shadow operations
     output logic stream_valid,
     output op_t  stream_op,
+
+    // exact-match messages and class limit words
+    ar_em_req_if.parser em,
 
     // commit parts
     output logic                 part_write,
@@ -116,6 +120,16 @@ module ar_upd_parser
   logic                                     commit_may_end;
   logic                                     shadow_kind;
   logic                                     stream_push;
+  logic                                     limit_word;
+  logic                                     em_kind;
+  logic                                     em_push;
+  logic                                     em_stall;
+  logic                                     em_over;
+  logic                                     flush_needed;
+  logic                                     flushed_q;
+  logic                                     part_ok;
+  logic                                     begin_parts;
+  upd_error_e                               header_error;
   logic       [   BEATS_MAX-1:0][UPD_W-1:0] word;
 
   logic                                     error_now;
@@ -195,19 +209,34 @@ module ar_upd_parser
   assign expected_last = word_end && words_left_q == '0 && (!in_commit_q || parts_left_q == '0);
   assign shadow_kind = kind_q inside {MSG_WRITE, MSG_BURST, MSG_FILL};
   assign commit_start = mode_q == MODE_HEADER && !in_commit_q && d_hdr.kind == MSG_COMMIT;
-  assign stream_push = mode_q == MODE_DATA && !in_commit_q && shadow_kind && word_end &&
-      d_last == expected_last;
+  assign limit_word = table_q == TBL_EM_LIMIT;
+  assign stream_push = mode_q == MODE_DATA && !in_commit_q && shadow_kind && !limit_word &&
+      word_end && d_last == expected_last;
+
+  // Exact-match messages and limit words go to the insert engine instead
+  assign em_kind = kind_q inside {MSG_EM_INSERT, MSG_EM_DELETE, MSG_EM_REPAIR};
+  assign em_push = mode_q == MODE_DATA && !in_commit_q && word_end && d_last == expected_last &&
+      ((EM_ENABLE && em_kind) || (shadow_kind && limit_word));
+  assign em_stall = em_push && !em.ready;
+
+  // A commit waits for the engine, and its writes count against the wave
+  assign em_over = em.overflow ||
+      (COUNT_W + 1)'(d_hdr.count) + (COUNT_W + 1)'(em.parts) > (COUNT_W + 1)'(MAX_WAVE);
+  assign header_error = (commit_start && d_error == UPD_OK && em_over) ? UPD_ERR_COMMIT : d_error;
+  assign flush_needed = commit_start && header_error == UPD_OK && em.parts != '0 && !flushed_q;
+  assign em.flush = d_valid && flush_needed && em.idle;
+  assign part_ok = d_part_ok && d_hdr.table_id != TBL_EM_LIMIT;
 
   // A beat that may end a commit waits for the wave before it to be pushed
   always_comb begin
     commit_may_end = 1'b0;
-    if (mode_q == MODE_HEADER && in_commit_q) commit_may_end = !d_part_ok || d_last;
+    if (mode_q == MODE_HEADER && in_commit_q) commit_may_end = !part_ok || d_last;
     else if (mode_q == MODE_DATA && in_commit_q) commit_may_end = d_last || expected_last;
-    else if (commit_start) commit_may_end = d_error != UPD_OK || d_hdr.count == '0 || d_last;
+    else if (commit_start) commit_may_end = header_error != UPD_OK || d_hdr.count == '0 || d_last;
   end
 
   assign stall = (commit_start && !record_free) || (commit_may_end && wave_busy) ||
-      (stream_push && !stream_room);
+      (stream_push && !stream_room) || em_stall || (commit_start && (!em.idle || flush_needed));
   assign consume = d_valid && !stall;
 
   // Word assembly, zero above the current beat
@@ -238,14 +267,14 @@ module ar_upd_parser
     load_part       = 1'b0;
     next_word       = 1'b0;
     next_part       = 1'b0;
-    sort_clear      = 1'b0;
+    begin_parts     = 1'b0;
 
     case (mode_q)
       MODE_HEADER: begin
         if (in_commit_q) begin
-          if (!d_part_ok || d_last) begin
+          if (!part_ok || d_last) begin
             error_now      = 1'b1;
-            error_code_now = d_part_ok ? UPD_ERR_EARLY : UPD_ERR_PART;
+            error_code_now = part_ok ? UPD_ERR_EARLY : UPD_ERR_PART;
             commit_end_now = 1'b1;
             in_commit_next = 1'b0;
             mode_next      = d_last ? MODE_HEADER : MODE_DISCARD;
@@ -255,9 +284,9 @@ module ar_upd_parser
           end
         end else begin
           error_hdr_now = d_beat;
-          if (d_error != UPD_OK) begin
+          if (header_error != UPD_OK) begin
             error_now      = 1'b1;
-            error_code_now = d_error;
+            error_code_now = header_error;
             commit_end_now = d_hdr.kind == MSG_COMMIT;
             mode_next      = d_last ? MODE_HEADER : MODE_DISCARD;
           end else if (d_hdr.kind == MSG_COMMIT) begin
@@ -271,7 +300,7 @@ module ar_upd_parser
               error_now      = 1'b1;
               error_code_now = UPD_ERR_EARLY;
             end else begin
-              sort_clear     = 1'b1;
+              begin_parts    = 1'b1;
               in_commit_next = 1'b1;
             end
           end else if (d_last) begin
@@ -299,7 +328,7 @@ module ar_upd_parser
             in_commit_next = !expected_last;
             mode_next      = MODE_HEADER;
           end else begin
-            unsupported_now = !shadow_kind;
+            unsupported_now = !shadow_kind && !EM_ENABLE;
             if (expected_last) mode_next = MODE_HEADER;
           end
         end
@@ -328,9 +357,9 @@ module ar_upd_parser
       if (mode_q != MODE_DATA || word_end || error_now) beat_q <= '0;
       else beat_q <= beat_q + 1'b1;
 
-      if (sort_clear) begin
+      if (begin_parts) begin
         parts_left_q <= PART_W'(d_hdr.count - 1'b1);
-        part_index_q <= '0;
+        part_index_q <= PART_W'(em.parts);
       end else if (next_part) begin
         parts_left_q <= parts_left_q - 1'b1;
         part_index_q <= part_index_q + 1'b1;
@@ -367,7 +396,7 @@ module ar_upd_parser
       end else if (next_word && !in_commit_q) begin
         words_left_q <= words_left_q - 1'b1;
       end
-      if (sort_clear) commit_size_q <= PART_COUNT_W'(d_hdr.count);
+      if (begin_parts) commit_size_q <= PART_COUNT_W'(d_hdr.count) + PART_COUNT_W'(em.parts);
     end
   end
 
@@ -399,18 +428,58 @@ module ar_upd_parser
   // Commit parts
   // Like the assembly, a part is also written in a stalled cycle, to the same
   // entry with the same word
-  assign part_write = d_valid && next_part;
-  assign part_index = part_index_q;
-  assign part_table = table_q;
-  assign part_addr = addr_q;
-  assign part_data = word;
+  assign part_write  = d_valid && next_part;
+  assign part_index  = part_index_q;
+  assign part_table  = table_q;
+  assign part_addr   = addr_q;
+  assign part_data   = word;
   assign sort_insert = consume && load_part;
-  assign sort_stage = d_stage;
+  assign sort_stage  = d_stage;
+
+  // The engine's writes were put in the buffer at the flush, so the sort is
+  // cleared here only when there are none
+  assign sort_clear  = em.flush || (consume && begin_parts && em.parts == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else if (consume) begin
+      flushed_q <= 1'b0;
+    end else if (em.flush) begin
+      flushed_q <= 1'b1;
+    end
+  end
+
+  // Exact-match message fields
+  assign em.valid = d_valid && em_push;
+  assign em.kind = limit_word ? EMR_LIMIT : kind_q == MSG_EM_DELETE ? EMR_DELETE :
+      kind_q == MSG_EM_REPAIR ? EMR_REPAIR : EMR_INSERT;
+  assign em.key = KEY_W'(word);
+  assign em.result = leaf_res_t'(word[EM_INSERT_BEATS-1][LEAF_RES_W-1:0]);
+  assign em.table_sel = message_hdr_q[EM_TABLE_W-1:0];
+  assign em.addr = addr_q[EM_LOG2-1:0];
+  assign em.limit = em_limit_t'(word[0][$bits(em_limit_t)-1:0]);
+  assign em.limit_last = addr_q[EM_CLASS_W-1:0] +
+      ((kind_q == MSG_FILL) ? count_q[EM_CLASS_W-1:0] : '0);
+
+  // An insert carries its class and width in its last beat, a delete in aux
+  always_comb begin
+    if (kind_q == MSG_EM_INSERT) begin
+      em.key_class = word[EM_INSERT_BEATS-1][LEAF_RES_W+:EM_CLASS_W];
+      em.wide = word[EM_INSERT_BEATS-1][LEAF_RES_W+EM_CLASS_W];
+    end else begin
+      em.key_class = message_hdr_q[EM_CLASS_W-1:0];
+      em.wide = message_hdr_q[EM_CLASS_W];
+    end
+  end
+
+  assign em.batch_end = commit_done;
+  assign em.aborted = commit_aborted;
 
   // End of a commit
   assign commit_done = consume && commit_end_now;
   assign commit_aborted = batch_aborted_q || error_now;
-  assign commit_writes = (commit_aborted || !in_commit_q) ? '0 : commit_size_q;
+  assign commit_writes = commit_aborted ? '0 : in_commit_q ? commit_size_q : PART_COUNT_W'(em.parts);
   assign commit_unsupported = batch_unsupported_q;
 
   always_comb begin

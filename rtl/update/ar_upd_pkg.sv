@@ -36,7 +36,7 @@ package ar_upd_pkg;
 
   // Tables that write, burst and fill may name
   function automatic logic table_writable(logic [TABLE_W-1:0] id);
-    return id <= TBL_CARVE || (id >= TBL_RESULT_CFG && id <= TBL_FRR_CFG);
+    return id <= TBL_CARVE || (id >= TBL_RESULT_CFG && id <= TBL_EM_LIMIT);
   endfunction
 
   function automatic int unsigned table_depth_log2(logic [TABLE_W-1:0] id, int unsigned shift);
@@ -52,6 +52,7 @@ package ar_upd_pkg;
       TBL_MEMBER:    return scaled_log2(MEMBER_LOG2, shift);
       TBL_PAIR:      return scaled_log2(PAIR_LOG2, shift);
       TBL_ADJ:       return scaled_log2(ADJ_LOG2, shift);
+      TBL_EM_LIMIT:  return EM_CLASS_W;
       default: begin
         if (id >= TBL_COL1 && id <= TBL_COL8)
           return scaled_log2(COL_ROWS_LOG2[3'(id-TBL_COL1)], shift) + BANK_W;
@@ -76,6 +77,8 @@ package ar_upd_pkg;
       TBL_ROOT4:      return STAGE_W'(ST_ROOT);
       TBL_ROOT6:      return STAGE_W'(ST_ROOT);
       TBL_CARVE:      return STAGE_W'(col_stage(32'(column)));
+      TBL_EM:         return STAGE_W'(ST_EM);
+      TBL_STASH:      return STAGE_W'(ST_STASH);
       TBL_RESULT_CFG: return STAGE_W'(ST_RESULT_CFG);
       TBL_PATH:       return STAGE_W'(ST_PATH);
       TBL_GROUP:      return STAGE_W'(ST_GROUP);

@@ -1,13 +1,16 @@
 // The update engine turns the update stream into table operations for both
 // lanes. Shadow words go straight into both lane queues, while the in-place
 // writes of a commit are buffered and then sent as one contiguous wave group
-// sorted by stage. An indirect read goes to one lane, and a completion record
-// waits until both lanes have retired the wave of its commit.
+// sorted by stage. Exact-match messages go to the insert engine, whose moves
+// and quad reads join the queues and whose publishes join the commit buffer.
+// An indirect read goes to one lane, and a completion record waits until both
+// lanes have retired the wave of its commit.
 module ar_update_engine
   import ar_pkg::*;
   import ar_upd_pkg::*;
 #(
-    parameter int unsigned TABLE_SHIFT = 0
+    parameter int unsigned TABLE_SHIFT = 0,
+    parameter bit          EM_ENABLE   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +23,8 @@ module ar_update_engine
 
     ar_op_if.src       op  [NUM_LANES],
     ar_wave_if.monitor wave[NUM_LANES],
+    ar_emq_if.dst      emq,
+    ar_stash_if.insert stash,
     ar_stat_if.update  stat
 );
 
@@ -82,9 +87,32 @@ module ar_update_engine
   // Completion
   logic   [   NUM_LANES-1:0]             retire;
   logic                                  record_free;
+  logic                                  landed;
+
+  // Insert engine
+  ar_em_req_if em_req ();
+  logic                                  em_op_valid;
+  logic                                  em_op_ready;
+  logic   [   NUM_LANES-1:0]             em_op_lanes;
+  op_t                                   em_op;
+  logic                                  em_push;
+  logic                                  em_part_valid;
+  logic   [      PART_W-1:0]             em_part_index;
+  table_e                                em_part_table;
+  logic   [      ADDR_W-1:0]             em_part_addr;
+  logic   [      NODE_W-1:0]             em_part_data;
+  logic   [     STAGE_W-1:0]             em_part_stage;
+  logic   [             7:0]             em_insert_ok_count;
+  logic   [             7:0]             em_insert_fail_count;
+  logic   [             7:0]             em_delete_count;
+  logic                                  em_dbe;
+  logic                                  buffer_write;
+  logic   [      PART_W-1:0]             buffer_index;
+  part_t                                 buffer_part;
 
   ar_upd_parser #(
-      .TABLE_SHIFT(TABLE_SHIFT)
+      .TABLE_SHIFT(TABLE_SHIFT),
+      .EM_ENABLE  (EM_ENABLE)
   ) u_parser (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -100,6 +128,7 @@ module ar_update_engine
       .drained           (drained),
       .stream_valid      (stream_valid),
       .stream_op         (stream_op),
+      .em                (em_req),
       .part_write        (part_write),
       .part_index        (part_index),
       .part_table        (part_table),
@@ -118,14 +147,50 @@ module ar_update_engine
       .upd_error_hdr     (stat.upd_error_hdr)
   );
 
+  ar_cuckoo_insert #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_insert (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req              (em_req),
+      .kick_bound       (stat.kick_bound),
+      .op_valid         (em_op_valid),
+      .op_ready         (em_op_ready),
+      .op_lanes         (em_op_lanes),
+      .op               (em_op),
+      .emq              (emq),
+      .stash            (stash),
+      .part_valid       (em_part_valid),
+      .part_index       (em_part_index),
+      .part_table       (em_part_table),
+      .part_addr        (em_part_addr),
+      .part_data        (em_part_data),
+      .part_stage       (em_part_stage),
+      .landed           (landed),
+      .insert_ok_count  (em_insert_ok_count),
+      .insert_fail_count(em_insert_fail_count),
+      .delete_count     (em_delete_count),
+      .dbe_count        (em_dbe),
+      .em_insert_ok     (stat.em_insert_ok),
+      .em_insert_fail   (stat.em_insert_fail),
+      .em_delete        (stat.em_delete),
+      .stash_used       (stat.stash_used)
+  );
+
+  // The insert engine fills the buffer while the parser holds the commit header
+  assign buffer_write = part_write || em_part_valid;
+  assign buffer_index = em_part_valid ? em_part_index : part_index;
+  assign buffer_part  = em_part_valid ? '{em_part_table, em_part_addr, em_part_data} :
+      '{part_table, part_addr, part_data};
+
   // Commit buffer, one bank filling while the other is pushed
   ar_upd_commit_sort u_sort (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (sort_clear),
-      .insert      (sort_insert),
-      .insert_stage(sort_stage),
-      .insert_index(part_index),
+      .insert      (sort_insert || em_part_valid),
+      .insert_stage(em_part_valid ? em_part_stage : sort_stage),
+      .insert_index(buffer_index),
       .sorted_index(sorted_index)
   );
 
@@ -134,9 +199,9 @@ module ar_update_engine
       .WIDTH($bits(part_t))
   ) u_commit_buffer (
       .clk  (clk),
-      .we   (part_write),
-      .waddr({write_bank_q, part_index}),
-      .wdata({part_table, part_addr, part_data}),
+      .we   (buffer_write),
+      .waddr({write_bank_q, buffer_index}),
+      .wdata(buffer_part),
       .re   (wave_read),
       .raddr({wave_bank_q, wave_order_q[wave_next[PART_W-1:0]]}),
       .rdata(part_read)
@@ -217,10 +282,16 @@ module ar_update_engine
     if (stream_valid) stream_held_op_q <= stream_op;
   end
 
+  // Insert engine operations, behind the stream and never past a wave, so a
+  // move of the next batch cannot land before the publish of this one
+  assign em_op_ready = !stream_held_q && !wave_active_q &&
+      &(queue_room | ~em_op_lanes);
+  assign em_push = em_op_valid && em_op_ready;
+
   // An indirect read waits until every accepted beat has been parsed. The
   // parser holds tready low meanwhile, so a stream without gaps cannot starve it.
   assign read_push = stat.ind_valid && drained && !stream_held_q && !wave_active_q &&
-      queue_room[stat.ind_lane];
+      !em_op_valid && queue_room[stat.ind_lane];
   assign stat.ind_ready = read_push;
 
   always_comb begin
@@ -228,6 +299,7 @@ module ar_update_engine
     read_op.kind = OP_READ;
     read_op.table_id = stat.ind_table;
     read_op.addr = stat.ind_addr;
+    read_op.data[0] = stat.ind_clear;
   end
 
   // Queue pushes
@@ -235,8 +307,9 @@ module ar_update_engine
   assign shared_op   = stream_held_q ? stream_held_op_q : wave_op;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    assign queue_push[lane] = shared_push || (read_push && stat.ind_lane == lane);
-    assign queue_push_op[lane] = shared_push ? shared_op : read_op;
+    assign queue_push[lane] = shared_push || (em_push && em_op_lanes[lane]) ||
+        (read_push && stat.ind_lane == lane);
+    assign queue_push_op[lane] = shared_push ? shared_op : em_push ? em_op : read_op;
 
     ar_op_queue #(
         .DEPTH(QUEUE_DEPTH)
@@ -257,22 +330,10 @@ module ar_update_engine
     assign retire[lane] = wave[lane].retire;
   end
 
-  // The kick-out bound waits for the exact-match insert engine, and only the
-  // retire pulse of the wave handshake matters here
+  // Only the retire pulse of the wave handshake matters here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [7:0] kick_bound_unused;
   logic [NUM_LANES-1:0][EPOCH_W+1:0] wave_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign kick_bound_unused = stat.kick_bound;
-
-  // The insert engine is not in this build yet
-  logic ind_clear_unused;
-  assign ind_clear_unused     = stat.ind_clear;
-  assign stat.em_insert_ok   = 1'b0;
-  assign stat.em_insert_fail = 1'b0;
-  assign stat.em_delete      = 1'b0;
-  assign stat.stash_used     = '0;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_wave_unused
     assign wave_unused[lane] = {wave[lane].epoch, wave[lane].slot, wave[lane].last};
@@ -287,8 +348,13 @@ module ar_update_engine
       .commit_writes     (commit_writes),
       .commit_errors     (commit_errors),
       .commit_unsupported(commit_unsupported),
+      .commit_inserts    (em_insert_ok_count),
+      .commit_insert_fail(em_insert_fail_count),
+      .commit_deletes    (em_delete_count),
+      .commit_em_dbe     (em_dbe),
       .retire            (retire),
       .record_free       (record_free),
+      .landed            (landed),
       .comp_valid        (stat.comp_valid),
       .comp              (stat.comp),
       .comp_count        (stat.comp_count),

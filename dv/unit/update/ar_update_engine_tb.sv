@@ -28,6 +28,8 @@ module ar_update_engine_tb;
   ar_op_if op[NUM_LANES] ();
   ar_wave_if wave[NUM_LANES] ();
   ar_stat_if stat ();
+  ar_emq_if emq ();
+  ar_stash_if stash ();
 
   logic [NUM_LANES-1:0] lane_valid;
   logic [NUM_LANES-1:0] lane_ready;
@@ -36,8 +38,11 @@ module ar_update_engine_tb;
 
   always #5 clk = !clk;
 
+  // Exact-match messages stay unsupported here. The insert engine has its own
+  // unit test, and the exact-match test of this folder drives the messages.
   ar_update_engine #(
-      .TABLE_SHIFT(TB_TABLE_SHIFT)
+      .TABLE_SHIFT(TB_TABLE_SHIFT),
+      .EM_ENABLE  (1'b0)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -48,8 +53,18 @@ module ar_update_engine_tb;
       .upd_tlast (upd_tlast),
       .op        (op),
       .wave      (wave),
+      .emq       (emq),
+      .stash     (stash),
       .stat      (stat)
   );
+
+  assign emq.valid = 1'b0;
+  assign emq.entry = '0;
+  assign emq.dbe = '0;
+  assign stash.valid = '0;
+  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
+    assign stash.entry[index] = '0;
+  end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assign lane_valid[lane] = op[lane].valid;
