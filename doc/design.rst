@@ -190,6 +190,15 @@ engine writes zero, with ordinary writes in both lanes, into every publish
 slot that a move had vacated, because that slot still holds the old copy of
 the moved entry.
 
+The engine is split into the main sequence (``ar_cuckoo_insert``), the
+message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
+(``ar_cuckoo_home``), the path buffer, the pending list, the landing locks and
+the stash view. Only single-width entries move, and a double-width key takes
+at most one walk, for its second half. At the top level the parser still
+counts exact-match messages as unsupported (``EM_UPDATES`` in ``ar_top``)
+until the table memory performs quad reads, because an insert waits for its
+quad read.
+
 For example, with key ``K`` whose four slots hold ``A``, ``B``, ``C`` and
 ``D``, and ``A`` whose alternative slot in table 2 is free, the engine writes
 ``A`` into table 2 with an ordinary write, then keeps a publish of ``K`` in

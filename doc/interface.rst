@@ -483,7 +483,8 @@ than its beats is zero-extended.
        in bits 19:18 and the double-width flag in bit 20.
    * - Exact-match delete
      - 4
-     - Table must be 14 and ``beats_m1`` 4. Beats 0 to 4 hold the key.
+     - Table must be 14 and ``beats_m1`` 4. Beats 0 to 4 hold the key,
+       ``aux[1:0]`` the key class and ``aux[2]`` the double-width flag.
    * - Commit
      - 5
      - Ends the batch. ``count`` gives the number ``n`` of in-place writes,
@@ -539,7 +540,8 @@ at every moment, possibly in two slots with the same result for a while.
        depth needs.
 
 A key is present when a table slot or a stash entry holds it with the same
-key class and width. A double-width key is present in the tables only as a
+key class and width. Bits 135:0 of a single-width key are ignored, as in the
+lookup. A double-width key is present in the tables only as a
 pair of halves that name each other, as the lookup requires. Each key is
 counted once, whether it sits in one slot, two halves or the stash.
 
@@ -549,7 +551,8 @@ Insert placement
 A single-width key goes to the first free slot among its four hash slots
 (lowest table first). When all four are taken, the engine searches for a path
 of moves that ends in a free slot and moves at most ``KICK_BOUND`` entries
-(10 after reset). With ``KICK_BOUND`` 0 no entry is moved. When no such path
+(10 after reset, and values above 16 act as 16). With ``KICK_BOUND`` 0 no
+entry is moved. When no such path
 is found the key goes to a free stash entry. A double-width key needs two of
 its four slots: it takes the two lowest free ones, or, when exactly one is
 free, it frees a second with one path of moves as a single does. When fewer
@@ -603,7 +606,10 @@ message carries.
    * - Repair
      - One or two
 
-Writes to one slot merge, so a slot is written at most once per commit. When
+Writes to one slot merge, so a slot is written at most once per commit. A new
+key may take a slot whose clear is pending in the same batch, and its publish
+then replaces the clear, so a delete followed by an insert can cost one write
+instead of two. When
 the batch's exact-match writes ``e`` and the commit's ``n`` exceed 16 in all,
 the commit is malformed with code 7 and the batch is aborted. The record's
 in-place write count is ``n + e`` for an applied commit.
