@@ -159,14 +159,6 @@ module ar_cuckoo_insert
   logic [TABLE_IDX_W-1:0] issue_next;
 
   logic eval_valid_q;
-  logic [TABLE_IDX_W-1:0] eval_member_q;
-  em_entry_t [NUM_EM_TABLES-1:0] eval_entry_q;
-  slot_index_t eval_index_q;
-  logic [NUM_EM_TABLES-1:0] eval_free_q;
-  logic [NUM_EM_TABLES-1:0] eval_movable_q;
-  logic [NUM_EM_TABLES-1:0] walk_excluded;
-  logic [NUM_EM_TABLES-1:0] walk_free;
-  logic [NUM_EM_TABLES-1:0] walk_movable;
   logic walking;
 
   logic end_found_q;
@@ -395,73 +387,35 @@ module ar_cuckoo_insert
     end
   end
 
-  // Walk step evaluation. A slot already on the path, in the frontier or among
-  // the key's own slots is neither free nor movable, so the path never loops.
-  always_comb begin
-    for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
-      walk_excluded[u] = u == 32'(ret_member_q) || query_index[u] == home_q[u] || path_hit[u] ||
-          (frontier_valid_q[u] && frontier_index_q[u] == query_index[u]);
-      walk_free[u] = !walk_excluded[u] && !ret_entry_q[u].side.valid && !ret_dbe_q[u] &&
-          !listed_hit[u] && !lock_hit[u];
-      walk_movable[u] = !walk_excluded[u] && ret_entry_q[u].side.valid &&
-          !ret_entry_q[u].side.wide && !ret_dbe_q[u] && !listed_hit[u] && !lock_hit[u];
-    end
-  end
-
+  ar_cuckoo_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walking       (walking),
+      .restart       (state_q == S_DECIDE || state_q == S_WALK_NEXT),
+      .ret_valid     (ret_valid_q),
+      .ret_member    (ret_member_q),
+      .ret_entry     (ret_entry_q),
+      .ret_dbe       (ret_dbe_q),
+      .query_index   (query_index),
+      .listed_hit    (listed_hit),
+      .lock_hit      (lock_hit),
+      .path_hit      (path_hit),
+      .home          (home_q),
+      .frontier_valid(frontier_valid_q),
+      .frontier_index(frontier_index_q),
+      .chosen        (chosen_q),
+      .eval_valid_q  (eval_valid_q),
+      .evaluated_q   (evaluated_q),
+      .end_found_q   (end_found_q),
+      .end_member_q  (end_member_q),
+      .end_table_q   (end_table_q),
+      .end_index_q   (end_index_q),
+      .next_valid_q  (next_valid_q),
+      .next_entry_q  (next_entry_q),
+      .next_index_q  (next_index_q)
+  );
 
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eval_valid_q <= 1'b0;
-    end else begin
-      eval_valid_q <= ret_valid_q && walking;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ret_valid_q) begin
-      eval_member_q  <= ret_member_q;
-      eval_entry_q   <= ret_entry_q;
-      eval_index_q   <= query_index;
-      eval_free_q    <= walk_free;
-      eval_movable_q <= walk_movable;
-    end
-  end
-
-  // Walk step results: the first free slot in return order, and the
-  // alternatives of the chosen member for the next step
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_found_q  <= 1'b0;
-      next_valid_q <= '0;
-      evaluated_q  <= '0;
-    end else if (state_q == S_DECIDE || state_q == S_WALK_NEXT) begin
-      end_found_q  <= 1'b0;
-      next_valid_q <= '0;
-      evaluated_q  <= '0;
-    end else if (eval_valid_q) begin
-      evaluated_q <= evaluated_q + 1'b1;
-      if (!end_found_q && eval_free_q != '0) end_found_q <= 1'b1;
-      if (eval_member_q == chosen_q) next_valid_q <= eval_movable_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (eval_valid_q && !end_found_q && eval_free_q != '0) begin
-      end_member_q <= eval_member_q;
-      for (int u = NUM_EM_TABLES - 1; u >= 0; u--) begin
-        if (eval_free_q[u]) begin
-          end_table_q <= EM_TABLE_W'(u);
-          end_index_q <= eval_index_q[u];
-        end
-      end
-    end
-    if (eval_valid_q && eval_member_q == chosen_q) begin
-      next_entry_q <= eval_entry_q;
-      next_index_q <= eval_index_q;
-    end
-  end
 
   // Next member to issue
   assign issue_pending = frontier_valid_q & ~issued_q;

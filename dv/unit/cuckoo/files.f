@@ -11,6 +11,7 @@ rtl/em/ar_cuckoo_pending.sv
 rtl/em/ar_cuckoo_locks.sv
 rtl/em/ar_cuckoo_stash.sv
 rtl/em/ar_cuckoo_plan.sv
+rtl/em/ar_cuckoo_walk.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/check/ar_cuckoo_insert_chk.sv
 dv/unit/cuckoo/ar_cuckoo_tb_pkg.sv
