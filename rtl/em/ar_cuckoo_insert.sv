@@ -751,56 +751,67 @@ module ar_cuckoo_insert
 
   // Key slots and walk state
   always_ff @(posedge clk) begin
-    case (state_q)
-      S_HASH: begin
-        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-          home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+    if (!rst_n) begin
+      frontier_valid_q <= '0;
+      issued_q <= '0;
+      issue_count_q <= '0;
+      depth_q <= '0;
+      chosen_q <= '0;
+      issue_member_q <= '0;
+      move_ptr_q <= '0;
+      reserved_valid_q <= 1'b0;
+    end else begin
+      case (state_q)
+        S_HASH: begin
+          for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+            home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+          end
         end
-      end
-      S_DECIDE: begin
-        frontier_valid_q <= movable_q;
-        frontier_entry_q <= raw_q;
-        frontier_index_q <= home_q;
-        issued_q <= '0;
-        issue_count_q <= '0;
-        depth_q <= '0;
-        chosen_q <= rotate_pick;
-        reserved_valid_q <= req_wide_q;
-        reserved_table_q <= first_free_table;
-      end
-      S_WALK_HASH: issue_member_q <= issue_next;
-      S_WALK_READ: begin
-        member_hash_q[issue_member_q] <= hash_slots;
-        if (op_free) begin
-          issued_q[issue_member_q] <= 1'b1;
-          order_q[issue_count_q[TABLE_IDX_W-1:0]] <= issue_member_q;
-          issue_count_q <= issue_count_q + 1'b1;
-        end
-      end
-      S_WALK_NEXT: begin
-        if (end_found_q) begin
-          move_ptr_q   <= depth_q;
-          dest_table_q <= end_table_q;
-          dest_index_q <= end_index_q;
-        end else begin
-          frontier_valid_q <= next_valid_q;
-          frontier_entry_q <= next_entry_q;
-          frontier_index_q <= next_index_q;
+        S_DECIDE: begin
+          frontier_valid_q <= movable_q;
+          frontier_entry_q <= raw_q;
+          frontier_index_q <= home_q;
           issued_q <= '0;
           issue_count_q <= '0;
-          depth_q <= depth_q + 1'b1;
-          chosen_q <= next_pick;
+          depth_q <= '0;
+          chosen_q <= rotate_pick;
+          reserved_valid_q <= req_wide_q;
+          reserved_table_q <= first_free_table;
         end
-      end
-      S_MOVE: begin
-        if (op_free) begin
-          dest_table_q <= path_table;
-          dest_index_q <= path_index;
-          if (move_ptr_q != '0) move_ptr_q <= move_ptr_q - 1'b1;
+        S_WALK_HASH: issue_member_q <= issue_next;
+        S_WALK_READ: begin
+          member_hash_q[issue_member_q] <= hash_slots;
+          if (op_free) begin
+            issued_q[issue_member_q] <= 1'b1;
+            order_q[issue_count_q[TABLE_IDX_W-1:0]] <= issue_member_q;
+            issue_count_q <= issue_count_q + 1'b1;
+          end
         end
-      end
-      default: ;
-    endcase
+        S_WALK_NEXT: begin
+          if (end_found_q) begin
+            move_ptr_q   <= depth_q;
+            dest_table_q <= end_table_q;
+            dest_index_q <= end_index_q;
+          end else begin
+            frontier_valid_q <= next_valid_q;
+            frontier_entry_q <= next_entry_q;
+            frontier_index_q <= next_index_q;
+            issued_q <= '0;
+            issue_count_q <= '0;
+            depth_q <= depth_q + 1'b1;
+            chosen_q <= next_pick;
+          end
+        end
+        S_MOVE: begin
+          if (op_free) begin
+            dest_table_q <= path_table;
+            dest_index_q <= path_index;
+            if (move_ptr_q != '0) move_ptr_q <= move_ptr_q - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
   end
 
 
