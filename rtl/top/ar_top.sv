@@ -86,6 +86,10 @@ module ar_top
 
   logic                 ports_open;
 
+  // Exact-match messages are performed by the insert engine, which waits for the quad reads
+  // that the table memory answers
+  localparam bit EM_UPDATES = 1'b1;
+
   assign init_done = &lane_init_done && &count_init_done;
   assign stat.init_done = init_done;
 
@@ -98,7 +102,8 @@ module ar_top
 
   // shared units
   ar_update_engine #(
-      .TABLE_SHIFT(TABLE_SHIFT)
+      .TABLE_SHIFT(TABLE_SHIFT),
+      .EM_ENABLE  (EM_UPDATES)
   ) u_update (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -109,6 +114,8 @@ module ar_top
       .upd_tlast (upd_tlast),
       .op        (op),
       .wave      (wave),
+      .emq       (emq[0]),
+      .stash     (stash),
       .stat      (stat)
   );
 
@@ -158,16 +165,10 @@ module ar_top
       .stash_op(stash_op)
   );
 
-  // Stash writes wait for the insert engine
-  assign stash.wr_en    = 1'b0;
-  assign stash.wr_index = '0;
-  assign stash.wr_entry = '0;
+  // Quad reads go to lane 0 only, and the failover log is not in this build yet
+  logic emq_unused;
+  assign emq_unused = emq[1].valid ^ (^emq[1].entry) ^ (^emq[1].dbe);
 
-  // Quad reads and the failover log are not in this build yet
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_emq_idle
-    logic emq_unused;
-    assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe);
-  end
   assign fo.valid    = 1'b0;
   assign fo.entry    = '0;
   assign fo.count    = '0;
