@@ -145,6 +145,7 @@ void Model::reset() {
   round_robin_.fill(0);
   default_answers_.fill(0);
   punts_.fill(0);
+  for (auto& hits : acl_hits_) hits.clear();
 }
 
 void Model::check_open(uint64_t epoch) const {
@@ -220,6 +221,16 @@ void Model::release_below(uint64_t epoch) {
   while (snapshots_.size() > 1 && snapshots_.begin()->first < epoch) {
     snapshots_.erase(snapshots_.begin());
   }
+}
+
+void Model::set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules) {
+  check_open(epoch);
+  pending_.acl_sets.at(set) = std::make_shared<const AclRuleList>(rules);
+}
+
+uint64_t Model::acl_hits(int lane, int rule) const {
+  auto found = acl_hits_[lane].find(rule);
+  return found == acl_hits_[lane].end() ? 0 : found->second;
 }
 
 std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
@@ -311,6 +322,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
     punt.reason = kRsEccError;
     return punt;
   }
+  if (answer.acl_hit) acl_hits_[lane][answer.acl_rule]++;
   if (answer.source == kSrcDefault) default_answers_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
   return answer;
@@ -364,26 +376,52 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     if (hooks_.lpm_miss && hooks_.lpm_miss(key, reads, state, epoch)) lpm_result = 0;
   }
 
-  // Merge, where only the LPM can decide in this release
-  bool lpm_listed = false;
+  // ACL, whose match is reported whichever source decides
+  int acl_rule = acl_lookup(state, key, profile, epoch);
+  const AclRule* acl = nullptr;
+  if (acl_rule >= 0) acl = &state.acl_sets[word0.get(457, 4)]->at(acl_rule);
+  auto with_acl = [acl, acl_rule](Answer answer) {
+    if (acl) {
+      answer.acl_hit = 1;
+      answer.acl_rule = acl_rule;
+      answer.acl_action = acl->action;
+    }
+    return answer;
+  };
+
+  // Merge: the first listed source that decides
   for (int i = 0; i < 3; i++) {
-    if (word0.get(461 + 2 * i, 2) == kSrcLpm) lpm_listed = true;
-  }
-  if (lpm_listed && result_kind(lpm_result) != kKindMiss) {
+    int source = static_cast<int>(word0.get(461 + 2 * i, 2));
     Answer answer;
-    answer.source = kSrcLpm;
-    uint32_t value = result_value(lpm_result);
-    switch (result_kind(lpm_result)) {
-      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads);
-      case kKindDrop:
-        answer.status = kStDrop;
-        answer.reason = kRsRouteDrop;
-        return answer;
-      default:
-        answer.status = kStCpu;
-        answer.reason = kRsReceive;
-        answer.queue = value & 0xF;
-        return answer;
+    answer.source = source;
+    if (source == kSrcLpm && result_kind(lpm_result) != kKindMiss) {
+      uint32_t value = result_value(lpm_result);
+      switch (result_kind(lpm_result)) {
+        case kKindPath: return with_acl(fib_walk(state, value, ecmp_hash, kSrcLpm, reads));
+        case kKindDrop:
+          answer.status = kStDrop;
+          answer.reason = kRsRouteDrop;
+          return with_acl(answer);
+        default:
+          answer.status = kStCpu;
+          answer.reason = kRsReceive;
+          answer.queue = value & 0xF;
+          return with_acl(answer);
+      }
+    }
+    if (source == kSrcAcl && acl && acl->action != kAclPermit) {
+      switch (acl->action) {
+        case kAclRedirect: return with_acl(fib_walk(state, acl->value, ecmp_hash, kSrcAcl, reads));
+        case kAclDeny:
+          answer.status = kStDrop;
+          answer.reason = kRsAclDeny;
+          return with_acl(answer);
+        default:
+          answer.status = kStCpu;
+          answer.reason = kRsAclCpu;
+          answer.queue = acl->value & 0xF;
+          return with_acl(answer);
+      }
     }
   }
 
@@ -410,7 +448,8 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
       break;
     case 2:
       switch (result_kind(action)) {
-        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads);
+        case kKindPath:
+          return with_acl(fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads));
         case kKindReceive:
           answer.status = kStCpu;
           answer.queue = result_value(action) & 0xF;
@@ -420,7 +459,18 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
       break;
     default: answer.status = kStDrop; break;
   }
-  return answer;
+  return with_acl(answer);
+}
+
+// Lowest-numbered matching rule of the profile's set, or -1
+int Model::acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const {
+  const Word& word0 = state.profile[profile * 4];
+  if (!word0.get(456, 1)) return -1;
+  int set = static_cast<int>(word0.get(457, 4));
+  AclKey acl_key = acl_key_of(key.header, word0, state.profile[profile * 4 + 2]);
+  int rule = state.acl_sets[set] ? acl_first_match(*state.acl_sets[set], acl_key) : -1;
+  if (acl_hook_ && acl_hook_(set, acl_key, rule, state, epoch)) return -1;
+  return rule;
 }
 
 }  // namespace ar

@@ -12,6 +12,7 @@
 #include <utility>
 #include <vector>
 
+#include "ar_model_acl.h"
 #include "ar_spec.h"
 #include "ar_word.h"
 
@@ -89,6 +90,7 @@ struct TableState {
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+  std::array<std::shared_ptr<const AclRuleList>, kRuleSets> acl_sets;
 };
 
 // Table words a key reads, apart from its VRF binding and both root words,
@@ -107,6 +109,10 @@ struct Hooks {
   std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
   std::function<bool(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
 };
+
+// Whether the ACL walk ends early, in a bank not carved to the ACL. It gets
+// the rule set, the ACL key and the first match the model found.
+using AclHook = std::function<bool(int, const AclKey&, int, const TableState&, uint64_t)>;
 
 class Model {
  public:
@@ -133,6 +139,12 @@ class Model {
   uint64_t punts(int lane) const { return punts_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
 
+  // ACL rule sets and per-lane hit counts of every rule
+  void set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules);
+  void set_acl_hook(AclHook hook) { acl_hook_ = std::move(hook); }
+  uint64_t acl_hits(int lane, int rule) const;
+  void clear_acl_hits(int lane, int rule) { acl_hits_[lane].erase(rule); }
+
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
   const TableState& newest() const { return *snapshots_.rbegin()->second; }
@@ -144,6 +156,7 @@ class Model {
                    bool& round_robin) const;
   Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
                   Reads& reads) const;
+  int acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const;
 
   Geometry geometry_;
   TableState pending_;
@@ -154,6 +167,8 @@ class Model {
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
   Hooks hooks_;
+  AclHook acl_hook_;
+  std::array<std::map<int, uint64_t>, kLanes> acl_hits_;
 };
 
 }  // namespace ar

@@ -26,6 +26,9 @@ enum TableId : int {
   kTabColumn1 = 5,
   kTabCarve = 13,
   kTabExact = 14,
+  kTabAclRoot = 16,
+  kTabAclRule = 17,
+  kTabAclCount = 18,
   kTabResultCfg = 19,
   kTabPath = 20,
   kTabGroup = 21,
@@ -146,6 +149,8 @@ struct Geometry {
       case kTabRoot4:
       case kTabRoot6: return 4096;
       case kTabCarve: return 8;
+      case kTabAclRoot: return 16;
+      case kTabAclRule: return scaled(8192, shift);
       case kTabResultCfg: return 1;
       case kTabPath: return scaled(65536, shift);
       case kTabGroup:
@@ -166,6 +171,8 @@ struct Geometry {
       case kTabVrfBind:
       case kTabPortBind: return 5;
       case kTabCarve: return 4;
+      case kTabAclRoot: return 512;
+      case kTabAclRule: return 371;
       case kTabResultCfg: return 29;
       case kTabPath: return 15;
       case kTabGroup: return 18;
