@@ -12,8 +12,8 @@ namespace ar {
 namespace {
 
 bool word_table(int table) {
-  return (table >= kTabVrfBind && table <= kTabCarve) ||
-         (table >= kTabResultCfg && table < kNumTables);
+  return (table >= kTabVrfBind && table <= kTabCarve) || table == kTabAclRoot ||
+         table == kTabAclRule || (table >= kTabResultCfg && table < kNumTables);
 }
 
 }  // namespace
