@@ -283,5 +283,6 @@ class Bench {
 
 // Test scenarios
 void run_test(Bench& bench, const std::string& name);
+bool run_acl_test(Bench& bench, const std::string& name);
 
 }  // namespace ar
