@@ -475,6 +475,9 @@ class Compiler {
       found = true;
     }
     if (!found) return false;
+
+    // A hash keeps the box, so it helps only when every child loses a rule
+    if (!best.compare) return best.worst < static_cast<int>(list.size());
     for (const auto& child : best.lists) {
       if (child.size() < list.size()) return true;
     }

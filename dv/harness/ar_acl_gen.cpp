@@ -119,6 +119,46 @@ AclRule random_acl_rule(std::mt19937_64& rng, const AclShape& shape) {
   return rule;
 }
 
+AclRule related_acl_rule(std::mt19937_64& rng, const AclShape& shape, const AclRule& base) {
+  AclRule rule = base;
+  auto prefix = [&rng](u128& value, int& len) {
+    int kept = std::min(len, 128);
+    if (chance(rng, 50)) {
+      len = below(rng, kept + 1);
+    } else {
+      len = kept + below(rng, 128 - kept + 1);
+      value = (value & acl_prefix_mask(kept)) | (random128(rng) & ~acl_prefix_mask(kept));
+    }
+  };
+  auto range = [&rng](int& low, int& high) {
+    if (low > high) return;
+    if (chance(rng, 50)) {
+      low = below(rng, low + 1);
+      high = high + below(rng, 0x10000 - high);
+    } else {
+      int first = low + below(rng, high - low + 1);
+      high = first + below(rng, high - first + 1);
+      low = first;
+    }
+  };
+  if (chance(rng, 50)) prefix(rule.a_value, rule.a_len);
+  if (chance(rng, 50)) prefix(rule.b_value, rule.b_len);
+  if (chance(rng, 40)) range(rule.c_low, rule.c_high);
+  if (chance(rng, 40)) range(rule.d_low, rule.d_high);
+  if (chance(rng, 30)) {
+    if (chance(rng, 50)) {
+      rule.e_mask = 0;
+    } else {
+      rule.e_value = (rule.e_value & rule.e_mask) | (below(rng, 256) & ~rule.e_mask);
+      rule.e_mask = 0xFF;
+    }
+  }
+  rule.valid = !chance(rng, 3);
+  rule.action = below(rng, 4);
+  rule.value = rule.action == kAclRedirect ? below(rng, shape.paths) : below(rng, 0x10000);
+  return rule;
+}
+
 AclKey acl_key_in(std::mt19937_64& rng, const AclRule& rule) {
   AclKey key{};
   put128(key, 0, prefix_value_in(rng, rule.a_value, rule.a_len));

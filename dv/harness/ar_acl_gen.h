@@ -20,6 +20,9 @@ struct AclShape {
 
 AclRule random_acl_rule(std::mt19937_64& rng, const AclShape& shape);
 
+// A rule that overlaps `base`: some fields wider, some narrower, a new action
+AclRule related_acl_rule(std::mt19937_64& rng, const AclShape& shape, const AclRule& base);
+
 // A key that the rule matches, often at an edge of one of its fields
 AclKey acl_key_in(std::mt19937_64& rng, const AclRule& rule);
 

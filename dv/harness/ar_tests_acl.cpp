@@ -139,9 +139,16 @@ class AclPlane {
 
   bool retiring() const { return !retired_.empty(); }
 
+  // A test whose keys rarely hit a rule checks little of the ACL
   void report() const {
     bench_.log("acl: " + std::to_string(failures_) + " of " + std::to_string(attempts_) +
                " rule-set programs did not compile and were drawn again");
+    bench_.log("acl: " + std::to_string(hits_) + " of " + std::to_string(lookups_) +
+               " ACL lookups hit a rule");
+    if (hits_ < 1000 || 4 * hits_ < lookups_) {
+      bench_.fail("acl: only " + std::to_string(hits_) + " of " + std::to_string(lookups_) +
+                  " ACL lookups hit a rule");
+    }
   }
 
  private:
@@ -154,6 +161,7 @@ class AclPlane {
   // map gives to the LPM is a miss. Otherwise the leaf must give the model's
   // first match, or the compiler is wrong.
   bool check_walk(int set, const AclKey& key, int rule, const TableState& state, uint64_t epoch) {
+    lookups_++;
     std::shared_ptr<const AclImage> image;
     auto history = images_.find(set);
     if (history != images_.end()) {
@@ -172,6 +180,7 @@ class AclPlane {
       carved_walks_++;
       return true;
     }
+    if (rule >= 0) hits_++;
     int best = -1;
     const auto& list = state.acl_sets[set];
     for (const auto& candidate : walk.candidates) {
@@ -197,6 +206,8 @@ class AclPlane {
   int attempts_ = 0;
   int failures_ = 0;
   uint64_t carved_walks_ = 0;
+  uint64_t lookups_ = 0;
+  uint64_t hits_ = 0;
   std::array<std::array<uint64_t, kBanks>, kColumns> visits_;
 };
 
@@ -215,13 +226,13 @@ struct AclProfile {
 std::array<Word, 3> acl_profile_words(Bench& bench, const AclProfile& spec) {
   std::array<Word, 3> words;
 
-  // Key bytes from distinct header bytes, now and then one past the header
+  // Key bytes from distinct header bytes, in some profiles one from past the header
   std::vector<int> bytes(kHeaderBytes);
   for (int i = 0; i < kHeaderBytes; i++) bytes[i] = i;
   std::shuffle(bytes.begin(), bytes.end(), bench.rng());
+  if (bench.chance(0.15)) bytes[bench.random(kAclKeyBytes)] = kHeaderBytes + bench.random(24);
   for (int j = 0; j < kAclKeyBytes; j++) {
-    int select = bench.chance(0.03) ? kHeaderBytes + static_cast<int>(bench.random(24)) : bytes[j];
-    words[0].set(222 + 6 * j, 6, select);
+    words[0].set(222 + 6 * j, 6, bytes[j]);
     words[0].set(6 * j, 6, bench.random(64));
   }
   words[0].set(444, 1, spec.lpm_en);
@@ -342,9 +353,18 @@ struct AclUniverse {
   uint64_t compile_redraws = 0;
 };
 
+// Some rules overlap one already drawn, so the order of the list matters
+AclRule new_rule(Bench& bench, const AclUniverse& universe, const AclRuleList& rules,
+                 double related) {
+  if (rules.empty() || !bench.chance(related)) return random_acl_rule(bench.rng(), universe.shape);
+  auto it = rules.begin();
+  std::advance(it, bench.random(rules.size()));
+  return related_acl_rule(bench.rng(), universe.shape, it->second);
+}
+
 // `count` rules on random free numbers of [first, first + span)
 AclRuleList draw_rules(Bench& bench, AclPlane& plane, const AclUniverse& universe, int first,
-                       int span, int count) {
+                       int span, int count, double related) {
   std::vector<int> numbers;
   for (int number = first; number < first + span; number++) {
     if (plane.number_free(number)) numbers.push_back(number);
@@ -352,7 +372,7 @@ AclRuleList draw_rules(Bench& bench, AclPlane& plane, const AclUniverse& univers
   std::shuffle(numbers.begin(), numbers.end(), bench.rng());
   AclRuleList rules;
   for (int i = 0; i < count && i < static_cast<int>(numbers.size()); i++) {
-    rules[numbers[i]] = random_acl_rule(bench.rng(), universe.shape);
+    rules[numbers[i]] = new_rule(bench, universe, rules, related);
   }
   // A catch-all at the end of the list, as most ACLs have
   if (!rules.empty() && bench.chance(0.4)) {
@@ -365,11 +385,13 @@ AclRuleList draw_rules(Bench& bench, AclPlane& plane, const AclUniverse& univers
   return rules;
 }
 
-// Draws until a list compiles
+// Draws until a list compiles. The compiler cannot fit a whole table of
+// rules that overlap one another this much, so a full set draws them apart.
 void load_set(Bench& bench, AclPlane& plane, const AclUniverse& universe, int set, int first,
               int span, int count) {
+  double related = count > 64 ? 0.0 : 0.25;
   for (int tries = 0; tries < 40; tries++) {
-    if (plane.change(set, draw_rules(bench, plane, universe, first, span, count))) return;
+    if (plane.change(set, draw_rules(bench, plane, universe, first, span, count, related))) return;
   }
   throw std::runtime_error("acl: no draw of set " + std::to_string(set) + " compiled in 40 tries");
 }
@@ -390,7 +412,7 @@ bool edit_set(Bench& bench, AclPlane& plane, const AclUniverse& universe, int se
     for (int i = 0; i < additions; i++) {
       int number = first + static_cast<int>(bench.random(span));
       if (plane.number_free(number) && !rules.count(number)) {
-        rules[number] = random_acl_rule(bench.rng(), universe.shape);
+        rules[number] = new_rule(bench, universe, rules, 0.25);
       }
     }
     int rewrites = static_cast<int>(bench.random(in_place + 1));
@@ -435,7 +457,7 @@ Bench::KeySource acl_source(Bench& bench, std::shared_ptr<AclPlane> plane,
       int select = static_cast<int>(word0.get(222 + 6 * j, 6));
       if (select < kHeaderBytes) key.header[select] = target[j];
     }
-    if (bench.chance(0.3)) bench.aim(key);
+    if (bench.chance(0.1)) bench.aim(key);
     return true;
   };
 }
