@@ -21,6 +21,24 @@ column words a key reads, and whether the walk runs into a carved bank.
 The harness also mirrors every word written through the update stream, which
 gives the expected data of indirect reads.
 
+The model keeps each ACL rule set as an ordered list of rules and answers by
+a sequential first match over it, counting every hit per lane and rule. The
+harness holds the ACL compiler. It cuts the key space on the field that
+separates the rules of a region best, by compare instructions on 32-bit
+windows or 128-bit prefix fields, by ranges of ports and protocol, or by a
+hash when many rules fix a field, and stops when a region has four rules or
+fewer up to the first one that covers it. All children of a block share one
+field, which the compiler picks for the block as a whole. Levels go to
+columns deepest first, in the banks the carve map gives to the ACL. For
+every key the harness walks the committed program as the specification
+decodes it and checks that the leaf holds the model's first match, so a
+compiler fault is not reported as a design fault. A rule set that does not
+compile within eight columns and the free banks is drawn again, and the test
+logs how often. With the rule shapes of the tests, a full table of 512
+rules in one set compiles in about half of the draws, 2K rules in one set at
+full size in one draw of three, and 8K in none, so ``make capacity`` does not
+load rules yet.
+
 Every top-level test checks, for every result, all fields against the model
 at the result's epoch, that epochs never decrease in a lane, that no result is
 lost, duplicated or reordered, that the latency follows the specification's
@@ -108,6 +126,25 @@ Top-level tests
    * - ``top_carve``
      - A bank without nodes given to the ACL, then a bank with nodes of one
        VRF, whose walks must miss until the bank is given back
+   * - ``top_acl``
+     - The whole rule table in set 0 (512 rules at ``TABLE_SHIFT`` 4), then
+       sets 1 to 15 of up to 32 rules each, with prefixes, ranges, exact and
+       masked protocol bytes, invalid rules and a catch-all, profiles that
+       clear some key bits or select bytes past the header, and 24 batches of
+       rule removals, additions and in-place rewrites, some with route changes
+   * - ``top_acl_batch``
+     - An ACL rule change and one or two route changes in every one of 20
+       batches, keys aimed at both, four sets of overlapping rules
+   * - ``top_acl_count``
+     - One rule hit in every cycle of a 256-key burst on both lanes, then two
+       rules hit one to five cycles apart among other keys and idle cycles.
+       Every counter of the set is read, read and cleared, and read again
+       through ``IND_CTRL``, then counts restart from zero
+   * - ``top_acl_carve``
+     - Profiles moved to other rule sets and one disabled in place, a
+       column-8 bank handed from the ACL to the LPM once the programs have
+       moved out, and another from the LPM to the ACL once the trees have
+       been rebuilt elsewhere, each under traffic and checked by walk counts
    * - ``capacity``
      - Full size: 128K random IPv4 prefixes in one VRF, then 0.0.0.0/0
        added in one commit and removed in another (second-review case S3),
