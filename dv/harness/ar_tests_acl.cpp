@@ -636,6 +636,7 @@ void test_acl_batch(Bench& bench) {
 // Indirect counter reads
 
 struct CounterRead {
+  uint32_t ctrl = 0;
   uint32_t status = 0;
   std::array<uint32_t, 4> data{};
 };
@@ -651,6 +652,7 @@ void counter_collect(Bench& bench, std::function<void(const CounterRead&)> done,
       return;
     }
     auto result = std::make_shared<CounterRead>();
+    result->ctrl = ctrl;
     bench.axi_read(kRegIndStatus, [result](uint32_t status) { result->status = status; });
     for (int i = 0; i < 4; i++) {
       bench.axi_read(kRegIndData + 4 * i, [result, i, done](uint32_t value) {
@@ -676,13 +678,13 @@ void expect_counter(Bench& bench, int lane, std::function<int()> pick, bool clea
         bench,
         [&bench, lane, rule, clear, expected](const CounterRead& seen) {
           uint64_t count = (static_cast<uint64_t>(seen.data[1] & 0xFFFF) << 32) | seen.data[0];
-          char text[240];
+          char text[280];
           snprintf(text, sizeof text,
-                   "lane %d rule %d counter%s: expected %llu, seen %llu (IND_STATUS %u, "
-                   "IND_DATA1..3 %08x %08x %08x)",
+                   "lane %d rule %d counter%s: expected %llu, seen %llu (IND_CTRL %08x, "
+                   "IND_STATUS %u, IND_DATA1..3 %08x %08x %08x)",
                    lane, rule, clear ? " read and clear" : "",
                    static_cast<unsigned long long>(expected), static_cast<unsigned long long>(count),
-                   seen.status, seen.data[1], seen.data[2], seen.data[3]);
+                   seen.ctrl, seen.status, seen.data[1], seen.data[2], seen.data[3]);
           if (count != expected || seen.status != 1 || (seen.data[1] >> 16) != 0 ||
               seen.data[2] != 0 || seen.data[3] != 0) {
             bench.fail(text);

@@ -314,6 +314,10 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
   bool round_robin = false;
   Answer answer = answer_of(state, key, epoch, lane, reads, round_robin);
 
+  // A punt for another table still counts the ACL hit. No test damages the
+  // ACL's own words, whose errors would stop the count.
+  if (answer.acl_hit) acl_hits_[lane][answer.acl_rule]++;
+
   // An uncorrectable read overrides everything and leaves the default unit alone
   if (hooks_.punt && hooks_.punt(lane, key, reads, state, epoch)) {
     punts_[lane]++;
@@ -322,7 +326,6 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
     punt.reason = kRsEccError;
     return punt;
   }
-  if (answer.acl_hit) acl_hits_[lane][answer.acl_rule]++;
   if (answer.source == kSrcDefault) default_answers_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
   return answer;
