@@ -139,7 +139,9 @@ Top-level tests
      - One rule hit in every cycle of a 256-key burst on both lanes, then two
        rules hit one to five cycles apart among other keys and idle cycles.
        Every counter of the set is read, read and cleared, and read again
-       through ``IND_CTRL``, then counts restart from zero
+       through ``IND_CTRL``, then counts restart from zero. Last, one counter
+       is read and cleared again and again under traffic, and the values
+       returned must add up to every hit
    * - ``top_acl_carve``
      - Profiles moved to other rule sets and one disabled in place, a
        column-8 bank handed from the ACL to the LPM once the programs have

@@ -676,7 +676,7 @@ void expect_counter(Bench& bench, int lane, std::function<int()> pick, bool clea
     bench.axi_write(kRegIndCtrl, request);
     counter_collect(
         bench,
-        [&bench, lane, rule, clear, expected](const CounterRead& seen) {
+        [&bench, lane, rule, clear, expected, request](const CounterRead& seen) {
           uint64_t count = (static_cast<uint64_t>(seen.data[1] & 0xFFFF) << 32) | seen.data[0];
           char text[280];
           snprintf(text, sizeof text,
@@ -685,8 +685,8 @@ void expect_counter(Bench& bench, int lane, std::function<int()> pick, bool clea
                    lane, rule, clear ? " read and clear" : "",
                    static_cast<unsigned long long>(expected), static_cast<unsigned long long>(count),
                    seen.ctrl, seen.status, seen.data[1], seen.data[2], seen.data[3]);
-          if (count != expected || seen.status != 1 || (seen.data[1] >> 16) != 0 ||
-              seen.data[2] != 0 || seen.data[3] != 0) {
+          if (count != expected || seen.ctrl != (request & 0x7FFFFFFF) || seen.status != 1 ||
+              (seen.data[1] >> 16) != 0 || seen.data[2] != 0 || seen.data[3] != 0) {
             bench.fail(text);
           } else if (expected > 0) {
             bench.log(text);
@@ -790,7 +790,7 @@ void test_acl_count(Bench& bench) {
 
   // The targets one to five cycles apart, with other keys and idle cycles between
   auto gaps = std::make_shared<std::array<int, kLanes>>();
-  auto spaced = [&bench, plane, targets, sent, gaps](int keys) {
+  auto start = [&bench, plane, targets, sent, gaps](int keys) {
     bench.then_do([&bench, plane, targets, sent, gaps, keys]() {
       sent->fill(0);
       gaps->fill(0);
@@ -814,6 +814,9 @@ void test_acl_count(Bench& bench) {
       });
       bench.set_keys(true);
     });
+  };
+  auto spaced = [&bench, start, sent](int keys) {
+    start(keys);
     bench.then([sent, keys]() { return (*sent)[0] >= keys && (*sent)[1] >= keys; });
     bench.wait_drained();
     bench.wait_cycles(50);
@@ -825,6 +828,56 @@ void test_acl_count(Bench& bench) {
   expect_span(bench, 64, span, true);
   expect_span(bench, 64, span, false);
   spaced(600);
+  expect_span(bench, 64, span, false);
+
+  // Reads and clears while the first target is hit: every hit must turn up
+  // in exactly one of the values returned, including a last one after the traffic
+  auto collected = std::make_shared<std::array<uint64_t, kLanes>>();
+  auto reads = std::make_shared<int>(0);
+  auto waiting = std::make_shared<bool>(false);
+  start(3000);
+  auto read_clear = [&bench, targets, collected, waiting](int lane) {
+    *waiting = true;
+    uint32_t request = (1u << 31) | (static_cast<uint32_t>(lane) << 30) |
+                       (static_cast<uint32_t>(kTabAclCount) << 25) | (1u << 24) |
+                       static_cast<uint32_t>((*targets)[0]);
+    bench.axi_write(kRegIndCtrl, request);
+    counter_collect(
+        bench,
+        [collected, waiting, lane](const CounterRead& seen) {
+          (*collected)[lane] += (static_cast<uint64_t>(seen.data[1] & 0xFFFF) << 32) | seen.data[0];
+          *waiting = false;
+        },
+        4000);
+  };
+  bench.then([sent, reads, waiting, read_clear]() {
+    if ((*sent)[0] >= 3000 && (*sent)[1] >= 3000) return true;
+    if (!*waiting) read_clear((*reads)++ % kLanes);
+    return false;
+  });
+  bench.then([waiting]() { return !*waiting; });
+  bench.wait_drained();
+  bench.wait_cycles(50);
+  for (int lane = 0; lane < kLanes; lane++) {
+    bench.then_do([read_clear, lane]() { read_clear(lane); });
+    bench.then([waiting]() { return !*waiting; });
+  }
+  bench.then_do([&bench, targets, collected, reads]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint64_t expected = bench.model().acl_hits(lane, (*targets)[0]);
+      bench.model().clear_acl_hits(lane, (*targets)[0]);
+      std::string text = "lane " + std::to_string(lane) + " rule " +
+                         std::to_string((*targets)[0]) + ": " + std::to_string(*reads) +
+                         " reads and clears under traffic returned " +
+                         std::to_string((*collected)[lane]) + " hits in all, expected " +
+                         std::to_string(expected);
+      if ((*collected)[lane] != expected) {
+        bench.fail(text);
+      } else {
+        bench.log(text);
+      }
+    }
+  });
   expect_span(bench, 64, span, false);
   acl_close(bench, plane);
 }
