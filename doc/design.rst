@@ -41,7 +41,10 @@ Units
      - Precedence merge and the default unit
    * - ``ar_fib_resolver``
      - per lane
-     - Path list, ECMP group, member row, protected pairs, adjacency
+     - Path list, ECMP group, both member rows, the chosen pair, adjacency
+   * - ``ar_frr_selector``
+     - per lane
+     - Candidate order, liveness reads, scores and the fast-reroute choice
    * - ``ar_table_mem``
      - per lane
      - Every lookup RAM and configuration register of the lane, SECDED,
@@ -52,7 +55,11 @@ Units
        completion records
    * - ``ar_live_map``
      - shared
-     - Liveness bitmap
+     - Liveness bitmap, its read ports for both lanes and the change
+       detection for the failover log
+   * - ``ar_fo_log``
+     - shared
+     - Failover log FIFO and overflow count
    * - ``ar_csr``
      - shared
      - AXI4-Lite registers, counters, interrupts and indirect reads
@@ -91,10 +98,14 @@ registers the next address. A search column therefore costs three cycles.
      - Reserved for the ACL rule read and check
    * - 34
      - Source results meet, result configuration
-   * - 35, 38, 41, 44
-     - Path list, ECMP group, member row, the four pair copies
-   * - 47
-     - Selection (liveness and both-down policy in the selector)
+   * - 35, 38, 41
+     - Path list, ECMP group, both member rows
+   * - 43
+     - Liveness bits of the eight candidates, scores
+   * - 44
+     - Fast-reroute choice, both-down policy
+   * - 45
+     - The chosen pair
    * - 48
      - Adjacency
    * - 51
@@ -108,6 +119,47 @@ the budget for later timing repairs without a change of the specification.
 We read both root tables at stage 0 because the family is only known once the
 profile has been read. That moves the root compare to stage 4 and saves three
 cycles against reading the family first.
+
+Fast reroute
+------------
+
+The member table is kept in two read copies, so the hashed row and the
+partner row of a key are read in the same cycle at stage 41. Their words come
+back corrected in cycle 43. In that cycle the selector puts the eight slots in
+candidate order, sends the 16 liveness indices to the map and computes the
+eight scores, and registers all of it. Cycle 44 decides: the alive flags, the
+hashed member, the highest score among the alive candidates (a three-level
+tree, earlier candidate on a tie) and the both-down policy. Only the chosen
+pair is read, at stage 45, and its primary or backup adjacency index is
+registered in cycle 47 for the adjacency read at stage 48.
+
+We keep the liveness indices in the member slot rather than in the pair for
+this reason. With the indices in the pair, liveness could only be
+known after every candidate's pair had been read, which needs eight pair
+copies. The price is the software rule that a slot and the pair it names
+agree on their links.
+
+The score is a highest-random-weight choice. A flow whose hashed member dies
+moves to the alive candidate with the highest score for that flow and pair,
+so the flows of one dead member spread over the others, and no other flow
+moves. The mix is a CRC, which is linear, followed by two 8-bit additions,
+which break the linearity. A pure CRC score gives a winner that depends on
+the highest differing bit of the candidates' scores, and a few candidates
+then take most of the flows.
+
+The liveness map sits in ``ar_live_map`` between the lanes as 4,096
+registers. An event is registered in the cycle it is accepted and written one
+cycle later, so a read in cycle ``t`` sees every event accepted up to
+``t - 2``. Each lane reads 16 bits combinationally in cycle 43, straight from
+the corrected member words. That path is the ECC correction, a 4:1 slot
+rotation and a 4,096:1 multiplexer, and it ends at the selector's registers.
+
+The failover log compares each registered event with the map bit in the
+cycle after acceptance. By then the map holds every earlier event, so two
+events to one bit in consecutive cycles are judged in order. Entries go into
+a 64-entry FIFO on a 1R1W RAM. A clear resets the FIFO's pointers, which is
+why an entry due in that cycle is lost. The map words are readable by the
+register block so software can rebuild its copy after an overflow.
 
 Commit wave
 -----------

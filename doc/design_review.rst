@@ -3,8 +3,9 @@ Design review
 
 Each row is a case that broke the architecture when worked through step by
 step, with the fix the design now carries and the test or run that covers it.
-Rows R1 to R10 come from the first review of the architecture, and rows S1 to
-S5 from the second. Where a unit is not built yet, the test named is the one
+Rows R1 to R10 come from the first review of the architecture, rows S1 to
+S5 from the second, and rows F1 to F8 from the review of the fast-reroute
+plan. Where a unit is not built yet, the test named is the one
 planned for it.
 
 .. list-table::
@@ -183,3 +184,74 @@ planned for it.
        clears the slot, and its partner half, in both lanes through the
        commit.
      - Not built yet (cuckoo insert). The rule is in the specification.
+   * - F1
+     - The partner row was the hashed row XOR half the row count. With one
+       row dead, all of its flows landed on one partner row and overloaded
+       its four members while the other rows stayed idle.
+     - high
+     - The partner distance is taken per flow from ``h[15:9]`` under the row
+       mask, and falls back to the top bit of the mask when that is zero, so
+       the flows of a dead row spread over every other row.
+     - ``fib_frr`` (a 16-row group with row 0 dead, every flow of row 0 on a
+       live member and more than one partner row used), ``fib`` against the
+       model.
+   * - F2
+     - In a group of one row the partner is the hashed row itself, and its
+       slots would count twice in the choice.
+     - medium
+     - A group of one row has four candidates, and the second member copy is
+       not read for it.
+     - ``fib`` (random groups of one to 128 rows against the model).
+   * - F3
+     - Taking the first alive candidate moves every flow of a dead member to
+       the next slot, and a member that comes back pulls flows away from
+       members that never failed.
+     - high
+     - The replacement is the alive candidate with the highest 8-bit score
+       of the flow hash and the pair index, so only flows of a dead member
+       move and they spread. No divide or multiply is used.
+     - ``fib_frr`` (one member killed and revived, no flow of another member
+       moves, and the moved flows reach at least two members).
+   * - F4
+     - An invalid slot was skipped when looking for the hashed member but its
+       liveness was undefined.
+     - medium
+     - An invalid slot is a dead candidate. The hashed member is the first
+       valid candidate, and the walk drops with reason bad member only when
+       no candidate is valid.
+     - ``fib`` (rows with random invalid slots against the model).
+   * - F5
+     - With the liveness indices in the pair, liveness is known only after
+       every candidate's pair is read, which needs eight pair copies.
+     - high
+     - The indices sit in the member slot and the pair is read once, for the
+       chosen member. Software that changes a pair's links rewrites every
+       slot that names the pair in the same commit, or uses a new pair.
+     - ``fib`` (slots of one pair naming different links, so the result
+       follows the slot).
+   * - F6
+     - The log compared an event with the map, which did not yet hold an
+       event accepted one cycle earlier, so a bit set and cleared in
+       consecutive cycles logged the wrong changes.
+     - medium
+     - Change detection runs one cycle after acceptance, when the map holds
+       every earlier event.
+     - ``fib_live`` (events to one bit in consecutive cycles, repeated
+       states, against the testbench's own bitmap).
+   * - F7
+     - After an overflow or a reset software could not know the state of the
+       map.
+     - medium
+     - The map is readable word by word through the log interface, and the
+       log documents which events a clear keeps.
+     - ``fib_live`` (overflow, then clear and a map read that matches the
+       testbench's bitmap).
+   * - F8
+     - The liveness window was not stated, so a link going down had no bound
+       on when traffic leaves it.
+     - high
+     - A key sees the map as it stood in one cycle between 42 and 58 cycles
+       after its acceptance, and the live map checker asserts that a key
+       accepted 8 or more cycles after an event reads its new state.
+     - ``fib_live`` (an event in every cycle while the lanes read) and the
+       checker in every top-level test.

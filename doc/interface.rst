@@ -346,28 +346,89 @@ count.
 FIB walk
 ~~~~~~~~
 
-A FIB walk starts from a 16-bit path-list index ``p`` and uses the key's ECMP
-hash ``h``:
+A FIB walk starts from a 16-bit path-list index ``p`` and uses the key's
+16-bit ECMP hash ``h``. It reads the path list, the ECMP group, two member
+rows, one protected pair and one adjacency, and picks a live member with fast
+reroute:
 
 #. Path-list entry ``p``. If it is not valid the result is drop with reason
    bad path.
 #. ECMP group ``group`` of the path-list entry. If it is not valid the result
    is drop with reason bad group.
-#. The member row is ``base_row | (h[6:0] & r)``, where bit ``i`` of ``r`` is
-   set when ``rows_log2`` is greater than ``i``. The first slot is
-   ``h[8:7]``, and the candidates are the slots ``(h[8:7] + k) mod 4`` for
-   ``k`` = 0 to 3, in that order.
-#. The first valid candidate slot is used. If no slot of the row is valid the
-   result is drop with reason bad member.
-#. The slot's protected pair gives the primary adjacency. In this release the
-   primary is always used, so ``res_backup`` is 0. The pairs of the other
-   valid candidate slots are read too, for the fast-reroute selector, but an
-   uncorrectable error in one of them does not change the result.
+#. The row mask ``m`` has bit ``i`` set when ``rows_log2`` is greater than
+   ``i`` (7 bits). The hashed row offset is ``o = h[6:0] & m``. The partner
+   distance is ``d = h[15:9] & m``, except that ``d`` is the highest set bit
+   of ``m`` when ``h[15:9] & m`` is zero and ``m`` is not. The partner row
+   offset is ``o ^ d``. The hashed row ``base_row | o`` and the partner row
+   ``base_row | (o ^ d)`` are read together. For a group of one row
+   (``m = 0``) only the hashed row is read.
+#. The candidates are, in this order, the slots ``(h[8:7] + k) mod 4`` of the
+   hashed row for ``k`` = 0 to 3, then the same slots of the partner row. A
+   group of one row has only the first four.
+#. A candidate is alive when its slot is valid and either its primary bit is
+   up or ``backup_valid`` is set and its backup bit is up, where a bit is the
+   liveness map bit that the slot names (see Liveness). An invalid slot is a
+   dead candidate.
+#. The hashed member is the first valid candidate. If no candidate is valid,
+   the result is drop with reason bad member.
+#. If the hashed member is alive it is chosen. Otherwise the alive candidate
+   with the highest score is chosen, the earlier one on a tie. If no
+   candidate is alive, the both-down policy decides (below).
+#. The chosen candidate's pair gives the adjacency: ``primary_adj`` when its
+   primary bit is up, ``backup_adj`` otherwise.
 #. The adjacency word is returned in ``res_adj_data``.
 
 A successful walk gives status forward, reason none, ``res_path = p``,
-``res_adj_index``, ``res_adj_data`` and ``res_member = {h[6:0] & r, slot}``.
-A failed walk sets ``res_path`` and leaves the adjacency and member fields 0.
+``res_adj_index``, ``res_adj_data``, ``res_member = {row offset, slot}`` of
+the chosen candidate (``o`` or ``o ^ d``), and ``res_backup`` set when the
+backup adjacency was used. A failed walk sets ``res_path`` and leaves the
+adjacency, member and backup fields 0.
+
+.. list-table:: Both-down policy (fast-reroute configuration, table 25)
+   :header-rows: 1
+
+   * - Policy
+     - Code
+     - Outcome when no candidate is alive
+   * - Drop
+     - 0
+     - Status drop, reason both down
+   * - Punt
+     - 1
+     - Status CPU, reason both down, queue 0
+   * - Keep
+     - 2
+     - The hashed member's ``primary_adj`` as if its primary were up, with
+       ``res_backup`` 0
+   * - (reserved)
+     - 3
+     - As drop
+
+The score of a candidate is an 8-bit mix of ``h`` and the candidate's
+``pair`` index. With ``c`` the CRC-16 (polynomial 0x1021, as the other hashes)
+of the 30-bit message ``{h[15:0], pair[13:0]}``, ``hi = c[15:8]``, ``lo =
+c[7:0]`` and ``rotl(x, n)`` an 8-bit left rotation:
+
+* ``t = (hi + lo) mod 256``
+* ``u = t ^ rotl(t, 3) ^ rotl(lo, 5)``
+* ``score = (u + rotl(hi, 1)) mod 256``
+
+For example, ``h = 0x1234`` and ``pair = 0x0056`` give ``c = 0x89C9``,
+``t = 0x52``, ``u = 0xF9`` and score 0x0C. Because the score depends only on
+the flow and the pair, a flow moves only when its own hashed member or its
+chosen replacement dies, and the flows of a dead member spread over the
+alive candidates.
+
+The reads made for a walk are the path-list entry, the group, both member
+rows (the hashed row from member copy 0 and the partner row from member copy
+1, only the first for a group of one row), the chosen candidate's pair (also
+under the keep policy) and the adjacency. An uncorrectable error in any of
+them makes the result an error punt. No pair or adjacency is read when the
+walk fails or the drop or punt policy applies.
+
+Each lane pulses its failover statistic once for every forward result whose
+walk used a backup adjacency or chose a candidate other than the hashed
+member.
 
 Results
 ~~~~~~~
@@ -590,17 +651,16 @@ banks of its per-bank rows, each scaled the same way.
    * - 22
      - Member rows
      - 16,384 (scaled)
-     - 60
+     - 160
      - 41
-     - Four slots, slot ``s`` in bits ``[15s+14 : 15s]``, each
-       ``{valid, pair[13:0]}``
+     - Four 40-bit slots, slot ``s`` in bits ``[40s+39 : 40s]`` (see
+       below). Kept in two read copies, both written by every write.
    * - 23
      - Protected pairs
      - 16,384 (scaled)
-     - 53
-     - 44
-     - ``{backup_adj[13:0], backup_bit[11:0], backup_valid,
-       primary_adj[13:0], primary_bit[11:0]}``
+     - 28
+     - 45
+     - ``{primary_adj[13:0], backup_adj[13:0]}``, primary in bits 27:14
    * - 24
      - Adjacency
      - 16,384 (scaled)
@@ -611,13 +671,29 @@ banks of its per-bank rows, each scaled the same way.
      - Fast-reroute configuration
      - 1
      - 2
-     - 47
+     - 44
      - Both-down policy (0 drop, 1 punt, 2 keep the hashed primary)
 
 The stage is the cycle after a key enters the lookup pipeline in which that
 table is read, and a commit's in-place write to the table lands in the same
 position of the pipeline. A word's ``beats_m1 + 1`` must not exceed
 ``ceil(bits / 64)``, and bits above the word width are ignored.
+
+.. list-table:: Member slot (40 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - ``backup_bit``, liveness bit of the backup adjacency
+   * - 12
+     - ``backup_valid``
+   * - 24:13
+     - ``primary_bit``, liveness bit of the primary adjacency
+   * - 38:25
+     - ``pair``, protected pair index
+   * - 39
+     - ``valid``
 
 Result configuration word (table 19), from bit 0: ``mode[1:0]``,
 ``queue_base[3:0]``, ``queue_log2[2:0]``, two spare bits, then the 18-bit
@@ -806,12 +882,96 @@ Liveness
 --------
 
 A liveness event sets bit ``live_index`` of the 4,096-bit liveness map to
-``live_state``. ``live_ready`` is high whenever the block has finished
-initialisation, so one event per cycle is accepted. The map is zero (every bit
-down) after reset and is not ordered by epoch. With the event accepted in cycle
-``e``, every key accepted in cycle ``e - 46`` or later sees the new state,
-every key accepted in cycle ``e - 63`` or earlier sees the old state, and a
-key in between may see either. In this release no result depends on the map.
+``live_state`` (1 is up). ``live_ready`` is high whenever the block has
+finished initialisation, so one event per cycle is accepted. The map is zero
+(every bit down) after reset and is not ordered by epoch. Both lanes read the
+same map.
+
+Each key reads the liveness bits of all its candidates at once. It sees the
+map as left by every event accepted up to one cycle ``c`` and by none after
+it, where ``a + 42 <= c <= a + 58`` for a key accepted in cycle ``a``. So,
+with the event accepted in cycle ``e``, every key accepted in cycle ``e - 42``
+or later sees the new state, every key accepted in cycle ``e - 59`` or earlier
+sees the old state, and a key in between may see either. In particular every
+key accepted 8 or more cycles after a link's bit clears uses its backup (or
+another member), however many prefixes depend on that link.
+
+The liveness bits belong to the member slot, not to the pair. Software that
+changes which link a pair's primary or backup uses must rewrite every slot
+that names the pair in the same commit, or use a new pair.
+
+Failover log
+~~~~~~~~~~~~
+
+The failover log tells the CPU which links changed state and when. An
+accepted event whose ``live_state`` differs from the bit's state, as left by
+every event accepted before it, adds an entry at the tail of a 64-entry FIFO.
+An event that does not change its bit adds nothing.
+
+.. list-table:: Failover log entry (45 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``index``
+     - Liveness bit
+   * - 12
+     - ``state``
+     - New state (1 is up)
+   * - 44:13
+     - ``stamp``
+     - Cycle in which the event was accepted
+
+The stamp is a 32-bit cycle count that is zero in the first cycle after the
+last clock edge at which ``rst_n`` is sampled low, and wraps. An entry for an
+event accepted in cycle ``e`` is added in cycle ``e + 1`` and is visible at
+the head from cycle ``e + 2``.
+
+.. list-table:: Log signals to the register block (``ar_fo_if``)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``valid``
+     - out
+     - The log holds an entry
+   * - ``entry``
+     - out
+     - The oldest entry, valid with ``valid``
+   * - ``count``
+     - out
+     - Entries held, 0 to 64
+   * - ``overflow``
+     - out
+     - Entries lost to a full log, saturating at 65,535
+   * - ``pop``
+     - in
+     - Remove the oldest entry (ignored while ``valid`` is low)
+   * - ``clear``
+     - in
+     - Empty the log and zero ``overflow``
+   * - ``live_word_index``
+     - in
+     - Selects map bits ``32w+31:32w``
+   * - ``live_word``
+     - out
+     - Those map bits, combinationally in the same cycle
+
+An entry that is due while the log holds 64 entries is lost and
+``overflow`` counts it, even when a pop happens in the same cycle. An entry
+due in the cycle of a clear is lost without being counted. A clear takes
+precedence over a pop. Reset empties the log and zeroes ``overflow`` and the
+stamp.
+
+The map word seen in cycle ``t`` holds every event accepted up to cycle
+``t - 2``. Every event accepted before a clear is in the map from the cycle
+after the clear, and every change accepted in or after the cycle of the clear
+is logged until the log fills. After an overflow or a reset, software
+therefore clears the log, reads the 128 map words, and then applies the log
+entries in order to keep its copy of the map.
 
 Reset and initialisation
 ------------------------
@@ -997,9 +1157,3 @@ the units are built.
   pending publish. A repair message clears one slot and its partner half in
   both lanes through the commit.
 * ACL: sixteen rule sets, 8K rules, first match by rule number.
-* Fast reroute: the candidates are the four slots of the hashed row and the
-  four slots of its partner row (the hashed row offset XOR half the group's
-  row count), eight in all. A member is alive when its primary is up or its
-  backup is valid and up. The first alive candidate is used, with its primary
-  when up and its backup otherwise. The both-down policy applies only when
-  all eight candidates are dead.
