@@ -31,12 +31,14 @@ rtl/mem/ar_table_mem.sv
 rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv
 rtl/lane/ar_live_map.sv
+rtl/lane/ar_fo_log.sv
 rtl/search/ar_byte_select.sv
 rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
 rtl/result/ar_result_builder.sv
+rtl/result/ar_frr_selector.sv
 rtl/result/ar_fib_resolver.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv

@@ -1,8 +1,6 @@
 `verilator_config
 // Constants of units not built yet, and constants the testbench reads
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ar_pkg.sv"
-// The fast-reroute selector that reads the liveness map is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ar_top.sv" -match "*'live_bits'*"
 // An interface instance is named after its payload (op.op, slot.slot)
 lint_off -rule VARHIDDEN -file "*rtl/if/*"
 // Exact-match and ACL fields of the key builder have no consumer until those units exist

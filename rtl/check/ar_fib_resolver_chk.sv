@@ -5,36 +5,36 @@ module ar_fib_resolver_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    dec_valid,
-    input logic                    dec_resolve,
-    input logic                    dec_dbe,
-    input logic [            15:0] dec_path,
-    input logic [MEMBER_IDX_W-1:0] dec_hash,
+    input logic              dec_valid,
+    input logic              dec_resolve,
+    input logic              dec_dbe,
+    input logic [      15:0] dec_path,
+    input logic [HASH_W-1:0] dec_hash,
 
-    input logic                     path_en,
-    input logic   [  PATH_LOG2-1:0] path_addr,
-    input path_t                    path_word,
-    input logic                     path_dbe,
-    input logic                     group_en,
-    input logic   [ GROUP_LOG2-1:0] group_addr,
-    input group_t                   group_word,
-    input logic                     group_dbe,
-    input logic                     member_en,
-    input logic   [MEMBER_LOG2-1:0] member_addr,
-    input logic   [   MEMBER_W-1:0] member_word,
-    input logic                     member_dbe,
+    input logic                    path_en,
+    input logic   [ PATH_LOG2-1:0] path_addr,
+    input path_t                   path_word,
+    input logic                    path_dbe,
+    input logic                    group_en,
+    input logic   [GROUP_LOG2-1:0] group_addr,
+    input group_t                  group_word,
+    input logic                    group_dbe,
 
-    input logic  [PAIR_COPIES-1:0]                pair_en,
-    input logic  [PAIR_COPIES-1:0][PAIR_LOG2-1:0] pair_addr,
-    input pair_t [PAIR_COPIES-1:0]                pair_word,
-    input logic  [PAIR_COPIES-1:0]                pair_dbe,
+    input logic [MEMBER_COPIES-1:0]                  member_en,
+    input logic [MEMBER_COPIES-1:0][MEMBER_LOG2-1:0] member_addr,
+    input logic [MEMBER_COPIES-1:0]                  member_dbe,
+
+    input logic  pair_en,
+    input pair_t pair_word,
+    input logic  pair_dbe,
 
     input logic                adj_en,
     input logic [ADJ_LOG2-1:0] adj_addr,
     input logic                adj_dbe,
 
     input logic    res_valid,
-    input result_t res
+    input result_t res,
+    input logic    failover
 );
 
   // verilator lint_off TICKCOUNT
@@ -49,24 +49,17 @@ module ar_fib_resolver_chk
   localparam int unsigned PAIR_DATA = ST_PAIR + RAM_RD_LAT;
   localparam int unsigned ADJ_DATA = ST_ADJ + RAM_RD_LAT;
 
-  typedef member_slot_t [MEMBER_SLOTS-1:0] member_row_t;
-
   int unsigned settled;
-  logic [MEMBER_IDX_W-1:0] hash_q[ST_PATH+1:MEMBER_DATA];
+  logic [HASH_W-1:0] hash_q[ST_PATH+1:GROUP_DATA];
   logic [ROW_OFFSET_W-1:0] row_mask;
-  logic [MEMBER_LOG2-1:0] member_addr_expected;
-  logic [SLOT_W-1:0] first_slot;
-  logic [PAIR_COPIES-1:0] candidate_valid;
-  logic [PAIR_COPIES-1:0][PAIR_LOG2-1:0] candidate_pair;
-  member_row_t member_row;
-  logic [$clog2(PAIR_COPIES)-1:0] pair_first;
-  logic pair_any;
-  logic chosen_dbe;
-  logic [ADJ_W-1:0] chosen_adj;
-  logic [ADJ_W-1:0] chosen_adj_q;
-  logic [ADJ_W-1:0] chosen_adj_qq;
-  logic [PAIR_COPIES-1:0] pair_en_q;
-  logic [PAIR_COPIES-1:0] pair_en_qq;
+  logic [ROW_OFFSET_W-1:0] hashed_offset;
+  logic [ROW_OFFSET_W-1:0] distance;
+  logic [MEMBER_LOG2-1:0] hashed_row;
+  logic [MEMBER_LOG2-1:0] partner_row;
+  logic [RAM_RD_LAT:1] partner_en_q;
+  logic [RAM_RD_LAT:1] pair_en_q;
+  logic member_failed;
+  logic pair_failed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) settled <= '0;
@@ -76,39 +69,34 @@ module ar_fib_resolver_chk
   // ECMP hash of the key at each stage
   always_ff @(posedge clk) begin
     hash_q[ST_PATH+1] <= dec_hash;
-    for (int stage = ST_PATH + 2; stage <= MEMBER_DATA; stage++) hash_q[stage] <= hash_q[stage-1];
+    for (int stage = ST_PATH + 2; stage <= GROUP_DATA; stage++) hash_q[stage] <= hash_q[stage-1];
   end
 
-  // Expected addresses from the words just read
+  // Expected member rows from the group word, the partner distance found by a
+  // search for the highest mask bit
   always_comb begin
     for (int bit_index = 0; bit_index < ROW_OFFSET_W; bit_index++) begin
       row_mask[bit_index] = group_word.rows_log2 > 3'(bit_index);
     end
-    member_addr_expected = group_word.base_row |
-        MEMBER_LOG2'(hash_q[GROUP_DATA][ROW_OFFSET_W-1:0] & row_mask);
-
-    member_row = member_row_t'(member_word);
-    first_slot = hash_q[MEMBER_DATA][MEMBER_IDX_W-1:ROW_OFFSET_W];
-    for (int candidate = 0; candidate < PAIR_COPIES; candidate++) begin
-      candidate_valid[candidate] = member_row[SLOT_W'(first_slot+SLOT_W'(candidate))].valid;
-      candidate_pair[candidate]  = member_row[SLOT_W'(first_slot+SLOT_W'(candidate))].pair;
+    hashed_offset = hash_q[GROUP_DATA][ROW_OFFSET_W-1:0] & row_mask;
+    distance = hash_q[GROUP_DATA][MEMBER_IDX_W+:ROW_OFFSET_W] & row_mask;
+    if (distance == '0) begin
+      for (int bit_index = 0; bit_index < ROW_OFFSET_W; bit_index++) begin
+        if (row_mask[bit_index]) distance = ROW_OFFSET_W'(1) << bit_index;
+      end
     end
-
-    pair_any   = |pair_en_qq;
-    pair_first = '0;
-    for (int copy = PAIR_COPIES - 1; copy >= 0; copy--) begin
-      if (pair_en_qq[copy]) pair_first = ($clog2(PAIR_COPIES))'(copy);
-    end
-    chosen_dbe = pair_any && pair_dbe[pair_first];
-    chosen_adj = pair_word[pair_first].primary_adj;
+    hashed_row  = group_word.base_row | MEMBER_LOG2'(hashed_offset);
+    partner_row = group_word.base_row | MEMBER_LOG2'(hashed_offset ^ distance);
   end
 
+  // Read flags line up with their data two cycles later
   always_ff @(posedge clk) begin
-    pair_en_q     <= pair_en;
-    pair_en_qq    <= pair_en_q;
-    chosen_adj_q  <= chosen_adj;
-    chosen_adj_qq <= chosen_adj_q;
+    partner_en_q <= {partner_en_q[RAM_RD_LAT-1:1], member_en[1]};
+    pair_en_q    <= {pair_en_q[RAM_RD_LAT-1:1], pair_en};
   end
+
+  assign member_failed = member_dbe[0] || (partner_en_q[RAM_RD_LAT] && member_dbe[1]);
+  assign pair_failed   = pair_en_q[RAM_RD_LAT] && pair_dbe;
 
   // Result timing
   a_result_stage :
@@ -139,46 +127,50 @@ module ar_fib_resolver_chk
   a_member_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     settled >= ST_MEMBER - ST_GROUP |->
-        member_en == ($past(
+        member_en[0] == ($past(
       group_en, ST_MEMBER - ST_GROUP
   ) && $past(
       group_word.valid && !group_dbe
+  )) && member_en[1] == (member_en[0] && $past(
+      row_mask != '0
   )));
 
   a_member_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) member_en |-> member_addr == $past(
-      member_addr_expected
+  assert property (@(posedge clk) disable iff (!rst_n) member_en[0] |-> member_addr[0] == $past(
+      hashed_row
+  ) && (!member_en[1] || member_addr[1] == $past(
+      partner_row
+  )));
+
+  // The partner row differs from the hashed row whenever it is read
+  a_partner_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    member_en[1] |-> member_addr[1] != member_addr[0] ||
+        $past(
+      group_word.base_row[ROW_OFFSET_W-1:0] != '0
   ));
 
   a_pair_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    settled >= ST_PAIR - ST_MEMBER |->
-        pair_en == ($past(
-      member_en, ST_PAIR - ST_MEMBER
-  ) && $past(
-      !member_dbe
-  ) ? $past(
-      candidate_valid
-  ) : '0));
-
-  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_addr
-    a_pair_addr :
-    assert property (@(posedge clk) disable iff (!rst_n) pair_en[copy] |-> pair_addr[copy] == $past(
-        candidate_pair[copy]
-    ));
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) pair_en |-> $past(
+      member_en[0], ST_PAIR - ST_MEMBER
+  ) && !$past(
+      member_failed, ST_PAIR - MEMBER_DATA
+  ));
 
   a_adj_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    settled >= ST_ADJ - ST_PAIR |->
-        adj_en == ($past(
+    settled >= ST_ADJ - ST_PAIR |-> adj_en == ($past(
       pair_en, ST_ADJ - ST_PAIR
-  ) != '0 && !$past(
-      chosen_dbe, ST_ADJ - PAIR_DATA
+  ) && !$past(
+      pair_dbe, ST_ADJ - PAIR_DATA
   )));
 
   a_adj_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) adj_en |-> adj_addr == chosen_adj_qq);
+  assert property (@(posedge clk) disable iff (!rst_n) adj_en |-> adj_addr == $past(
+      pair_word.primary_adj
+  ) || adj_addr == $past(
+      pair_word.backup_adj
+  ));
 
   // An error punt exactly when a read for the key was uncorrectable
   a_error_punt :
@@ -196,27 +188,38 @@ module ar_fib_resolver_chk
   ) && $past(
       group_dbe, ST_RESULT - GROUP_DATA
   )) || ($past(
-      member_en, ST_RESULT - ST_MEMBER
+      member_en[0], ST_RESULT - ST_MEMBER
   ) && $past(
-      member_dbe, ST_RESULT - MEMBER_DATA
+      member_failed, ST_RESULT - MEMBER_DATA
   )) || $past(
-      chosen_dbe, ST_RESULT - PAIR_DATA
+      pair_failed, ST_RESULT - PAIR_DATA
   ) || ($past(
       adj_en, ST_RESULT - ST_ADJ
   ) && $past(
       adj_dbe, ST_RESULT - ADJ_DATA
   ))));
 
+  // The adjacency of a forward result is the side its backup flag names
+  a_backup_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY && res_valid && res.status == STATUS_FORWARD |->
+        res.adj_index == (res.backup ? $past(
+      pair_word.backup_adj, ST_RESULT - PAIR_DATA
+  ) : $past(
+      pair_word.primary_adj, ST_RESULT - PAIR_DATA
+  )));
+
   // Fields that stay zero
   a_lane_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_valid |-> res.tag == '0 && res.epoch == '0 && !res.backup);
+    res_valid |-> res.tag == '0 && res.epoch == '0);
 
   a_error_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid && res.status == STATUS_ERROR |-> res.reason == RSN_ECC && res.source == SRC_NONE &&
         res.cpu_queue == '0 && res.path == '0 && res.adj_index == '0 && res.adj_data == '0 &&
-        !res.acl_hit && res.acl_rule == '0 && res.acl_action == ACL_PERMIT && res.member == '0);
+        !res.acl_hit && res.acl_rule == '0 && res.acl_action == ACL_PERMIT && res.member == '0 &&
+        !res.backup);
 
   a_ecc_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -229,7 +232,7 @@ module ar_fib_resolver_chk
   a_adjacency_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid && res.status != STATUS_FORWARD |-> res.adj_index == '0 && res.adj_data == '0 &&
-        res.member == '0);
+        res.member == '0 && !res.backup);
 
   a_queue_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,11 +247,24 @@ module ar_fib_resolver_chk
     res_valid && res.reason inside {RSN_BAD_PATH, RSN_BAD_GROUP, RSN_BAD_MEMBER} |->
         res.status == STATUS_DROP);
 
+  a_both_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.reason == RSN_BOTH_DOWN |->
+        (res.status == STATUS_DROP || res.status == STATUS_CPU) && res.cpu_queue == '0);
+
   a_path_only_walked :
   assert property (@(posedge clk) disable iff (!rst_n)
     settled >= RESULT_DELAY && res_valid && !$past(
       dec_resolve, RESULT_DELAY
   ) |-> res.path == '0);
+
+  // Failover pulses only with a forward result, and always with a backup
+  a_failover_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failover |-> res_valid && res.status == STATUS_FORWARD);
+
+  a_failover_backup :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && res.backup |-> failover);
 
   // verilator lint_on TICKCOUNT
 
@@ -261,7 +277,7 @@ bind ar_fib_resolver ar_fib_resolver_chk u_fib_resolver_chk (
     .dec_resolve(dec.dec.resolve),
     .dec_dbe(dec.dec.dbe),
     .dec_path(dec.dec.path),
-    .dec_hash(dec.dec.ecmp_hash[MEMBER_IDX_W-1:0]),
+    .dec_hash(dec.dec.ecmp_hash),
     .path_en(path_rd.en),
     .path_addr(path_rd.addr),
     .path_word(path_rd.data[PATH_W-1:0]),
@@ -270,22 +286,16 @@ bind ar_fib_resolver ar_fib_resolver_chk u_fib_resolver_chk (
     .group_addr(group_rd.addr),
     .group_word(group_rd.data[GROUP_W-1:0]),
     .group_dbe(group_rd.dbe),
-    .member_en(member_rd.en),
-    .member_addr(member_rd.addr),
-    .member_word(member_rd.data[MEMBER_W-1:0]),
-    .member_dbe(member_rd.dbe),
-    .pair_en({pair_rd[3].en, pair_rd[2].en, pair_rd[1].en, pair_rd[0].en}),
-    .pair_addr({pair_rd[3].addr, pair_rd[2].addr, pair_rd[1].addr, pair_rd[0].addr}),
-    .pair_word({
-      pair_rd[3].data[PAIR_W-1:0],
-      pair_rd[2].data[PAIR_W-1:0],
-      pair_rd[1].data[PAIR_W-1:0],
-      pair_rd[0].data[PAIR_W-1:0]
-    }),
-    .pair_dbe({pair_rd[3].dbe, pair_rd[2].dbe, pair_rd[1].dbe, pair_rd[0].dbe}),
+    .member_en({member_rd[1].en, member_rd[0].en}),
+    .member_addr({member_rd[1].addr, member_rd[0].addr}),
+    .member_dbe({member_rd[1].dbe, member_rd[0].dbe}),
+    .pair_en(pair_rd[0].en),
+    .pair_word(pair_rd[0].data[PAIR_W-1:0]),
+    .pair_dbe(pair_rd[0].dbe),
     .adj_en(adj_rd.en),
     .adj_addr(adj_rd.addr),
     .adj_dbe(adj_rd.dbe),
     .res_valid(res.valid),
-    .res(res.res)
+    .res(res.res),
+    .failover(failover)
 );

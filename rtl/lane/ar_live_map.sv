@@ -1,39 +1,59 @@
-// Liveness bitmap, one bit per link, written by liveness events
+// Liveness bitmap shared by both lanes, with the change detection that feeds
+// the failover log. An accepted event is registered and written to the map
+// one cycle later, so a read in cycle t sees every event accepted up to t - 2.
+// The event is compared with its map bit in that same cycle, when the map
+// already holds every earlier event, and a change is pushed into the log.
 module ar_live_map
   import ar_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                init_done,
-    input  logic                live_valid,
-    output logic                live_ready,
-    input  logic [  LIVE_W-1:0] live_index,
-    input  logic                live_state,
-    output logic [NUM_LIVE-1:0] live_bits
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    init_done,
+    input  logic                                                    live_valid,
+    output logic                                                    live_ready,
+    input  logic        [   LIVE_W-1:0]                             live_index,
+    input  logic                                                    live_state,
+    input  logic        [NUM_LANES-1:0][LIVE_READS-1:0][LIVE_W-1:0] read_index,
+    output logic        [NUM_LANES-1:0][LIVE_READS-1:0]             read_up,
+           ar_fo_if.log                                             fo
 );
 
-  logic ready_q;
-  logic event_valid;
-  logic [LIVE_W-1:0] event_index;
-  logic event_state;
+  localparam int unsigned WORD_W = 32;
+
+  logic                  ready_q;
+  logic                  accept;
+  logic                  event_valid;
+  logic [    LIVE_W-1:0] event_index;
+  logic                  event_state;
+  logic [FO_STAMP_W-1:0] event_stamp;
+  logic [FO_STAMP_W-1:0] cycle_count;
+  logic [  NUM_LIVE-1:0] live_bits;
+  logic                  changed;
+
+  assign accept = live_valid && ready_q;
 
   // Event register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      ready_q     <= 1'b0;
       event_valid <= 1'b0;
+      cycle_count <= '0;
     end else begin
-      ready_q <= init_done;
-      event_valid <= live_valid && ready_q;
+      ready_q     <= init_done;
+      event_valid <= accept;
+      cycle_count <= cycle_count + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (live_valid && ready_q) begin
+    if (accept) begin
       event_index <= live_index;
       event_state <= live_state;
+      event_stamp <= cycle_count;
     end
   end
+
+  assign live_ready = ready_q;
 
   // Map write
   always_ff @(posedge clk) begin
@@ -44,6 +64,32 @@ module ar_live_map
     end
   end
 
-  assign live_ready = ready_q;
+  // Lane reads
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int read = 0; read < LIVE_READS; read++) begin
+        read_up[lane][read] = live_bits[read_index[lane][read]];
+      end
+    end
+  end
+
+  // Failover log
+  assign changed = event_valid && live_bits[event_index] != event_state;
+
+  ar_fo_log u_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (changed),
+      .push_entry('{stamp: event_stamp, state: event_state, index: event_index}),
+      .pop       (fo.pop),
+      .clear     (fo.clear),
+      .valid     (fo.valid),
+      .entry     (fo.entry),
+      .count     (fo.count),
+      .overflow  (fo.overflow)
+  );
+
+  // Map word read by the register block
+  assign fo.live_word = live_bits[fo.live_word_index*WORD_W+:WORD_W];
 
 endmodule

@@ -42,9 +42,9 @@ package ar_pkg;
   localparam int unsigned ST_PATH = 35;
   localparam int unsigned ST_GROUP = 38;
   localparam int unsigned ST_MEMBER = 41;
-  localparam int unsigned ST_PAIR = 44;
-  localparam int unsigned ST_LIVE = 47;
-  localparam int unsigned ST_FRR_CFG = 47;
+  localparam int unsigned ST_LIVE = 43;
+  localparam int unsigned ST_FRR_CFG = 44;
+  localparam int unsigned ST_PAIR = 45;
   localparam int unsigned ST_ADJ = 48;
   localparam int unsigned ST_RESULT = 51;
   localparam int unsigned ST_LAST_READ = ST_ADJ;
@@ -73,7 +73,7 @@ package ar_pkg;
   localparam int unsigned MEMBER_LOG2 = 14;
   localparam int unsigned PAIR_LOG2 = 14;
   localparam int unsigned ADJ_LOG2 = 14;
-  localparam int unsigned PAIR_COPIES = 4;
+  localparam int unsigned PAIR_COPIES = 1;
   localparam int unsigned MEMBER_COPIES = 2;
   localparam int unsigned MIN_TABLE_LOG2 = 4;
 
@@ -277,21 +277,22 @@ package ar_pkg;
     logic [2:0]  rows_log2;
   } group_t;
 
+  localparam int unsigned LIVE_W = 12;
+  localparam int unsigned NUM_LIVE = 1 << LIVE_W;
+
+  // A member slot carries the liveness bits of its pair's two sides
   typedef struct packed {
-    logic        valid;
-    logic [13:0] pair;
+    logic              valid;
+    logic [13:0]       pair;
+    logic [LIVE_W-1:0] primary_bit;
+    logic              backup_valid;
+    logic [LIVE_W-1:0] backup_bit;
   } member_slot_t;
 
   typedef struct packed {
-    logic [13:0] backup_adj;
-    logic [11:0] backup_bit;
-    logic        backup_valid;
     logic [13:0] primary_adj;
-    logic [11:0] primary_bit;
+    logic [13:0] backup_adj;
   } pair_t;
-
-  localparam int unsigned LIVE_W = 12;
-  localparam int unsigned NUM_LIVE = 1 << LIVE_W;
 
   // Default unit and fast-reroute configuration words
   typedef enum logic [1:0] {
@@ -431,8 +432,23 @@ package ar_pkg;
 
   localparam int unsigned HIT_COUNT_W = 48;
 
+  // Fast-reroute selector: eight candidates in two rows, two liveness reads each
+  localparam int unsigned FRR_CANDIDATES = 2 * MEMBER_SLOTS;
+  localparam int unsigned LIVE_READS = 2 * FRR_CANDIDATES;
+  localparam int unsigned FRR_SCORE_W = 8;
+  localparam logic [HASH_W-1:0] POLY_FRR = 16'h1021;
+
+  typedef enum logic [1:0] {
+    FRR_FORWARD   = 2'd0,
+    FRR_NO_MEMBER = 2'd1,
+    FRR_DOWN_DROP = 2'd2,
+    FRR_DOWN_PUNT = 2'd3
+  } frr_outcome_e;
+
   // Failover log entry
   localparam int unsigned FO_STAMP_W = 32;
+  localparam int unsigned FO_DEPTH = 64;
+  localparam int unsigned FO_OVERFLOW_W = 16;
 
   typedef struct packed {
     logic [FO_STAMP_W-1:0] stamp;

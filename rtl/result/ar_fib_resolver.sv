@@ -1,9 +1,9 @@
 // Walks the FIB for every key whose decision names a path-list entry, and
 // formats the result of every key. The walk reads the path list, the ECMP
-// group, the member row, one pair copy per valid candidate slot and the
-// adjacency, three cycles per table, and stops reading once a check fails or a
-// read is uncorrectable. We use the primary adjacency of the first valid
-// candidate and keep stage 47 free for the fast-reroute choice.
+// group, the hashed and partner member rows from two copies at once, the
+// chosen pair and the adjacency, three cycles per table, and stops reading
+// once a check fails or a read is uncorrectable. The fast-reroute selector
+// sits between the member rows and the pair read.
 module ar_fib_resolver
   import ar_pkg::*;
 (
@@ -14,27 +14,36 @@ module ar_fib_resolver
     ar_cfg_if.use_cfg cfg,
     ar_rd_if.req      path_rd,
     ar_rd_if.req      group_rd,
-    ar_rd_if.req      member_rd,
-    ar_rd_if.req      pair_rd  [PAIR_COPIES],
+    ar_rd_if.req      member_rd[MEMBER_COPIES],
+    ar_rd_if.req      pair_rd  [  PAIR_COPIES],
     ar_rd_if.req      adj_rd,
-    ar_res_if.src     res
+
+    output logic [LIVE_READS-1:0][LIVE_W-1:0] live_index,
+    input  logic [LIVE_READS-1:0]             live_up,
+
+    ar_res_if.src res,
+    output logic failover
 );
 
   localparam int unsigned SLOT_W = $clog2(MEMBER_SLOTS);
   localparam int unsigned ROW_OFFSET_W = MEMBER_IDX_W - SLOT_W;
-  localparam int unsigned CANDIDATE_W = $clog2(PAIR_COPIES);
-  localparam int unsigned HASH_USED_W = MEMBER_IDX_W;
+  localparam int unsigned PARTNER_LSB = MEMBER_IDX_W;
 
   localparam int unsigned PATH_DATA = ST_PATH + RAM_RD_LAT;
   localparam int unsigned GROUP_DATA = ST_GROUP + RAM_RD_LAT;
   localparam int unsigned MEMBER_DATA = ST_MEMBER + RAM_RD_LAT;
+  localparam int unsigned SELECT = ST_FRR_CFG;
   localparam int unsigned PAIR_DATA = ST_PAIR + RAM_RD_LAT;
-  localparam int unsigned PAIR_PICK = PAIR_DATA + 1;
   localparam int unsigned ADJ_DATA = ST_ADJ + RAM_RD_LAT;
 
-  if (ST_GROUP != PATH_DATA + 1 || ST_MEMBER != GROUP_DATA + 1 || ST_PAIR != MEMBER_DATA + 1 ||
-      ST_ADJ != PAIR_PICK + 1 || ST_RESULT != ADJ_DATA + 1 || MEMBER_SLOTS != PAIR_COPIES) begin : g_stage_check
+  if (ST_GROUP != PATH_DATA + 1 || ST_MEMBER != GROUP_DATA + 1 || ST_LIVE != MEMBER_DATA ||
+      SELECT != ST_LIVE + 1 || ST_PAIR != SELECT + 1 || ST_ADJ != PAIR_DATA + 1 ||
+      ST_RESULT != ADJ_DATA + 1) begin : g_stage_check
     $error("FIB stage offsets do not match the resolver pipeline");
+  end
+
+  if (MEMBER_COPIES != 2 || PAIR_COPIES != 1) begin : g_copy_check
+    $error("the resolver reads two member copies and one pair copy");
   end
 
   typedef member_slot_t [MEMBER_SLOTS-1:0] member_row_t;
@@ -51,43 +60,48 @@ module ar_fib_resolver
     logic                    acl_hit;
     logic [RULE_W-1:0]       acl_rule;
     acl_action_e             acl_action;
-    logic [HASH_USED_W-1:0]  hash;
+    logic [HASH_W-1:0]       hash;
+    logic                    two_rows;
+    logic [ROW_OFFSET_W-1:0] hashed_offset;
+    logic [ROW_OFFSET_W-1:0] partner_offset;
     logic [MEMBER_IDX_W-1:0] member;
-    logic [CANDIDATE_W-1:0]  candidate;
+    logic [PAIR_LOG2-1:0]    pair;
+    logic                    backup;
+    logic                    failover;
     logic [ADJ_W-1:0]        adj_index;
   } walk_t;
 
-  walk_t                                         step            [  ST_PATH:ADJ_DATA];
-  walk_t                                         pipe_q          [ST_PATH+1:ADJ_DATA];
+  walk_t                                             step          [  ST_PATH:ADJ_DATA];
+  walk_t                                             pipe_q        [ST_PATH+1:ADJ_DATA];
 
-  path_t                                         path_word;
-  group_t                                        group_word;
-  member_row_t                                   member_row;
-  pair_t       [ PAIR_COPIES-1:0]                pair_word;
-  logic        [ PAIR_COPIES-1:0]                pair_dbe;
-  logic        [ PAIR_COPIES-1:0]                pair_sbe;
+  path_t                                             path_word;
+  group_t                                            group_word;
+  member_row_t                                       hashed_row;
+  member_row_t                                       partner_row;
+  pair_t                                             pair_word;
 
-  logic        [ROW_OFFSET_W-1:0]                row_mask;
-  logic        [ROW_OFFSET_W-1:0]                row_offset;
-  logic        [      SLOT_W-1:0]                first_slot;
-  logic        [ PAIR_COPIES-1:0][   SLOT_W-1:0] candidate_slot;
-  logic        [ PAIR_COPIES-1:0]                candidate_valid;
-  logic        [ CANDIDATE_W-1:0]                chosen;
+  logic         [ ROW_OFFSET_W-1:0]                  row_mask;
+  logic         [ ROW_OFFSET_W-1:0]                  hash_distance;
+  logic         [ ROW_OFFSET_W-1:0]                  top_bit;
+  logic         [ ROW_OFFSET_W-1:0]                  distance;
+  logic         [ ROW_OFFSET_W-1:0]                  hashed_offset;
 
-  logic        [  GROUP_LOG2-1:0]                group_addr_d;
-  logic        [  GROUP_LOG2-1:0]                group_addr_q;
-  logic        [ MEMBER_LOG2-1:0]                member_addr_d;
-  logic        [ MEMBER_LOG2-1:0]                member_addr_q;
-  logic        [ PAIR_COPIES-1:0][PAIR_LOG2-1:0] pair_addr_d;
-  logic        [ PAIR_COPIES-1:0][PAIR_LOG2-1:0] pair_addr_q;
-  logic        [ PAIR_COPIES-1:0]                pair_en_d;
-  logic        [ PAIR_COPIES-1:0]                pair_en_q;
-  logic        [ PAIR_COPIES-1:0][    ADJ_W-1:0] pair_adj_q;
-  logic        [ PAIR_COPIES-1:0]                pair_dbe_q;
+  logic         [   GROUP_LOG2-1:0]                  group_addr_d;
+  logic         [   GROUP_LOG2-1:0]                  group_addr_q;
+  logic         [MEMBER_COPIES-1:0][MEMBER_LOG2-1:0] member_addr_d;
+  logic         [MEMBER_COPIES-1:0][MEMBER_LOG2-1:0] member_addr_q;
+  logic                                              member_dbe;
 
-  walk_t                                         last;
-  logic                                          last_dbe;
-  result_t                                       result;
+  frr_outcome_e                                      frr_outcome;
+  logic         [    PAIR_LOG2-1:0]                  frr_pair;
+  logic                                              frr_backup;
+  logic                                              frr_partner;
+  logic         [       SLOT_W-1:0]                  frr_slot;
+  logic                                              frr_failover;
+
+  walk_t                                             last;
+  logic                                              last_dbe;
+  result_t                                           result;
 
   // Read ports
   assign path_rd.en = dec.dec.resolve;
@@ -98,40 +112,52 @@ module ar_fib_resolver
   assign group_rd.addr = group_addr_q;
   assign group_word = group_t'(group_rd.data[GROUP_W-1:0]);
 
-  assign member_rd.en = pipe_q[ST_MEMBER].walk;
-  assign member_rd.addr = member_addr_q;
-  assign member_row = member_row_t'(member_rd.data[MEMBER_W-1:0]);
+  assign member_rd[0].en = pipe_q[ST_MEMBER].walk;
+  assign member_rd[0].addr = member_addr_q[0];
+  assign member_rd[1].en = pipe_q[ST_MEMBER].walk && pipe_q[ST_MEMBER].two_rows;
+  assign member_rd[1].addr = member_addr_q[1];
+  assign hashed_row = member_row_t'(member_rd[0].data[MEMBER_W-1:0]);
+  assign partner_row = member_row_t'(member_rd[1].data[MEMBER_W-1:0]);
 
-  for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
-    assign pair_rd[copy].en = pair_en_q[copy];
-    assign pair_rd[copy].addr = pair_addr_q[copy];
-    assign pair_word[copy] = pair_t'(pair_rd[copy].data[PAIR_W-1:0]);
-    assign pair_dbe[copy] = pair_rd[copy].dbe;
-    assign pair_sbe[copy] = pair_rd[copy].sbe;
-  end
+  assign pair_rd[0].en = pipe_q[ST_PAIR].walk;
+  assign pair_rd[0].addr = pipe_q[ST_PAIR].pair;
+  assign pair_word = pair_t'(pair_rd[0].data[PAIR_W-1:0]);
 
-  assign adj_rd.en   = pipe_q[ST_ADJ].walk;
+  assign adj_rd.en = pipe_q[ST_ADJ].walk;
   assign adj_rd.addr = pipe_q[ST_ADJ].adj_index;
 
-  // Member row and candidate slots
+  // Hashed and partner rows
   always_comb begin
     for (int bit_index = 0; bit_index < ROW_OFFSET_W; bit_index++) begin
       row_mask[bit_index] = group_word.rows_log2 > 3'(bit_index);
     end
-    row_offset = pipe_q[GROUP_DATA].hash[ROW_OFFSET_W-1:0] & row_mask;
-    member_addr_d = group_word.base_row | MEMBER_LOG2'(row_offset);
+    top_bit = row_mask ^ (row_mask >> 1);
+    hashed_offset = pipe_q[GROUP_DATA].hash[ROW_OFFSET_W-1:0] & row_mask;
+    hash_distance = pipe_q[GROUP_DATA].hash[PARTNER_LSB+:ROW_OFFSET_W] & row_mask;
+    distance = (hash_distance == '0) ? top_bit : hash_distance;
+    member_addr_d[0] = group_word.base_row | MEMBER_LOG2'(hashed_offset);
+    member_addr_d[1] = group_word.base_row | MEMBER_LOG2'(hashed_offset ^ distance);
   end
 
-  always_comb begin
-    first_slot = pipe_q[MEMBER_DATA].hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
-    chosen = '0;
-    for (int candidate = PAIR_COPIES - 1; candidate >= 0; candidate--) begin
-      candidate_slot[candidate]  = first_slot + SLOT_W'(candidate);
-      candidate_valid[candidate] = member_row[candidate_slot[candidate]].valid;
-      pair_addr_d[candidate]     = member_row[candidate_slot[candidate]].pair;
-      if (candidate_valid[candidate]) chosen = CANDIDATE_W'(candidate);
-    end
-  end
+  assign member_dbe = member_rd[0].dbe || (pipe_q[MEMBER_DATA].two_rows && member_rd[1].dbe);
+
+  // Fast-reroute choice
+  ar_frr_selector u_selector (
+      .clk        (clk),
+      .hash       (pipe_q[MEMBER_DATA].hash),
+      .two_rows   (pipe_q[MEMBER_DATA].two_rows),
+      .hashed_row (hashed_row),
+      .partner_row(partner_row),
+      .live_index (live_index),
+      .live_up    (live_up),
+      .both_down  (cfg.both_down),
+      .outcome    (frr_outcome),
+      .pair       (frr_pair),
+      .backup     (frr_backup),
+      .partner    (frr_partner),
+      .slot       (frr_slot),
+      .failover   (frr_failover)
+  );
 
   // Walk steps
   always_comb begin
@@ -147,9 +173,14 @@ module ar_fib_resolver
         acl_hit: dec.dec.acl_hit,
         acl_rule: dec.dec.acl_rule,
         acl_action: dec.dec.acl_action,
-        hash: dec.dec.ecmp_hash[HASH_USED_W-1:0],
+        hash: dec.dec.ecmp_hash,
+        two_rows: 1'b0,
+        hashed_offset: '0,
+        partner_offset: '0,
         member: '0,
-        candidate: '0,
+        pair: '0,
+        backup: 1'b0,
+        failover: 1'b0,
         adj_index: '0
     };
     for (int stage = ST_PATH + 1; stage <= ADJ_DATA; stage++) step[stage] = pipe_q[stage];
@@ -169,7 +200,9 @@ module ar_fib_resolver
 
     // ECMP group
     if (pipe_q[GROUP_DATA].walk) begin
-      step[GROUP_DATA].member = {row_offset, SLOT_W'(0)};
+      step[GROUP_DATA].two_rows = row_mask != '0;
+      step[GROUP_DATA].hashed_offset = hashed_offset;
+      step[GROUP_DATA].partner_offset = hashed_offset ^ distance;
       if (group_rd.dbe) begin
         step[GROUP_DATA].dbe  = 1'b1;
         step[GROUP_DATA].walk = 1'b0;
@@ -180,31 +213,48 @@ module ar_fib_resolver
       end
     end
 
-    // Member row
-    pair_en_d = '0;
-    if (pipe_q[MEMBER_DATA].walk) begin
-      step[MEMBER_DATA].candidate = chosen;
-      step[MEMBER_DATA].member[SLOT_W-1:0] = candidate_slot[chosen];
-      if (member_rd.dbe) begin
-        step[MEMBER_DATA].dbe  = 1'b1;
-        step[MEMBER_DATA].walk = 1'b0;
-      end else if (candidate_valid == '0) begin
-        step[MEMBER_DATA].walk   = 1'b0;
-        step[MEMBER_DATA].status = STATUS_DROP;
-        step[MEMBER_DATA].reason = RSN_BAD_MEMBER;
-      end else begin
-        pair_en_d = candidate_valid;
-      end
+    // Member rows
+    if (pipe_q[MEMBER_DATA].walk && member_dbe) begin
+      step[MEMBER_DATA].dbe  = 1'b1;
+      step[MEMBER_DATA].walk = 1'b0;
     end
 
-    // Pair choice
-    // Only the chosen candidate's pair can punt the key. The other copies are
-    // read for the fast-reroute selector, and this walk never uses them.
-    if (pipe_q[PAIR_PICK].walk) begin
-      step[PAIR_PICK].adj_index = pair_adj_q[pipe_q[PAIR_PICK].candidate];
-      if (pair_dbe_q[pipe_q[PAIR_PICK].candidate]) begin
-        step[PAIR_PICK].dbe  = 1'b1;
-        step[PAIR_PICK].walk = 1'b0;
+    // Selection
+    if (pipe_q[SELECT].walk) begin
+      step[SELECT].pair = frr_pair;
+      step[SELECT].backup = frr_backup;
+      step[SELECT].failover = frr_failover;
+      step[SELECT].member = {
+        frr_partner ? pipe_q[SELECT].partner_offset : pipe_q[SELECT].hashed_offset, frr_slot
+      };
+      case (frr_outcome)
+        FRR_NO_MEMBER: begin
+          step[SELECT].walk   = 1'b0;
+          step[SELECT].status = STATUS_DROP;
+          step[SELECT].reason = RSN_BAD_MEMBER;
+        end
+        FRR_DOWN_DROP: begin
+          step[SELECT].walk   = 1'b0;
+          step[SELECT].status = STATUS_DROP;
+          step[SELECT].reason = RSN_BOTH_DOWN;
+        end
+        FRR_DOWN_PUNT: begin
+          step[SELECT].walk      = 1'b0;
+          step[SELECT].status    = STATUS_CPU;
+          step[SELECT].reason    = RSN_BOTH_DOWN;
+          step[SELECT].cpu_queue = '0;
+        end
+        default: ;
+      endcase
+    end
+
+    // Pair side
+    if (pipe_q[PAIR_DATA].walk) begin
+      step[PAIR_DATA].adj_index =
+          pipe_q[PAIR_DATA].backup ? pair_word.backup_adj : pair_word.primary_adj;
+      if (pair_rd[0].dbe) begin
+        step[PAIR_DATA].dbe  = 1'b1;
+        step[PAIR_DATA].walk = 1'b0;
       end
     end
   end
@@ -225,16 +275,6 @@ module ar_fib_resolver
   always_ff @(posedge clk) begin
     group_addr_q  <= group_addr_d;
     member_addr_q <= member_addr_d;
-    pair_addr_q   <= pair_addr_d;
-    for (int copy = 0; copy < PAIR_COPIES; copy++) begin
-      pair_adj_q[copy] <= pair_word[copy].primary_adj;
-    end
-    pair_dbe_q <= pair_dbe;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) pair_en_q <= '0;
-    else pair_en_q <= pair_en_d;
   end
 
   // Result
@@ -259,6 +299,7 @@ module ar_fib_resolver
         result.adj_index = last.adj_index;
         result.adj_data  = adj_rd.data[ADJ_DATA_W-1:0];
         result.member    = last.member;
+        result.backup    = last.backup;
       end
     end
   end
@@ -266,20 +307,22 @@ module ar_fib_resolver
   always_ff @(posedge clk) begin
     res.valid <= rst_n && last.valid;
     res.res   <= (rst_n && last.valid) ? result : '0;
+    failover  <= rst_n && last.valid && last.walk && !last_dbe && last.failover;
   end
 
-  // Pair fields for fast reroute, corrected-error flags
+  // Fields of later stages, corrected-error flags
   logic unused_fields;
   assign unused_fields = ^{
       last.hash,
-      last.candidate,
-      cfg.both_down,
-      dec.dec.ecmp_hash[HASH_W-1:HASH_USED_W],
+      last.two_rows,
+      last.hashed_offset,
+      last.partner_offset,
+      last.pair,
       path_rd.sbe,
       group_rd.sbe,
-      member_rd.sbe,
-      pair_sbe,
-      pair_word,
+      member_rd[0].sbe,
+      member_rd[1].sbe,
+      pair_rd[0].sbe,
       adj_rd.sbe
   };
 

@@ -72,7 +72,8 @@ module ar_top
 
   logic [NUM_LANES-1:0] lane_init_done;
   logic                 init_done;
-  logic [ NUM_LIVE-1:0] live_bits;
+  logic [NUM_LANES-1:0][LIVE_READS-1:0][LIVE_W-1:0] live_read_index;
+  logic [NUM_LANES-1:0][LIVE_READS-1:0]             live_read_up;
 
   ar_stat_if stat ();
   ar_op_if op[NUM_LANES] ();
@@ -146,10 +147,12 @@ module ar_top
       .live_ready(live_ready),
       .live_index(live_index),
       .live_state(live_state),
-      .live_bits (live_bits)
+      .read_index(live_read_index),
+      .read_up   (live_read_up),
+      .fo        (fo)
   );
 
-  // Exact-match stash, insert engine and failover log are not in this build yet
+  // Exact-match stash and insert engine are not in this build yet
   assign stash.wr_en    = 1'b0;
   assign stash.wr_index = '0;
   assign stash.wr_entry = '0;
@@ -162,14 +165,10 @@ module ar_top
     assign emq_unused = emq[lane].valid ^ (^emq[lane].entry) ^ (^emq[lane].dbe) ^ stash_op[lane].en
         ^ (^stash_op[lane].index) ^ stash_op[lane].valid;
   end
-  assign fo.valid    = 1'b0;
-  assign fo.entry    = '0;
-  assign fo.count    = '0;
-  assign fo.overflow = '0;
-  assign fo.pop      = 1'b0;
-  assign fo.clear    = 1'b0;
+  // The register block does not drive the failover log yet
+  assign fo.pop             = 1'b0;
+  assign fo.clear           = 1'b0;
   assign fo.live_word_index = '0;
-  assign fo.live_word       = '0;
 
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -312,16 +311,11 @@ module ar_top
     assign count.ret   = 1'b0;
     assign count.count = '0;
 
-    // Second member copy waits for the fast-reroute selector
-    assign member_rd[1].en   = 1'b0;
-    assign member_rd[1].addr = '0;
-
     assign stat.result_status[lane] = res_data.status;
     assign stat.result_reason[lane] = res_data.reason;
     assign stat.em_hit[lane]        = 1'b0;
     assign stat.stash_hit[lane]     = 1'b0;
     assign stat.acl_hit[lane]       = 1'b0;
-    assign stat.failover[lane]      = 1'b0;
 
     ar_result_builder #(
         .LANE(lane)
@@ -341,10 +335,13 @@ module ar_top
         .cfg      (cfg),
         .path_rd  (path_rd),
         .group_rd (group_rd),
-        .member_rd(member_rd[0]),
-        .pair_rd  (pair_rd),
-        .adj_rd   (adj_rd),
-        .res      (res)
+        .member_rd (member_rd),
+        .pair_rd   (pair_rd),
+        .adj_rd    (adj_rd),
+        .live_index(live_read_index[lane]),
+        .live_up   (live_read_up[lane]),
+        .res       (res),
+        .failover  (stat.failover[lane])
     );
   end
 

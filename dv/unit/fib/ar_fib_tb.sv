@@ -13,6 +13,18 @@ module ar_fib_tb;
     output int unsigned hash
   );
   import "DPI-C" function void fib_model_reset();
+  import "DPI-C" function void fib_live_set(
+    input int unsigned index,
+    input int unsigned state
+  );
+  import "DPI-C" function void fib_live_pick(
+    output int unsigned index,
+    output int unsigned state
+  );
+  import "DPI-C" function void fib_set_policy(input int unsigned both_down);
+  import "DPI-C" function void fib_tables_wide_group();
+  import "DPI-C" function int unsigned fib_live_get(input int unsigned index);
+  import "DPI-C" function int unsigned fib_partner_count();
   import "DPI-C" function void fib_expect(
     input int unsigned key_dbe,
     input int unsigned precedence,
@@ -43,6 +55,7 @@ module ar_fib_tb;
     output int unsigned out_acl_action,
     output int unsigned member,
     output int unsigned backup,
+    output int unsigned failover,
     output int unsigned error_origin
   );
 
@@ -50,14 +63,21 @@ module ar_fib_tb;
   localparam int unsigned MIN_EACH = 10;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned SOURCE_LINE = ST_SRC_RES - ST_KB_HASH;
-  localparam int unsigned RESULT_LAG = ST_RESULT - ST_SRC_RES;
+  // Expected results are computed when the key reads the liveness map
+  localparam int unsigned LIVE_LAG = ST_LIVE - ST_SRC_RES;
+  localparam int unsigned RESULT_LAG = ST_RESULT - ST_LIVE;
 
   // Walk outcomes, as the C++ side numbers them
   localparam int unsigned OUTCOME_FORWARD = 0;
-  localparam int unsigned OUTCOMES = 9;
+  localparam int unsigned OUTCOME_BOTH_DOWN = 9;
+  localparam int unsigned OUTCOMES = 10;
 
   // Error origins: decision side, then one per FIB table
   localparam int unsigned ORIGINS = 7;
+
+  // Wide group of the directed fast-reroute test
+  localparam int unsigned WIDE_MEMBERS = 64;
+  localparam int unsigned WIDE_FLOWS = 4096;
 
   typedef struct packed {
     logic              valid;
@@ -70,11 +90,18 @@ module ar_fib_tb;
     acl_res_t          acl;
   } stim_t;
 
+  typedef struct packed {
+    stim_t       key;
+    result_cfg_t result_cfg;
+  } pending_t;
+
   typedef struct {
     int unsigned due;
     result_t     result;
+    logic        failover;
     int unsigned origin;
     logic        round_answer;
+    logic [HASH_W-1:0] hash;
   } expect_t;
 
   logic clk;
@@ -96,7 +123,7 @@ module ar_fib_tb;
   ar_rd_if #(
       .ADDR_BITS(MEMBER_LOG2),
       .DATA_BITS(MEMBER_W)
-  ) member_rd ();
+  ) member_rd[MEMBER_COPIES] ();
   ar_rd_if #(
       .ADDR_BITS(PAIR_LOG2),
       .DATA_BITS(PAIR_W)
@@ -108,7 +135,20 @@ module ar_fib_tb;
 
   stim_t       line_q        [ SOURCE_LINE];
   stim_t       at_merge;
+  pending_t    live_line     [    LIVE_LAG];
   expect_t     expected_q    [           $];
+
+  logic [NUM_LIVE-1:0] tb_live;
+  logic [LIVE_READS-1:0][LIVE_W-1:0] live_index;
+  logic [LIVE_READS-1:0] live_up;
+  logic failover;
+  int unsigned live_rate;
+  int unsigned live_events;
+  int unsigned backup_count;
+  int unsigned failover_count;
+  int unsigned down_count[4];
+  logic record_flows;
+  int unsigned flow_adjacency[int unsigned];
 
   int unsigned cycle;
   int unsigned checked;
@@ -134,17 +174,25 @@ module ar_fib_tb;
   );
 
   ar_fib_resolver u_fib (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .dec      (dec),
-      .cfg      (cfg),
-      .path_rd  (path_rd),
-      .group_rd (group_rd),
-      .member_rd(member_rd),
-      .pair_rd  (pair_rd),
-      .adj_rd   (adj_rd),
-      .res      (res)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dec       (dec),
+      .cfg       (cfg),
+      .path_rd   (path_rd),
+      .group_rd  (group_rd),
+      .member_rd (member_rd),
+      .pair_rd   (pair_rd),
+      .adj_rd    (adj_rd),
+      .live_index(live_index),
+      .live_up   (live_up),
+      .res       (res),
+      .failover  (failover)
   );
+
+  // Liveness map stand-in, read in the same cycle
+  for (genvar read = 0; read < LIVE_READS; read++) begin : g_live
+    assign live_up[read] = tb_live[live_index[read]];
+  end
 
   // Table stand-ins
   ar_fib_tb_port #(
@@ -171,7 +219,16 @@ module ar_fib_tb;
       .NOISE_SEED(64'h3)
   ) u_member (
       .clk (clk),
-      .port(member_rd)
+      .port(member_rd[0])
+  );
+
+  ar_fib_tb_port #(
+      .TABLE(5),
+      .DATA_BITS(MEMBER_W),
+      .NOISE_SEED(64'h6)
+  ) u_member_partner (
+      .clk (clk),
+      .port(member_rd[1])
   );
 
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair
@@ -248,7 +305,7 @@ module ar_fib_tb;
     int unsigned path;
     int unsigned hash;
     key = quiet_key();
-    pick_walk(percent(60) ? OUTCOME_FORWARD : 1 + draw(OUTCOMES - 1), path, hash);
+    pick_walk(percent(55) ? OUTCOME_FORWARD : 1 + draw(OUTCOMES - 1), path, hash);
     key.ecmp_hash = HASH_W'(hash);
     if (percent(65)) key.lpm.res = deciding_leaf(path);
     if (key.em.hit && percent(80)) key.em.res = deciding_leaf(path);
@@ -289,7 +346,7 @@ module ar_fib_tb;
   endfunction
 
   // Expected results
-  function automatic void expect_key(stim_t key);
+  function automatic void expect_key(stim_t key, result_cfg_t result_cfg);
     int unsigned status;
     int unsigned reason;
     int unsigned source;
@@ -302,6 +359,7 @@ module ar_fib_tb;
     int unsigned acl_action;
     int unsigned member;
     int unsigned backup;
+    int unsigned moved;
     int unsigned origin;
     expect_t entry;
 
@@ -309,8 +367,8 @@ module ar_fib_tb;
                32'(key.lpm.res.kind), 32'(key.lpm.res.value), 32'(key.lpm.dbe), 32'(key.em.hit),
                32'(key.em.res.kind), 32'(key.em.res.value), 32'(key.em.dbe), 32'(key.acl.hit),
                32'(key.acl.rule), 32'(key.acl.action), 32'(key.acl.value), 32'(key.acl.dbe),
-               32'(cfg.result_cfg), status, reason, source, queue, path, adjacency_index,
-               adjacency_word, acl_hit, acl_rule, acl_action, member, backup, origin);
+               32'(result_cfg), status, reason, source, queue, path, adjacency_index,
+               adjacency_word, acl_hit, acl_rule, acl_action, member, backup, moved, origin);
 
     entry.due = cycle + RESULT_LAG;
     entry.result = '0;
@@ -326,8 +384,10 @@ module ar_fib_tb;
     entry.result.acl_action = acl_action_e'(acl_action);
     entry.result.member = MEMBER_IDX_W'(member);
     entry.result.backup = backup[0];
+    entry.failover = moved[0];
+    entry.hash = key.ecmp_hash;
     entry.origin = origin;
-    entry.round_answer = cfg.result_cfg.mode == DEF_ROUND && entry.result.status == STATUS_CPU &&
+    entry.round_answer = result_cfg.mode == DEF_ROUND && entry.result.status == STATUS_CPU &&
         entry.result.source == SRC_NONE && entry.result.reason == RSN_DEFAULT;
     expected_q.push_back(entry);
   endfunction
@@ -378,6 +438,12 @@ module ar_fib_tb;
            "cycle %0d: got %s, expected %s", cycle, describe(res.res), describe(entry.result)));
       return;
     end
+    if (failover !== entry.failover) begin
+      fail($sformatf("cycle %0d: failover %b, expected %b", cycle, failover, entry.failover));
+    end
+    if (record_flows && res.res.status == STATUS_FORWARD) begin
+      flow_adjacency[int'(entry.hash)] = int'(res.res.adj_index);
+    end
 
     // Round-robin order, counted by hand as well as by the model
     if (entry.round_answer) begin
@@ -398,15 +464,46 @@ module ar_fib_tb;
     origin_count[entry.origin]++;
     if (res.res.status != STATUS_ERROR) source_count[res.res.source]++;
     if (res.res.status == STATUS_FORWARD) slot_count[res.res.member[1:0]]++;
+    if (res.res.status == STATUS_FORWARD && res.res.backup) backup_count++;
+    if (failover) failover_count++;
+    if (res.res.reason == RSN_BOTH_DOWN) down_count[cfg.both_down]++;
   endfunction
+
+  // A liveness change lands in the design's map and the model's in the same edge
+  function automatic void set_live(int unsigned index, logic state);
+    tb_live[index] <= state;
+    fib_live_set(index, 32'(state));
+    live_events++;
+  endfunction
+
+  function automatic void live_event();
+    int unsigned index;
+    int unsigned state;
+    fib_live_pick(index, state);
+    set_live(index, state[0]);
+  endfunction
+
+  function automatic void load_live();
+    for (int unsigned index = 0; index < NUM_LIVE; index++) tb_live[index] = fib_live_get(index) != 0;
+  endfunction
+
+  task automatic set_policy(both_down_e policy);
+    cfg.both_down <= policy;
+    fib_set_policy(32'(policy));
+  endtask
 
   // One clock edge: check, record, then drive the next cycle
   task automatic tick(stim_t key);
     @(posedge clk);
     if (rst_n) begin
       check_result();
-      if (at_merge.valid) expect_key(at_merge);
+      if (live_line[LIVE_LAG-1].key.valid) begin
+        expect_key(live_line[LIVE_LAG-1].key, live_line[LIVE_LAG-1].result_cfg);
+      end
     end
+    live_line[0] <= '{key: at_merge, result_cfg: cfg.result_cfg};
+    for (int stage = 1; stage < LIVE_LAG; stage++) live_line[stage] <= live_line[stage-1];
+    if (percent(live_rate)) live_event();
 
     kb.hash   <= hash_word(key);
     line_q[0] <= key;
@@ -439,6 +536,7 @@ module ar_fib_tb;
   task automatic pulse_reset(int unsigned cycles);
     rst_n <= 1'b0;
     for (int stage = 0; stage < SOURCE_LINE; stage++) line_q[stage].valid <= 1'b0;
+    for (int stage = 0; stage < LIVE_LAG; stage++) live_line[stage].key.valid <= 1'b0;
     at_merge.valid <= 1'b0;
     expected_q.delete();
     fib_model_reset();
@@ -584,6 +682,101 @@ module ar_fib_tb;
     end
   endtask
 
+  // Random traffic under each both-down policy, the map changing meanwhile
+  task automatic policy_phases(int unsigned keys);
+    for (int policy = 0; policy < 4; policy++) begin
+      set_policy(both_down_e'(policy));
+      random_traffic(keys);
+      drain();
+    end
+  endtask
+
+  // Every flow of the wide group once, recording the adjacency it gets
+  task automatic flows_pass();
+    stim_t key;
+    flow_adjacency.delete();
+    record_flows = 1'b1;
+    for (int unsigned flow = 0; flow < WIDE_FLOWS; flow++) begin
+      key = quiet_key();
+      key.precedence = {SRC_NONE, SRC_NONE, SRC_LPM};
+      key.lpm.res = '{kind: LEAF_PATH, value: 16'(0)};
+      key.ecmp_hash = HASH_W'(flow);
+      tick(key);
+    end
+    drain();
+    record_flows = 1'b0;
+    if (flow_adjacency.num() != WIDE_FLOWS) begin
+      fail($sformatf("%0d of %0d flows forwarded", flow_adjacency.num(), WIDE_FLOWS));
+    end
+  endtask
+
+  // Flows on members that stay alive keep them. The others move to alive
+  // members, and we count the members and rows they reach.
+  task automatic check_moves(int unsigned home[int unsigned], logic [WIDE_MEMBERS-1:0] dead,
+                             int unsigned min_members, int unsigned min_rows);
+    int unsigned members[int unsigned];
+    int unsigned rows[int unsigned];
+    int unsigned moved;
+    moved = 0;
+    foreach (home[flow]) begin
+      if (!flow_adjacency.exists(flow)) continue;
+      if (!dead[home[flow]]) begin
+        if (flow_adjacency[flow] != home[flow]) begin
+          fail($sformatf("flow %h moved from live member %0d to %0d", flow, home[flow],
+                         flow_adjacency[flow]));
+        end
+      end else begin
+        moved++;
+        if (flow_adjacency[flow] >= WIDE_MEMBERS || dead[flow_adjacency[flow]]) begin
+          fail($sformatf("flow %h moved to dead member %0d", flow, flow_adjacency[flow]));
+        end
+        members[flow_adjacency[flow]] = 1;
+        rows[flow_adjacency[flow]/MEMBER_SLOTS] = 1;
+      end
+    end
+    $display("%0d flows moved to %0d members in %0d rows", moved, members.num(), rows.num());
+    if (moved == 0 || members.num() < min_members || rows.num() < min_rows) begin
+      fail($sformatf("moved flows reach %0d members and %0d rows, expected at least %0d and %0d",
+                     members.num(), rows.num(), min_members, min_rows));
+    end
+  endtask
+
+  // Directed: a 64-member group, its row 0 dead, revived, then one member dead
+  task automatic frr_moves();
+    int unsigned home[int unsigned];
+    logic [WIDE_MEMBERS-1:0] dead;
+    live_rate = 0;
+    fib_tables_wide_group();
+    load_live();
+    set_policy(BOTH_DROP);
+    pulse_reset(2);
+    flows_pass();
+    home = flow_adjacency;
+
+    dead = '0;
+    for (int unsigned member = 0; member < MEMBER_SLOTS; member++) begin
+      set_live(member, 1'b0);
+      dead[member] = 1'b1;
+    end
+    flows_pass();
+    check_moves(home, dead, 8, 4);
+
+    for (int unsigned member = 0; member < MEMBER_SLOTS; member++) set_live(member, 1'b1);
+    flows_pass();
+    foreach (home[flow]) begin
+      if (flow_adjacency[flow] != home[flow]) begin
+        fail($sformatf("flow %h on member %0d after the revival, %0d before", flow,
+                       flow_adjacency[flow], home[flow]));
+      end
+    end
+
+    dead = '0;
+    dead[37] = 1'b1;
+    set_live(37, 1'b0);
+    flows_pass();
+    check_moves(home, dead, 2, 1);
+  endtask
+
   function automatic void coverage_report();
     $display("results by status: forward %0d, drop %0d, cpu %0d, error %0d",
              outcome_count[STATUS_FORWARD].sum(), outcome_count[STATUS_DROP].sum(),
@@ -596,10 +789,13 @@ module ar_fib_tb;
              origin_count[6]);
     $display("sources: default %0d, lpm %0d, exact %0d, acl %0d; round-robin answers %0d",
              source_count[0], source_count[1], source_count[2], source_count[3], round_answers);
+    $display("fast reroute: backup %0d, failover %0d, partner row %0d, both down %0d/%0d/%0d/%0d, %0d liveness events",
+             backup_count, failover_count, fib_partner_count(), down_count[0], down_count[1],
+             down_count[2], down_count[3], live_events);
   endfunction
 
   function automatic void coverage_check();
-    int need[12][2] = '{
+    int need[14][2] = '{
         '{int'(STATUS_FORWARD), int'(RSN_NONE)},
         '{int'(STATUS_DROP), int'(RSN_DEFAULT)},
         '{int'(STATUS_DROP), int'(RSN_ROUTE_DROP)},
@@ -611,9 +807,11 @@ module ar_fib_tb;
         '{int'(STATUS_CPU), int'(RSN_DEFAULT)},
         '{int'(STATUS_CPU), int'(RSN_RECEIVE)},
         '{int'(STATUS_CPU), int'(RSN_ACL_CPU)},
-        '{int'(STATUS_ERROR), int'(RSN_ECC)}
+        '{int'(STATUS_ERROR), int'(RSN_ECC)},
+        '{int'(STATUS_DROP), int'(RSN_BOTH_DOWN)},
+        '{int'(STATUS_CPU), int'(RSN_BOTH_DOWN)}
     };
-    for (int index = 0; index < 12; index++) begin
+    for (int index = 0; index < 14; index++) begin
       if (outcome_count[need[index][0]][need[index][1]] < MIN_EACH) begin
         fail($sformatf(
              "status %0d reason %0d seen %0d times",
@@ -637,6 +835,13 @@ module ar_fib_tb;
       if (slot_count[slot] < MIN_EACH) begin
         fail($sformatf("member slot %0d seen %0d times", slot, slot_count[slot]));
       end
+    end
+    if (backup_count < MIN_EACH || failover_count < MIN_EACH || fib_partner_count() < MIN_EACH) begin
+      fail($sformatf("backup %0d, failover %0d, partner row %0d", backup_count, failover_count,
+                     fib_partner_count()));
+    end
+    if (down_count[BOTH_DROP] + down_count[3] < MIN_EACH) begin
+      fail($sformatf("both-down drops: %0d and %0d", down_count[BOTH_DROP], down_count[3]));
     end
     if (round_answers < 100) begin
       fail($sformatf("%0d round-robin answers", round_answers));
@@ -663,7 +868,14 @@ module ar_fib_tb;
     source_count = '{default: 0};
     origin_count = '{default: 0};
     slot_count = '{default: 0};
+    down_count = '{default: 0};
+    backup_count = 0;
+    failover_count = 0;
+    live_events = 0;
+    live_rate = 0;
+    record_flows = 1'b0;
     at_merge = '0;
+    for (int stage = 0; stage < LIVE_LAG; stage++) live_line[stage] = '0;
     for (int stage = 0; stage < SOURCE_LINE; stage++) line_q[stage] = '0;
     kb.keys = '0;
     kb.hash = '0;
@@ -671,31 +883,43 @@ module ar_fib_tb;
     src.em  = '0;
     src.acl = '0;
     fib_tables_random(1);
+    load_live();
     cfg.result_cfg = random_result_cfg();
     cfg.both_down = both_down_e'(draw(3));
+    fib_set_policy(32'(cfg.both_down));
     cfg.carve = '0;
     fib_model_reset();
 
-    pulse_reset(4);
-    walk_outcomes();
-    default_modes();
-    precedence_lists();
-    decision_errors();
+    if ($test$plusargs("frr")) begin
+      frr_moves();
+      coverage_report();
+      if (checked < 4 * WIDE_FLOWS) fail($sformatf("%0d results checked", checked));
+    end else begin
+      pulse_reset(4);
+      walk_outcomes();
+      default_modes();
+      precedence_lists();
+      decision_errors();
 
-    fib_tables_random(1);
-    random_traffic(10000);
-    pulse_reset(2 + draw(4));
-    random_traffic(10000);
-    drain();
+      // The liveness map changes under the keys from here on
+      fib_tables_random(1);
+      load_live();
+      live_rate = 20;
+      random_traffic(10000);
+      pulse_reset(2 + draw(4));
+      random_traffic(10000);
+      drain();
+      policy_phases(4000);
 
-    // Reset with keys in flight, then more traffic
-    random_traffic(300);
-    pulse_reset(1 + draw(4));
-    random_traffic(3000);
-    drain();
+      // Reset with keys in flight, then more traffic
+      random_traffic(300);
+      pulse_reset(1 + draw(4));
+      random_traffic(3000);
+      drain();
 
-    coverage_report();
-    coverage_check();
+      coverage_report();
+      coverage_check();
+    end
     $display("%0d results checked, %0d errors", checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -10,9 +10,12 @@ module ar_fib_tb_port #(
           ar_rd_if.mem port
 );
 
+  localparam int unsigned PARTS = (DATA_BITS + 63) / 64;
+
   import "DPI-C" function void fib_table_read(
     input int unsigned table_index,
     input int unsigned address,
+    input int unsigned part,
     output longint unsigned word,
     output int unsigned dbe
   );
@@ -37,15 +40,20 @@ module ar_fib_tb_port #(
   always @(posedge clk) begin
     longint unsigned word;
     int unsigned dbe;
+    logic [64*PARTS-1:0] wide;
     en_q   <= port.en;
     addr_q <= 32'(port.addr);
     noise  <= next_noise(noise);
     if (en_q) begin
-      fib_table_read(TABLE, addr_q, word, dbe);
-      data_q <= DATA_BITS'(word);
+      for (int part = 0; part < PARTS; part++) begin
+        fib_table_read(TABLE, addr_q, part, word, dbe);
+        wide[64*part+:64] = word;
+      end
+      data_q <= DATA_BITS'(wide);
       dbe_q  <= dbe[0];
     end else begin
-      data_q <= DATA_BITS'(noise);
+      for (int part = 0; part < PARTS; part++) wide[64*part+:64] = noise ^ 64'(part);
+      data_q <= DATA_BITS'(wide);
       dbe_q  <= noise[40];
     end
     sbe_q <= noise[41];

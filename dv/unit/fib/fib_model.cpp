@@ -19,6 +19,7 @@ enum Reason : uint32_t {
   kReasonBadPath = 6,
   kReasonBadGroup = 7,
   kReasonBadMember = 8,
+  kReasonBothDown = 9,
   kReasonEcc = 10,
   kReasonExactDrop = 11
 };
@@ -27,8 +28,10 @@ enum Source : uint32_t { kSourceNone = 0, kSourceLpm = 1, kSourceExact = 2, kSou
 enum Kind : uint32_t { kKindMiss = 0, kKindPath = 1, kKindDrop = 2, kKindReceive = 3 };
 enum AclAction : uint32_t { kPermit = 0, kDeny = 1, kRedirect = 2, kToCpu = 3 };
 enum Mode : uint32_t { kModeHash = 0, kModeRound = 1, kModeAction = 2 };
+enum Policy : uint32_t { kDrop = 0, kPunt = 1, kKeep = 2 };
 
 uint32_t round_robin_count = 0;
+uint32_t partner_results = 0;
 
 uint32_t bits(uint64_t word, int high, int low) {
   return static_cast<uint32_t>((word >> low) & ((uint64_t{1} << (high - low + 1)) - 1));
@@ -72,45 +75,114 @@ Verdict leaf_verdict(uint32_t kind, uint32_t value, uint32_t source, uint32_t dr
 
 }  // namespace
 
+// Score of the fast-reroute choice: CRC-16 0x1021 of {hash, pair}, then the mix
+uint32_t rotate_left(uint32_t value, int amount) { return ((value << amount) | (value >> (8 - amount))) & 0xFF; }
+
+uint32_t frr_score(uint32_t hash, uint32_t pair) {
+  const uint32_t message = ((hash & 0xFFFF) << 14) | (pair & 0x3FFF);
+  uint32_t code = 0;
+  for (int index = 29; index >= 0; index--) {
+    const uint32_t feedback = ((code >> 15) ^ (message >> index)) & 1;
+    code = ((code << 1) & 0xFFFF) ^ (feedback ? 0x1021 : 0);
+  }
+  const uint32_t high = code >> 8;
+  const uint32_t low = code & 0xFF;
+  const uint32_t sum = (high + low) & 0xFF;
+  const uint32_t spread = sum ^ rotate_left(sum, 3) ^ rotate_left(low, 5);
+  return (spread + rotate_left(high, 1)) & 0xFF;
+}
+
 Walk walk(uint32_t path, uint32_t hash) {
   Walk result;
 
   // Path-list entry
   if (table_fault(kPath, path)) return {kFaultPath};
-  const uint64_t path_entry = table_word(kPath, path);
+  const uint64_t path_entry = table_word(kPath, path, 0);
   if (!bits(path_entry, 14, 14)) return {kBadPath};
   const uint32_t group = bits(path_entry, 13, 0);
 
   // ECMP group
   if (table_fault(kGroup, group)) return {kFaultGroup};
-  const uint64_t group_entry = table_word(kGroup, group);
+  const uint64_t group_entry = table_word(kGroup, group, 0);
   if (!bits(group_entry, 17, 17)) return {kBadGroup};
   const uint32_t base_row = bits(group_entry, 16, 3);
   const uint32_t rows_log2 = bits(group_entry, 2, 0);
 
-  // Member row and the first valid candidate
-  const uint32_t offset = hash & 0x7F & below_mask(rows_log2, 7);
-  const uint32_t row = base_row | offset;
-  if (table_fault(kMember, row)) return {kFaultMember};
-  const uint64_t member_row = table_word(kMember, row);
-  const uint32_t first_slot = bits(hash, 8, 7);
-  int slot = -1;
-  for (uint32_t k = 0; k < 4 && slot < 0; k++) {
-    const uint32_t candidate = (first_slot + k) % 4;
-    if (bits(member_row, 15 * candidate + 14, 15 * candidate + 14)) slot = static_cast<int>(candidate);
-  }
-  if (slot < 0) return {kBadMember};
-  const uint32_t pair = bits(member_row, 15 * slot + 13, 15 * slot);
+  // Hashed and partner rows
+  const uint32_t mask = below_mask(rows_log2, 7);
+  const uint32_t offset = hash & 0x7F & mask;
+  uint32_t distance = (hash >> 9) & 0x7F & mask;
+  if (distance == 0 && mask != 0) distance = (mask + 1) >> 1;
+  const uint32_t offsets[2] = {offset, offset ^ distance};
+  const bool two_rows = mask != 0;
+  if (table_fault(kMember, base_row | offsets[0])) return {kFaultMember};
+  if (two_rows && table_fault(kMemberCopy1, base_row | offsets[1])) return {kFaultMember};
 
-  // Protected pair, primary side
+  // Candidates in order
+  struct Candidate {
+    Slot slot;
+    uint32_t member;
+    bool primary_up;
+    bool alive;
+  };
+  Candidate candidates[8];
+  int count = 0;
+  for (int row = 0; row < (two_rows ? 2 : 1); row++) {
+    for (uint32_t k = 0; k < 4; k++) {
+      const uint32_t slot_index = (bits(hash, 8, 7) + k) % 4;
+      Candidate& candidate = candidates[count++];
+      candidate.slot = member_slot(base_row | offsets[row], static_cast<int>(slot_index));
+      candidate.member = (offsets[row] << 2) | slot_index;
+      candidate.primary_up = live(candidate.slot.primary_bit);
+      candidate.alive = candidate.slot.valid &&
+                        (candidate.primary_up || (candidate.slot.backup_valid && live(candidate.slot.backup_bit)));
+    }
+  }
+
+  int hashed = -1;
+  for (int k = 0; k < count && hashed < 0; k++) {
+    if (candidates[k].slot.valid) hashed = k;
+  }
+  if (hashed < 0) return {kBadMember};
+
+  int chosen = -1;
+  if (candidates[hashed].alive) {
+    chosen = hashed;
+  } else {
+    for (int k = 0; k < count; k++) {
+      if (!candidates[k].alive) continue;
+      if (chosen < 0 || frr_score(hash, candidates[k].slot.pair) > frr_score(hash, candidates[chosen].slot.pair)) {
+        chosen = k;
+      }
+    }
+  }
+
+  bool use_backup = false;
+  if (chosen < 0) {
+    result.all_down = true;
+    if (both_down_policy() != kKeep) {
+      result.outcome = kBothDown;
+      return result;
+    }
+    chosen = hashed;
+  } else {
+    use_backup = !candidates[chosen].primary_up;
+  }
+
+  // Protected pair, the side in use
+  const uint32_t pair = candidates[chosen].slot.pair;
   if (table_fault(kPair, pair)) return {kFaultPair};
-  const uint32_t primary = bits(table_word(kPair, pair), 25, 12);
+  const uint64_t pair_word = table_word(kPair, pair, 0);
+  const uint32_t adjacency = use_backup ? bits(pair_word, 13, 0) : bits(pair_word, 27, 14);
 
   // Adjacency
-  if (table_fault(kAdjacency, primary)) return {kFaultAdjacency};
-  result.adjacency_index = primary;
-  result.adjacency_word = table_word(kAdjacency, primary);
-  result.member = (offset << 2) | static_cast<uint32_t>(slot);
+  if (table_fault(kAdjacency, adjacency)) return {kFaultAdjacency};
+  result.adjacency_index = adjacency;
+  result.adjacency_word = table_word(kAdjacency, adjacency, 0);
+  result.member = candidates[chosen].member;
+  result.backup = use_backup;
+  result.failover = use_backup || chosen != hashed;
+  result.partner = chosen >= 4;
   return result;
 }
 
@@ -120,7 +192,7 @@ using namespace fib;
 
 extern "C" void fib_model_reset() { round_robin_count = 0; }
 
-// One key at the merge stage, in lane order. The error origin is 0 for none,
+// One key in lane order, in the cycle it reads the liveness map. The error origin is 0 for none,
 // 1 for a decision-side error, and 2 + table for a FIB read.
 extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_hash, unsigned cpu_hash,
                            unsigned lpm_kind, unsigned lpm_value, unsigned lpm_dbe, unsigned exact_hit,
@@ -129,10 +201,11 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
                            unsigned result_cfg, unsigned* status, unsigned* reason, unsigned* source,
                            unsigned* queue, unsigned* path, unsigned* adjacency_index,
                            unsigned long long* adjacency_word, unsigned* out_acl_hit, unsigned* out_acl_rule,
-                           unsigned* out_acl_action, unsigned* member, unsigned* backup, unsigned* error_origin) {
+                           unsigned* out_acl_action, unsigned* member, unsigned* backup, unsigned* failover,
+                           unsigned* error_origin) {
   *status = *reason = *source = *queue = *path = *adjacency_index = 0;
   *adjacency_word = 0;
-  *out_acl_hit = *out_acl_rule = *out_acl_action = *member = *backup = 0;
+  *out_acl_hit = *out_acl_rule = *out_acl_action = *member = *backup = *failover = 0;
   *error_origin = 0;
 
   const bool lpm_decides = lpm_kind != kKindMiss;
@@ -226,6 +299,14 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
       *adjacency_index = result.adjacency_index;
       *adjacency_word = result.adjacency_word;
       *member = result.member;
+      *backup = result.backup;
+      *failover = result.failover;
+      if (result.partner) partner_results++;
+      return;
+    case kBothDown:
+      *status = both_down_policy() == kPunt ? kStatusCpu : kStatusDrop;
+      *reason = kReasonBothDown;
+      *path = verdict.path;
       return;
     case kBadPath:
     case kBadGroup:
@@ -245,3 +326,6 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
       return;
   }
 }
+
+// Forward results that used the partner row, for the coverage report
+extern "C" unsigned fib_partner_count() { return partner_results; }
