@@ -60,9 +60,10 @@ package ar_upd_pkg;
     endcase
   endfunction
 
-  // Node-sized tables take up to eight beats, every other table one
+  // Node-sized tables take up to eight beats, member rows three, every other table one
   function automatic logic [BEAT_W-1:0] table_beats_m1_max(logic [TABLE_W-1:0] id);
     if (id >= TBL_PROFILE && id <= TBL_COL8) return BEAT_W'(BEATS_MAX - 1);
+    if (id == TBL_MEMBER) return BEAT_W'((MEMBER_W + UPD_W - 1) / UPD_W - 1);
     return '0;
   endfunction
 

@@ -113,8 +113,8 @@ package ar_upd_tb_pkg;
       19: return 29;
       20: return 15;
       21: return 18;
-      22: return 60;
-      23: return 53;
+      22: return 160;
+      23: return 28;
       24: return 64;
       25: return 2;
       default: return 0;
@@ -130,9 +130,9 @@ package ar_upd_tb_pkg;
       20: return 35;
       21: return 38;
       22: return 41;
-      23: return 44;
+      23: return 45;
       24: return 48;
-      25: return 47;
+      25: return 44;
       default: return 0;
     endcase
   endfunction
