@@ -1123,11 +1123,10 @@ Each lane reports at most one table error per cycle. When several reads of a
 lane find errors in the same cycle, an uncorrectable one is reported before a
 corrected one, and otherwise the first in this order: VRF binding, IPv4 root,
 IPv6 root, search columns 1 to 8 (the LPM read before the ACL read), path
-list, ECMP group, member rows, pair copies 0 to 3, adjacency, indirect read.
+list, ECMP group, member rows (copy 0, then copy 1), protected pairs,
+adjacency, indirect read.
 The others are neither counted nor logged, so the counters then undercount.
-The logged address of a search column word is ``{bank, row}``. A pair copy
-read for a candidate that the walk does not choose still counts and logs its
-error, although the result does not change. A table word
+The logged address of a search column word is ``{bank, row}``. A table word
 is protected in segments of at most 64 data bits. A read is uncorrectable when
 any segment is, and corrected when no segment is uncorrectable and at least
 one was corrected. The scrubber is not built in this release, so
