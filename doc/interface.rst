@@ -926,8 +926,9 @@ An event that does not change its bit adds nothing.
 
 The stamp is a 32-bit cycle count that is zero in the first cycle after the
 last clock edge at which ``rst_n`` is sampled low, and wraps. An entry for an
-event accepted in cycle ``e`` is added in cycle ``e + 1`` and is visible at
-the head from cycle ``e + 2``.
+event accepted in cycle ``e`` is added in cycle ``e + 1``, so ``count``
+includes it from cycle ``e + 2``, when it is also at the head if the log was
+empty.
 
 .. list-table:: Log signals to the register block (``ar_fo_if``)
    :header-rows: 1
