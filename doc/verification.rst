@@ -139,7 +139,17 @@ Unit tests
        column 8
    * - ``fib``, ``fib_merge``
      - FIB walk outcomes, errors on every table, precedence lists and every
-       default mode against a C++ model
+       default mode against a C++ model, with the liveness map changing under
+       the keys and each both-down policy
+   * - ``fib_frr``
+     - A 64-member group with row 0 dead, revived, and then one member dead.
+       Flows on live members must stay, and moved flows must spread over
+       members and rows
+   * - ``fib_live``
+     - Liveness map and failover log against a cycle-level model: an event in
+       every cycle, repeats and changes to one bit in consecutive cycles,
+       overflow, clears, reset, and a map rebuilt from the word reads and
+       the log
    * - ``update``, ``update_full``
      - Every message type and error code, stable sorting of commits, full
        queues and completion FIFO, reset in mid-batch and mid-commit
