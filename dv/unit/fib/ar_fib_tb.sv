@@ -139,6 +139,7 @@ module ar_fib_tb;
   expect_t     expected_q    [           $];
 
   logic [NUM_LIVE-1:0] tb_live;
+  logic [NUM_LIVE-1:0] live_next;
   logic [LIVE_READS-1:0][LIVE_W-1:0] live_index;
   logic [LIVE_READS-1:0] live_up;
   logic failover;
@@ -469,9 +470,12 @@ module ar_fib_tb;
     if (res.res.reason == RSN_BOTH_DOWN) down_count[cfg.both_down]++;
   endfunction
 
-  // A liveness change lands in the design's map and the model's in the same edge
+  // A liveness change lands in the design's map and the model's in the same
+  // edge. Several changes in one time step go through one copy of the whole
+  // map, because some simulators keep only the last bit-select NBA.
   function automatic void set_live(int unsigned index, logic state);
-    tb_live[index] <= state;
+    live_next[index] = state;
+    tb_live <= live_next;
     fib_live_set(index, 32'(state));
     live_events++;
   endfunction
@@ -484,7 +488,8 @@ module ar_fib_tb;
   endfunction
 
   function automatic void load_live();
-    for (int unsigned index = 0; index < NUM_LIVE; index++) tb_live[index] = fib_live_get(index) != 0;
+    for (int unsigned index = 0; index < NUM_LIVE; index++) live_next[index] = fib_live_get(index) != 0;
+    tb_live = live_next;
   endfunction
 
   task automatic set_policy(both_down_e policy);
