@@ -415,9 +415,8 @@ c[7:0]`` and ``rotl(x, n)`` an 8-bit left rotation:
 
 For example, ``h = 0x1234`` and ``pair = 0x0056`` give ``c = 0x89C9``,
 ``t = 0x52``, ``u = 0xF9`` and score 0x0C. Because the score depends only on
-the flow and the pair, a flow moves only when its own hashed member or its
-chosen replacement dies, and the flows of a dead member spread over the
-alive candidates.
+the flow and the pair, a member that dies moves only the flows that were
+using it, and they spread over the alive candidates.
 
 The reads made for a walk are the path-list entry, the group, both member
 rows (the hashed row from member copy 0 and the partner row from member copy
@@ -893,8 +892,9 @@ it, where ``a + 42 <= c <= a + 58`` for a key accepted in cycle ``a``. So,
 with the event accepted in cycle ``e``, every key accepted in cycle ``e - 42``
 or later sees the new state, every key accepted in cycle ``e - 59`` or earlier
 sees the old state, and a key in between may see either. In particular every
-key accepted 8 or more cycles after a link's bit clears uses its backup (or
-another member), however many prefixes depend on that link.
+key accepted 8 or more cycles after a link's bit clears sees it down, however
+many prefixes depend on that link, and moves to the backup or to another
+member.
 
 The liveness bits belong to the member slot, not to the pair. Software that
 changes which link a pair's primary or backup uses must rewrite every slot
