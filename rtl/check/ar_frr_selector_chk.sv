@@ -87,14 +87,16 @@ module ar_frr_selector_chk
       check |-> alive[k] == (valid[k] && (primary_up[k] || (backup_valid[k] && backup_up[k]))));
 
     a_first_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) check && valid[k] |-> hashed <= CANDIDATE_W'(k));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      check && valid[k] |-> hashed <= CANDIDATE_W'(k));
   end
 
   a_hashed_valid :
   assert property (@(posedge clk) disable iff (!rst_n) check && valid != '0 |-> valid[hashed]);
 
   a_hashed_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) check && valid != '0 && alive[hashed] |-> chosen == hashed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check && valid != '0 && alive[hashed] |-> chosen == hashed);
 
   a_chosen_alive :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,12 +108,13 @@ module ar_frr_selector_chk
         both_down == BOTH_KEEP && alive == '0);
 
   a_no_member :
-  assert property (@(posedge clk) disable iff (!rst_n) check |-> (outcome == FRR_NO_MEMBER) == (valid == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check |-> (outcome == FRR_NO_MEMBER) == (valid == '0));
 
   a_both_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check && (outcome == FRR_DOWN_DROP || outcome == FRR_DOWN_PUNT) |-> valid != '0 && alive == '0 &&
-        (outcome == FRR_DOWN_PUNT) == (both_down == BOTH_PUNT));
+    check && (outcome == FRR_DOWN_DROP || outcome == FRR_DOWN_PUNT) |->
+        valid != '0 && alive == '0 && (outcome == FRR_DOWN_PUNT) == (both_down == BOTH_PUNT));
 
   a_failover :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -25,6 +25,7 @@ module ar_fib_tb;
   import "DPI-C" function void fib_tables_wide_group();
   import "DPI-C" function int unsigned fib_live_get(input int unsigned index);
   import "DPI-C" function int unsigned fib_partner_count();
+  import "DPI-C" function int unsigned fib_keep_count();
   import "DPI-C" function void fib_expect(
     input int unsigned key_dbe,
     input int unsigned precedence,
@@ -488,7 +489,9 @@ module ar_fib_tb;
   endfunction
 
   function automatic void load_live();
-    for (int unsigned index = 0; index < NUM_LIVE; index++) live_next[index] = fib_live_get(index) != 0;
+    for (int unsigned index = 0; index < NUM_LIVE; index++) begin
+      live_next[index] = fib_live_get(index) != 0;
+    end
     tb_live = live_next;
   endfunction
 
@@ -794,9 +797,10 @@ module ar_fib_tb;
              origin_count[6]);
     $display("sources: default %0d, lpm %0d, exact %0d, acl %0d; round-robin answers %0d",
              source_count[0], source_count[1], source_count[2], source_count[3], round_answers);
-    $display("fast reroute: backup %0d, failover %0d, partner row %0d, both down %0d/%0d/%0d/%0d, %0d liveness events",
-             backup_count, failover_count, fib_partner_count(), down_count[0], down_count[1],
-             down_count[2], down_count[3], live_events);
+    $display("fast reroute: backup %0d, failover %0d, partner row %0d, kept %0d", backup_count,
+             failover_count, fib_partner_count(), fib_keep_count());
+    $display("both down by policy: %0d, %0d, %0d, %0d; %0d liveness events", down_count[0],
+             down_count[1], down_count[2], down_count[3], live_events);
   endfunction
 
   function automatic void coverage_check();
@@ -841,9 +845,13 @@ module ar_fib_tb;
         fail($sformatf("member slot %0d seen %0d times", slot, slot_count[slot]));
       end
     end
-    if (backup_count < MIN_EACH || failover_count < MIN_EACH || fib_partner_count() < MIN_EACH) begin
+    if (backup_count < MIN_EACH || failover_count < MIN_EACH ||
+        fib_partner_count() < MIN_EACH) begin
       fail($sformatf("backup %0d, failover %0d, partner row %0d", backup_count, failover_count,
                      fib_partner_count()));
+    end
+    if (fib_keep_count() < MIN_EACH) begin
+      fail($sformatf("%0d results kept with every candidate dead", fib_keep_count()));
     end
     if (down_count[BOTH_DROP] + down_count[3] < MIN_EACH) begin
       fail($sformatf("both-down drops: %0d and %0d", down_count[BOTH_DROP], down_count[3]));

@@ -32,6 +32,7 @@ enum Policy : uint32_t { kDrop = 0, kPunt = 1, kKeep = 2 };
 
 uint32_t round_robin_count = 0;
 uint32_t partner_results = 0;
+uint32_t keep_results = 0;
 
 uint32_t bits(uint64_t word, int high, int low) {
   return static_cast<uint32_t>((word >> low) & ((uint64_t{1} << (high - low + 1)) - 1));
@@ -302,6 +303,7 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
       *backup = result.backup;
       *failover = result.failover;
       if (result.partner) partner_results++;
+      if (result.all_down) keep_results++;
       return;
     case kBothDown:
       *status = both_down_policy() == kPunt ? kStatusCpu : kStatusDrop;
@@ -329,3 +331,6 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
 
 // Forward results that used the partner row, for the coverage report
 extern "C" unsigned fib_partner_count() { return partner_results; }
+
+// Forward results of the keep policy with every candidate dead
+extern "C" unsigned fib_keep_count() { return keep_results; }
