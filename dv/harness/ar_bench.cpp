@@ -247,7 +247,12 @@ bool Bench::drive_update(uint64_t& data, bool& last) {
 }
 
 bool Bench::drive_live(int& index, int& state) {
-  if (!live_offered_ && chance(live_rate_)) {
+  if (!live_offered_ && !live_script_.empty()) {
+    live_offered_ = true;
+    live_index_ = live_script_.front().first;
+    live_state_ = live_script_.front().second;
+    live_script_.pop_front();
+  } else if (!live_offered_ && chance(live_rate_)) {
     live_offered_ = true;
     live_index_ = !live_targets_.empty() && chance(0.5)
                       ? live_targets_[random(live_targets_.size())]
@@ -577,6 +582,7 @@ void Bench::clear_for_reset() {
   axi_ops_.clear();
   axi_busy_ = false;
   polling_ = false;
+  failovers_.fill(0);
   model_->reset();
   builder_->reset();
   store_->reset();
@@ -612,17 +618,36 @@ void Bench::check_result(int lane, Pending& pending, const ResultSample& sample)
   }
   last_epoch_[lane] = epoch;
 
-  Answer expected = model_->lookup(lane, key, epoch);
+  Answer expected = model_->lookup(lane, key, epoch, pending.accepted, sample.answer);
   if (!(expected == sample.answer)) {
-    fail(std::string(prefix) + " epoch " + std::to_string(epoch) + ": expected " + expected.text() +
-         ", seen " + sample.answer.text());
+    std::string others = model_->alternatives() > 1
+                             ? " (or " + std::to_string(model_->alternatives() - 1) +
+                                   " other answers inside the liveness window)"
+                             : "";
+    fail(std::string(prefix) + " epoch " + std::to_string(epoch) + " accepted " +
+         std::to_string(pending.accepted) + ": expected " + expected.text() + others + ", seen " +
+         sample.answer.text());
   }
   results_checked_++;
+  if (model_->failover()) failovers_[lane]++;
+  for (auto& hook : result_hooks_) hook(lane, key, pending.accepted, sample.answer);
 
   uint64_t floor = lane_floor(0);
   for (int other = 1; other < kLanes; other++) floor = std::min(floor, lane_floor(other));
   model_->release_below(floor);
   builder_->release_images(floor);
+
+  // Keys still to be checked were accepted at the oldest head or later
+  uint64_t oldest = cycle_;
+  for (int other = 0; other < kLanes; other++) {
+    for (const auto& waiting : lanes_[other]) {
+      if (&waiting != &pending) {
+        oldest = std::min(oldest, waiting.accepted);
+        break;
+      }
+    }
+  }
+  model_->live_release_before(oldest);
 }
 
 // Column words of the LPM walk, up to the first node in a carved bank, which
@@ -663,25 +688,19 @@ bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
     read(kTabColumn1 + node.column - 1, node.addr);
   }
 
-  // All candidate pairs are read in one cycle and make at most one report
-  Severity chosen = kClean;
-  Severity others = kClean;
+  // Both member rows are read in one cycle and make at most one report
   for (const auto& [table, addr] : reads.fib) {
-    if (table == kTabPair) {
-      chosen = store_->read_pair(lane, addr, epoch);
+    if (table == kTabMember) {
+      Severity found = store_->read({lane, table, addr, 0}, epoch);
+      if (reads.partner_row >= 0) {
+        found = std::max(found, store_->read({lane, table, reads.partner_row, 0}, epoch));
+      }
+      store_->count(lane, found);
+      worst = std::max(worst, found);
     } else {
       read(table, addr);
     }
   }
-  for (int pair : reads.other_pairs) {
-    others = std::max(others, store_->pair_severity(lane, pair, epoch));
-  }
-  if (others <= chosen) {
-    store_->count(lane, chosen);
-  } else {
-    store_->count_uncertain(lane);
-  }
-  worst = std::max(worst, chosen);
   return worst == kUncorrectable;
 }
 
@@ -830,6 +849,8 @@ int Bench::cycle(const CycleSample& sample) {
       if (sample.live_valid && sample.live_ready) {
         live_offered_ = false;
         live_accepted_++;
+        model_->live_event(cycle_, live_index_, live_state_);
+        for (auto& hook : live_hooks_) hook(cycle_, live_index_, live_state_);
       }
 
       // Script and register polling

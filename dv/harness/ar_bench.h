@@ -107,6 +107,14 @@ class Bench {
   void set_live_rate(double rate) { live_rate_ = rate; }
   void set_live_targets(std::vector<int> bits) { live_targets_ = std::move(bits); }
   uint64_t live_accepted() const { return live_accepted_; }
+  // Events offered in order ahead of the random ones, one per cycle at most
+  void live_script(int index, int state) { live_script_.push_back({index, state}); }
+  size_t live_script_left() const { return live_script_.size() + (live_offered_ ? 1 : 0); }
+  void on_live(std::function<void(uint64_t, int, int)> hook) { live_hooks_.push_back(std::move(hook)); }
+  void on_result(std::function<void(int, const Key&, uint64_t, const Answer&)> hook) {
+    result_hooks_.push_back(std::move(hook));
+  }
+  uint64_t failovers(int lane) const { return failovers_[lane]; }
   void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
   bool random_key(int lane, Key& key);
   void aim(Key& key);  // LPM address inside one of the VRF's prefixes, most of the time
@@ -272,6 +280,10 @@ class Bench {
   int live_state_ = 0;
   std::vector<int> live_targets_;
   uint64_t live_accepted_ = 0;
+  std::deque<std::pair<int, int>> live_script_;
+  std::vector<std::function<void(uint64_t, int, int)>> live_hooks_;
+  std::vector<std::function<void(int, const Key&, uint64_t, const Answer&)>> result_hooks_;
+  std::array<uint64_t, kLanes> failovers_{};
 
   // Registers
   std::deque<AxiOp> axi_ops_;

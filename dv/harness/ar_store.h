@@ -27,7 +27,7 @@ enum FlipRam : int {
   kRamBank = 8
 };
 
-constexpr int kPairCopies = 4;
+constexpr int kPairCopies = 1;
 
 // One stored word of one lane. `copy` names the pair copy and is 0 elsewhere.
 struct Site {

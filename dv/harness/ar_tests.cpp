@@ -8,6 +8,7 @@
 #include <stdexcept>
 
 #include "ar_bench.h"
+#include "ar_frr.h"
 
 namespace ar {
 
@@ -28,13 +29,11 @@ Word group_word(bool valid, int base_row, int rows_log2) {
 }
 
 Word member_word(const std::array<int, 4>& pairs) {
-  uint64_t value = 0;
+  std::array<MemberSlot, kMemberSlots> slots;
   for (int slot = 0; slot < 4; slot++) {
-    if (pairs[slot] >= 0) {
-      value |= (static_cast<uint64_t>(1u << 14 | (pairs[slot] & 0x3FFF))) << (15 * slot);
-    }
+    if (pairs[slot] >= 0) slots[slot] = slot_for_pair(pairs[slot]);
   }
-  return word_of(value);
+  return member_row_word(slots);
 }
 
 Word result_cfg_word(int mode, int queue_base, int queue_log2, uint32_t action) {
@@ -176,10 +175,8 @@ struct Universe {
 
   Word random_pair() {
     int limit = adj_limit ? adj_limit : adjacencies;
-    uint64_t value = static_cast<uint64_t>(bench.random(1ULL << 12)) | (bench.random(limit) << 12) |
-                     (bench.random(2) << 26) | (bench.random(1ULL << 12) << 27) |
-                     (bench.random(adjacencies) << 39);
-    return word_of(value);
+    return pair_word(static_cast<int>(bench.random(limit)),
+                     static_cast<int>(bench.random(adjacencies)));
   }
 
   // Group rows written in shadow, the group word in place or in shadow
@@ -302,6 +299,7 @@ void open_test(Bench& bench, std::function<void()> tables) {
     bench.commit(options);
   });
   bench.wait_completions();
+  live_all_up(bench);
   bench.then_do([&bench]() { bench.set_keys(true); });
 }
 
@@ -1318,10 +1316,7 @@ struct SmallFib {
     bench.burst(kTabAdj, 0, words);
     words.clear();
     for (int i = 0; i < kPairs; i++) {
-      uint64_t value = bench.random(1ULL << 12) | (static_cast<uint64_t>(i) << 12) |
-                       (bench.random(2) << 26) | (bench.random(1ULL << 12) << 27) |
-                       (bench.random(kPairs) << 39);
-      words.push_back(word_of(value));
+      words.push_back(pair_word(i, static_cast<int>(bench.random(kPairs))));
     }
     bench.burst(kTabPair, 0, words);
     words.clear();
@@ -1814,7 +1809,7 @@ void test_ecc(Bench& bench) {
     int pair = static_cast<int>(bench.random(4));
     phase.name = "pair " + std::to_string(pair) + " in every copy, uncorrectable, lane 0";
     for (int copy = 0; copy < kPairCopies; copy++) {
-      phase.flips.push_back({{0, kTabPair, pair, copy}, bits_mask({12, 40})});
+      phase.flips.push_back({{0, kTabPair, pair, copy}, bits_mask({12, 20})});
     }
     phase.min_punts = 10;
     plan->focus = addresses_to_paths(bench, plan->vrf, {0, 4});
@@ -1826,7 +1821,7 @@ void test_ecc(Bench& bench) {
     phase.name = "pair " + std::to_string(pair) +
                  " in every copy of four-slot rows, uncorrectable, lane 1";
     for (int copy = 0; copy < kPairCopies; copy++) {
-      phase.flips.push_back({{1, kTabPair, pair, copy}, bits_mask({0, 52})});
+      phase.flips.push_back({{1, kTabPair, pair, copy}, bits_mask({0, 27})});
     }
     phase.min_punts = 10;
     plan->focus = addresses_to_paths(bench, plan->vrf, {3, 7});
@@ -1858,16 +1853,14 @@ void test_ecc(Bench& bench) {
     return phase;
   });
 
-  // Pair copy 0 alone answers an indirect read, whatever copies 1 to 3 hold
+  // An indirect read of a pair reports its corrected error in one lane only
   auto checks = std::make_shared<int>(0);
   bench.wait_drained();
   auto pair = std::make_shared<int>(0);
   bench.then_do([&bench, pair]() {
     *pair = 12 + static_cast<int>(bench.random(4));
     uint64_t epoch = bench.current_epoch();
-    bench.store().flip({1, kTabPair, *pair, 2}, bits_mask({7, 30}), epoch);
-    bench.store().flip({1, kTabPair, *pair, 3}, bits_mask({1}), epoch);
-    bench.store().flip({0, kTabPair, *pair, 0}, bits_mask({44}), epoch);
+    bench.store().flip({0, kTabPair, *pair, 0}, bits_mask({24}), epoch);
     bench.store().count(0, kCorrected);
   });
   bench.then([&bench]() { return bench.store().flips_pending() == 0; });
@@ -2216,8 +2209,8 @@ void test_behind_wave(Bench& bench) {
     std::set<int> named;
     for (int pair = 0; pair < universe->pairs; pair++) {
       Word word = bench.store().word(kTabPair, pair);
-      named.insert(static_cast<int>(word.get(12, 14)));
-      named.insert(static_cast<int>(word.get(39, 14)));
+      named.insert(pair_primary(word.get(0, 28)));
+      named.insert(pair_backup(word.get(0, 28)));
     }
     for (int entry = 16; entry < universe->adjacencies; entry++) {
       if (!named.count(entry)) spare->push_back(entry);
@@ -2316,9 +2309,8 @@ void test_live(Bench& bench) {
   bench.then_do([&bench, universe]() {
     std::vector<int> bits;
     for (int pair = 0; pair < universe->pairs; pair++) {
-      Word word = bench.store().word(kTabPair, pair);
-      bits.push_back(static_cast<int>(word.get(0, 12)));
-      bits.push_back(static_cast<int>(word.get(27, 12)));
+      bits.push_back(primary_link(pair));
+      bits.push_back(backup_link(pair));
     }
     bench.set_live_targets(bits);
   });
@@ -2471,6 +2463,7 @@ void test_carve(Bench& bench) {
 }  // namespace
 
 void run_test(Bench& bench, const std::string& name) {
+  if (run_frr_test(bench, name)) return;
   if (name == "smoke") return test_smoke(bench);
   if (name == "random") return test_random(bench);
   if (name == "reset") return test_reset(bench);

@@ -135,7 +135,7 @@ void Model::reset() {
   pending_.carve.assign(8, 0);
   pending_.path.assign(geometry_.depth(kTabPath), 0);
   pending_.group.assign(geometry_.depth(kTabGroup), 0);
-  pending_.member.assign(geometry_.depth(kTabMember), 0);
+  pending_.member.assign(geometry_.depth(kTabMember), MemberRow());
   pending_.pair.assign(geometry_.depth(kTabPair), 0);
   pending_.adj.assign(geometry_.depth(kTabAdj), 0);
   owned_.clear();
@@ -145,6 +145,7 @@ void Model::reset() {
   round_robin_.fill(0);
   default_answers_.fill(0);
   punts_.fill(0);
+  live_.reset();
 }
 
 void Model::check_open(uint64_t epoch) const {
@@ -194,8 +195,8 @@ void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
     case kTabFrr: pending_.frr = word.get(0, 2); break;
     case kTabPath: pending_.path[addr] = word.get(0, 15); break;
     case kTabGroup: pending_.group[addr] = word.get(0, 18); break;
-    case kTabMember: pending_.member[addr] = word.get(0, 60); break;
-    case kTabPair: pending_.pair[addr] = word.get(0, 53); break;
+    case kTabMember: pending_.member[addr] = MemberRow::of(word); break;
+    case kTabPair: pending_.pair[addr] = word.get(0, 28); break;
     case kTabAdj: pending_.adj[addr] = word.get(0, 64); break;
     default:
       throw std::runtime_error("model: table " + std::to_string(table) + " is not set by word");
@@ -231,93 +232,64 @@ std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
 
 // Lookup
 
-Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int source,
-                       Reads& reads) const {
-  Answer answer;
-  answer.source = source;
-  answer.path = path;
-  answer.status = kStDrop;
-  if (path >= static_cast<int>(state.path.size())) {
-    throw std::runtime_error("model: path-list index " + std::to_string(path) + " past the table");
-  }
-
-  uint32_t entry = state.path[path];
-  reads.fib.push_back({kTabPath, path});
-  if (!((entry >> 14) & 1)) {
-    answer.reason = kRsBadPath;
-    return answer;
-  }
-
-  uint32_t group = state.group[entry & 0x3FFF];
-  reads.fib.push_back({kTabGroup, static_cast<int>(entry & 0x3FFF)});
-  if (!((group >> 17) & 1)) {
-    answer.reason = kRsBadGroup;
-    return answer;
-  }
-
-  int base_row = (group >> 3) & 0x3FFF;
-  int rows_log2 = group & 7;
-  int row_mask = (1 << rows_log2) - 1;
-  int offset = hash & 0x7F & row_mask;
-  int row = base_row | offset;
-  if (row >= static_cast<int>(state.member.size())) {
-    throw std::runtime_error("model: member row " + std::to_string(row) + " past the table");
-  }
-  uint64_t slots = state.member[row];
-  reads.fib.push_back({kTabMember, row});
-  int first = (hash >> 7) & 3;
-  int chosen = -1;
-  for (int k = 0; k < 4; k++) {
-    int slot = (first + k) & 3;
-    if (!((slots >> (15 * slot + 14)) & 1)) continue;
-    if (chosen < 0) {
-      chosen = slot;
-    } else {
-      reads.other_pairs.push_back(static_cast<int>((slots >> (15 * slot)) & 0x3FFF));
-    }
-  }
-  if (chosen < 0) {
-    answer.reason = kRsBadMember;
-    return answer;
-  }
-
-  int pair = (slots >> (15 * chosen)) & 0x3FFF;
-  int primary = (state.pair[pair] >> 12) & 0x3FFF;
-  reads.fib.push_back({kTabPair, pair});
-  reads.fib.push_back({kTabAdj, primary});
-  answer.status = kStForward;
-  answer.reason = kRsNone;
-  answer.adj_index = primary;
-  answer.adj_data = state.adj[primary];
-  answer.member = (offset << 2) | chosen;
-  return answer;
-}
-
-Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
+Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted,
+                     const Answer& seen) {
   auto found = snapshots_.find(epoch);
   if (found == snapshots_.end()) {
     throw std::runtime_error("model: no table state for epoch " + std::to_string(epoch));
   }
   const TableState& state = *found->second;
-  Reads reads;
+
+  // The earliest map the key may read, then one answer per later change of a
+  // bit it reads inside its window
+  struct View {
+    Answer answer;
+    Reads reads;
+  };
+  std::vector<View> views(1);
   bool round_robin = false;
-  Answer answer = answer_of(state, key, epoch, lane, reads, round_robin);
+  LiveView live{&live_, accepted + kLiveReadFirst};
+  views[0].answer = answer_of(state, key, epoch, lane, views[0].reads, round_robin, live);
+  for (uint64_t cycle : live_.changes(accepted + kLiveReadFirst, accepted + kLiveReadLast,
+                                      views[0].reads.live_bits)) {
+    View view;
+    bool ignored = false;
+    view.answer = answer_of(state, key, epoch, lane, view.reads, ignored, {&live_, cycle});
+    bool known = false;
+    for (const auto& other : views) known = known || other.answer == view.answer;
+    if (!known) views.push_back(view);
+  }
+  alternatives_ = static_cast<int>(views.size());
+  size_t pick = 0;
+  for (size_t i = 0; i < views.size(); i++) {
+    if (views[i].answer == seen) {
+      pick = i;
+      break;
+    }
+  }
+  const View& view = views[pick];
+  failover_ = view.answer.status == kStForward && view.reads.failover;
 
   // An uncorrectable read overrides everything and leaves the default unit alone
-  if (hooks_.punt && hooks_.punt(lane, key, reads, state, epoch)) {
+  if (hooks_.punt && hooks_.punt(lane, key, view.reads, state, epoch)) {
     punts_[lane]++;
+    failover_ = false;
     Answer punt;
     punt.status = kStPunt;
     punt.reason = kRsEccError;
     return punt;
   }
-  if (answer.source == kSrcDefault) default_answers_[lane]++;
+  if (view.answer.source == kSrcDefault) default_answers_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
-  return answer;
+  return view.answer;
+}
+
+void Model::live_release_before(uint64_t accepted) {
+  live_.fold_through(accepted + kLiveReadFirst);
 }
 
 Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
-                        Reads& reads, bool& round_robin) const {
+                        Reads& reads, bool& round_robin, const LiveView& live) const {
   // Profile choice
   int profile = key.profile & 0xF;
   uint32_t vrf_binding = state.vrf_bind[key.vrf];
@@ -374,7 +346,7 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     answer.source = kSrcLpm;
     uint32_t value = result_value(lpm_result);
     switch (result_kind(lpm_result)) {
-      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads);
+      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads, live);
       case kKindDrop:
         answer.status = kStDrop;
         answer.reason = kRsRouteDrop;
@@ -410,7 +382,7 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
       break;
     case 2:
       switch (result_kind(action)) {
-        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads);
+        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads, live);
         case kKindReceive:
           answer.status = kStCpu;
           answer.queue = result_value(action) & 0xF;

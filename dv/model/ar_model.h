@@ -12,6 +12,7 @@
 #include <utility>
 #include <vector>
 
+#include "ar_model_frr.h"
 #include "ar_spec.h"
 #include "ar_word.h"
 
@@ -85,7 +86,7 @@ struct TableState {
   uint32_t frr = 0;
   std::vector<uint32_t> path;
   std::vector<uint32_t> group;
-  std::vector<uint64_t> member;
+  std::vector<MemberRow> member;
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
@@ -98,7 +99,9 @@ struct Reads {
   bool v6 = false;
   u128 addr = 0;
   std::vector<std::pair<int, int>> fib;  // table and address, in walk order
-  std::vector<int> other_pairs;          // pairs of the other valid candidate slots
+  int partner_row = -1;                  // member copy 1, read with the hashed row
+  std::vector<int> live_bits;            // liveness bits of the valid candidates
+  bool failover = false;
 };
 
 // Answers from outside the model, which never sees node images: whether the
@@ -128,7 +131,18 @@ class Model {
   uint64_t sealed_epochs() const { return next_epoch_ - 1; }
   size_t live_snapshots() const { return snapshots_.size(); }
 
-  Answer lookup(int lane, const Key& key, uint64_t epoch);
+  // The answer for a key accepted in cycle `accepted`. When liveness events
+  // inside the key's read window change the answer, the one equal to `seen`
+  // is returned if there is one, and `alternatives()` tells how many exist.
+  Answer lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted, const Answer& seen);
+  int alternatives() const { return alternatives_; }
+  bool failover() const { return failover_; }
+
+  // Liveness events, in acceptance order, and the oldest acceptance cycle a
+  // key still to be checked can have
+  void live_event(uint64_t cycle, int index, int state) { live_.event(cycle, index, state); }
+  void live_release_before(uint64_t accepted);
+  const LiveMap& live() const { return live_; }
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
@@ -141,9 +155,9 @@ class Model {
   void check_open(uint64_t epoch) const;
   RouteSet& own_routes(int vrf, bool v6);
   Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
-                   bool& round_robin) const;
-  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
-                  Reads& reads) const;
+                   bool& round_robin, const LiveView& live) const;
+  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source, Reads& reads,
+                  const LiveView& live) const;
 
   Geometry geometry_;
   TableState pending_;
@@ -154,6 +168,9 @@ class Model {
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
   Hooks hooks_;
+  LiveMap live_;
+  int alternatives_ = 1;
+  bool failover_ = false;
 };
 
 }  // namespace ar

@@ -169,8 +169,8 @@ struct Geometry {
       case kTabResultCfg: return 29;
       case kTabPath: return 15;
       case kTabGroup: return 18;
-      case kTabMember: return 60;
-      case kTabPair: return 53;
+      case kTabMember: return 160;
+      case kTabPair: return 28;
       case kTabAdj: return 64;
       case kTabFrr: return 2;
       default:
