@@ -1,7 +1,8 @@
 # Top-level tests of ar_top against the reference model
 
 TOP_TESTS := smoke random reset upd_commit16 upd_adjacent upd_b2b upd_behind_wave upd_repoint \
-  upd_shrink upd_malformed rate ecc indirect live carve
+  upd_shrink upd_malformed rate ecc indirect live carve \
+  frr_bound frr_spread frr_policy frr_shrink frr_events
 TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
@@ -42,3 +43,13 @@ capacity:
 	  $(RUN_TEST) 'top_capacity seed 1' $(CAPACITY_DIR)/seed1.result $(CAPACITY_DIR)/seed1.log -- \
 	  $(call sim_test_command,top_capacity,1,$(CAPACITY_DIR)/seed1.status)
 	@grep -q '^PASS' $(CAPACITY_DIR)/seed1.result
+
+# Fast-reroute bound with 128K prefixes behind one pair at full table size, outside CI
+top_frr_capacity_FILES := dv/top/tb_capacity.f
+top_frr_capacity_TOP := tb_top
+top_frr_capacity_DUT := ar_top
+top_frr_capacity_CXX := $(TOP_CXX)
+top_frr_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
+top_frr_capacity_PLUSARGS := +test=frr_bound
+top_frr_capacity_SEEDS := 1
+top_frr_capacity_TIMEOUT = $(CAPACITY_TIMEOUT)
