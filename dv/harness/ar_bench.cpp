@@ -626,7 +626,7 @@ void Bench::check_result(int lane, Pending& pending, const ResultSample& sample)
                              : "";
     fail(std::string(prefix) + " epoch " + std::to_string(epoch) + " accepted " +
          std::to_string(pending.accepted) + ": expected " + expected.text() + others + ", seen " +
-         sample.answer.text());
+         sample.answer.text() + ", candidate links" + model_->live_detail());
   }
   results_checked_++;
   if (model_->failover()) failovers_[lane]++;

@@ -260,6 +260,13 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
     if (!known) views.push_back(view);
   }
   alternatives_ = static_cast<int>(views.size());
+  detail_.clear();
+  for (size_t i = 0; i < views[0].reads.live_bits.size(); i += 2) {
+    int primary = views[0].reads.live_bits[i];
+    int backup = views[0].reads.live_bits[i + 1];
+    detail_ += " " + std::to_string(primary) + "/" + std::to_string(backup) + "=" +
+               std::to_string(live.bit(primary)) + std::to_string(live.bit(backup));
+  }
   size_t pick = 0;
   for (size_t i = 0; i < views.size(); i++) {
     if (views[i].answer == seen) {

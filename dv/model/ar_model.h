@@ -136,6 +136,8 @@ class Model {
   // is returned if there is one, and `alternatives()` tells how many exist.
   Answer lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted, const Answer& seen);
   int alternatives() const { return alternatives_; }
+  // Liveness bits of the last key's valid candidates, primary/backup=states
+  const std::string& live_detail() const { return detail_; }
   bool failover() const { return failover_; }
 
   // Liveness events, in acceptance order, and the oldest acceptance cycle a
@@ -170,6 +172,7 @@ class Model {
   Hooks hooks_;
   LiveMap live_;
   int alternatives_ = 1;
+  std::string detail_;
   bool failover_ = false;
 };
 
