@@ -20,9 +20,15 @@ void live_all_up(Bench& bench) {
 
 namespace {
 
-// The failover log registers are not mapped yet. Switch this on once the
-// register block names FO_COUNT, FO_LO, FO_HI and FO_OVERFLOW.
+// The failover log registers are not mapped on this branch yet. Switch this
+// on once the register block with FO_COUNT, FO_LO, FO_HI, FO_OVERFLOW and
+// LIVE_WORD is merged.
 constexpr bool kCheckLogRegisters = false;
+constexpr uint32_t kRegFoCount = 0x0C0;
+constexpr uint32_t kRegFoOverflow = 0x0C4;
+constexpr uint32_t kRegFoLo = 0x0C8;
+constexpr uint32_t kRegFoHi = 0x0CC;
+constexpr uint32_t kRegLiveWord = 0x400;
 
 constexpr int kVrf = 7;
 constexpr int kProfile = 0;
@@ -509,6 +515,37 @@ struct LogEntry {
   int index = 0;
 };
 
+// With no event in flight: count and overflow, every entry in order, the
+// clear, and the 128 map words
+void check_log_registers(Bench& bench, std::shared_ptr<std::deque<LogEntry>> log,
+                         std::shared_ptr<uint64_t> overflow, std::shared_ptr<std::vector<int>> map) {
+  bench.then_do([&bench, log, overflow, map]() {
+    bench.expect_register(kRegFoCount, static_cast<uint32_t>(log->size()), "FO_COUNT");
+    bench.expect_register(kRegFoOverflow, static_cast<uint32_t>(std::min<uint64_t>(*overflow, 65535)),
+                          "FO_OVERFLOW");
+    int position = 0;
+    for (const auto& entry : *log) {
+      uint32_t low = (1u << 31) | (static_cast<uint32_t>(entry.state) << 12) |
+                     static_cast<uint32_t>(entry.index);
+      std::string name = "failover log entry " + std::to_string(position++);
+      bench.expect_register(kRegFoLo, low, name + " FO_LO");
+      bench.expect_register(kRegFoHi, static_cast<uint32_t>(entry.stamp), name + " FO_HI");
+    }
+    log->clear();
+    bench.expect_register(kRegFoCount, 0, "FO_COUNT after the reads");
+    bench.expect_register(kRegFoLo, 0, "FO_LO of an empty log");
+    bench.axi_write(kRegFoOverflow, 1u << 31);
+    *overflow = 0;
+    bench.expect_register(kRegFoOverflow, 0, "FO_OVERFLOW after the clear");
+    for (int word = 0; word < kLiveBits / 32; word++) {
+      uint32_t value = 0;
+      for (int bit = 0; bit < 32; bit++) value |= static_cast<uint32_t>((*map)[32 * word + bit]) << bit;
+      bench.expect_register(kRegLiveWord + 4 * word, value, "LIVE_WORD" + std::to_string(word));
+    }
+  });
+  bench.then([&bench]() { return bench.axi_idle(); });
+}
+
 void test_frr_events(Bench& bench) {
   auto accepted_at = std::make_shared<std::vector<uint64_t>>();
   auto map = std::make_shared<std::vector<int>>(kLiveBits, 0);
@@ -574,12 +611,21 @@ void test_frr_events(Bench& bench) {
   };
   bench.then_do(check_first);
   bench.wait_cycles(6000);
+  if (kCheckLogRegisters) {
+    bench.then_do([&bench]() { bench.set_live_rate(0.0); });
+    bench.then([&bench]() { return bench.live_script_left() == 0; });
+    bench.wait_cycles(8);
+  }
   bench.then_do([&bench, log, overflow]() {
     bench.log("failover log expected: " + std::to_string(log->size()) + " entries, overflow " +
               std::to_string(*overflow) +
               (kCheckLogRegisters ? "" : " (log registers not mapped, not read)"));
     if (*overflow == 0) bench.fail("events in every cycle did not fill the failover log");
   });
+  if (kCheckLogRegisters) {
+    check_log_registers(bench, log, overflow, map);
+    bench.then_do([&bench]() { bench.set_live_rate(1.0); });
+  }
 
   // Reset with keys in flight, then events again from the first ready cycle
   bench.then_do([&bench, accepted_at]() {
