@@ -779,7 +779,7 @@ void test_shrink(Bench& bench) {
       for (int i = 0; i < count; i++)
         bench.model().set_word(bench.open_epoch(), kTabMember, base + i, row);
       std::vector<Beat> fill;
-      msg_fill(fill, kTabMember, base, count, row, 1);
+      msg_fill(fill, kTabMember, base, count, row, row.used_beats());
       bench.queue_beats(fill);
       universe->rows_pending.push_back(
           {bench.open_epoch(), {universe->group_base[4], 1 << universe->group_log2[4]}});
