@@ -630,6 +630,7 @@ void test_frr_events(Bench& bench) {
   // Reset with keys in flight, then events again from the first ready cycle
   bench.then_do([&bench, accepted_at]() {
     accepted_at->clear();
+    bench.set_keys(false);
     bench.request_reset(5);
   });
   bench.wait_cycles(8);
