@@ -124,6 +124,9 @@ bool RouteSet::lookup(u128 addr, uint32_t& result) const {
 
 Model::Model(int shift) {
   geometry_.shift = shift;
+  if (frr_score(0x1234, 0x0056) != 0x0C) {
+    throw std::runtime_error("model: fast-reroute score disagrees with the specification example");
+  }
   reset();
 }
 
