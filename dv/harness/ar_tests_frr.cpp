@@ -20,10 +20,13 @@ void live_all_up(Bench& bench) {
 
 namespace {
 
-// The failover log registers are not mapped on this branch yet. Switch this
-// on once the register block with FO_COUNT, FO_LO, FO_HI, FO_OVERFLOW and
-// LIVE_WORD is merged.
+// The failover log, liveness word and failover counter registers are not
+// mapped on this branch yet. Switch this on once the register block with
+// FO_COUNT, FO_LO, FO_HI, FO_OVERFLOW, LIVE_WORD and the lane counters B is
+// merged.
 constexpr bool kCheckLogRegisters = false;
+constexpr uint32_t kRegLaneCountersB = 0x200;
+constexpr uint32_t kLaneFailovers = 0x50;
 constexpr uint32_t kRegFoCount = 0x0C0;
 constexpr uint32_t kRegFoOverflow = 0x0C4;
 constexpr uint32_t kRegFoLo = 0x0C8;
@@ -102,9 +105,31 @@ std::shared_ptr<std::vector<uint32_t>> add_prefixes(Bench& bench, int count, int
   return prefixes;
 }
 
+// Failover counter snapshots against the model's count of forward results
+// that used a backup or a member other than the hashed one
+void check_failover_counters(Bench& bench) {
+  bench.then_do([&bench]() {
+    bench.axi_write(kRegCtrl, 1);
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint32_t addr = kRegLaneCountersB + 0x80 * lane + kLaneFailovers;
+      auto low = std::make_shared<uint32_t>(0);
+      bench.axi_read(addr, [low](uint32_t value) { *low = value; });
+      bench.axi_read(addr + 4, [&bench, low, lane](uint32_t high) {
+        uint64_t value = (static_cast<uint64_t>(high & 0xFFFF) << 32) | *low;
+        if (value != bench.failovers(lane)) {
+          bench.fail("lane " + std::to_string(lane) + " failover counter: expected " +
+                     std::to_string(bench.failovers(lane)) + ", seen " + std::to_string(value));
+        }
+      });
+    }
+  });
+  bench.then([&bench]() { return bench.axi_idle(); });
+}
+
 void frr_close(Bench& bench) {
   bench.wait_drained();
   bench.check_counters();
+  if (kCheckLogRegisters) check_failover_counters(bench);
 }
 
 // Many prefixes behind one pair. Each time the primary link clears, every key
