@@ -293,7 +293,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
 
   // A punt for another table still counts the ACL hit. No test damages the
   // ACL's own words, whose errors would stop the count.
-  if (answer.acl_hit) acl_hits_[lane][answer.acl_rule]++;
+  if (view.answer.acl_hit) acl_hits_[lane][view.answer.acl_rule]++;
 
   // An uncorrectable read overrides everything and leaves the default unit alone
   if (hooks_.punt && hooks_.punt(lane, key, view.reads, state, epoch)) {
