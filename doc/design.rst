@@ -168,6 +168,28 @@ by the other owner returns a zero word, which is an empty node.
 After reset the table memory writes every word of every RAM to zero with
 valid check bits, all RAMs in parallel, before any port accepts a transfer.
 
+Register block
+--------------
+
+The register block answers one AXI4-Lite read and one write at a time. A read
+takes two cycles inside the block: the first registers the wide selections
+(the counter snapshots and the liveness map word, whose index is the held
+read address), and the second picks the final word and registers it onto
+``rdata``. The extra cycle keeps the 74-word snapshot mux off the path to the
+output register.
+
+Each 48-bit counter is split into a low and a high half. Events are
+registered once before they reach the counters, so the lanes see no load from
+the incrementers, and the carry out of the low half reaches the high half a
+cycle later. A snapshot adds a carry that is still on its way, so it always
+equals the whole-width count. Snapshot and clear commands are delayed by the
+same cycle as the events to stay in step with them.
+
+Reads of ``COMP_HI`` and ``FO_HI`` pop their FIFO in the cycle after the data
+is registered, once the answer can no longer change. A pop of the failover log
+is dropped when a log clear was written in the cycle of the read, to avoid
+removing an entry added after the clear.
+
 Sizes
 -----
 

@@ -867,12 +867,11 @@ map.
      - ``STATUS``
      - RO
      - Bit 0 init done, bit 1 completion record waiting, bit 2 indirect read
-       busy
+       busy, bit 3 failover log entry waiting
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - Bit 0 completion, bit 1 update error, bit 2 uncorrectable table
-       error, bit 3 corrected table error
+     - Interrupt bits, see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -908,11 +907,11 @@ map.
    * - 0x040
      - ``ECC_SBE_COUNT``
      - RO
-     - Corrected table errors, saturating
+     - Corrected table errors of both lanes, saturating
    * - 0x044
      - ``ECC_DBE_COUNT``
      - RO
-     - Uncorrectable table errors, saturating
+     - Uncorrectable table errors of both lanes, saturating
    * - 0x048
      - ``ECC_LOG``
      - RW
@@ -922,17 +921,21 @@ map.
    * - 0x050
      - ``KICK_BOUND``
      - RW
-     - Exact-match kick-out bound, 10 after reset
+     - Exact-match kick-out bound in bits 7:0, 10 after reset
    * - 0x054
      - ``SCRUB_INTERVAL``
      - RW
-     - Cycles between scrub reads, 0 stops the scrubber, 256 after reset
+     - Cycles between scrub reads in bits 15:0, 0 stops the scrubber, 256
+       after reset
+   * - 0x058
+     - ``STASH_USED``
+     - RO
+     - Stash entries valid in either lane or reserved by the insert engine,
+       bits 6:0
    * - 0x060
      - ``IND_CTRL``
      - RW
-     - Write with bit 31 set to read table ``bits 29:25`` word ``bits
-       19:0`` of lane ``bit 30``. Reads return the last request with bit 31
-       as busy.
+     - Indirect read request, see below
    * - 0x064
      - ``IND_STATUS``
      - RO
@@ -941,23 +944,178 @@ map.
      - ``IND_DATA0`` to ``IND_DATA15``
      - RO
      - The word read, bits ``32i+31:32i`` in ``IND_DATAi``
-   * - 0x100 + 0x40 l
-     - Lane ``l`` counters
+   * - 0x0C0
+     - ``FO_COUNT``
      - RO
-     - Snapshots, each 48 bits as a low word and a high word (bits 47:32):
-       keys accepted at +0x00, results taken at +0x08, wave slots at +0x10,
-       default-unit answers (results taken with source 0 that are not error
-       punts) at +0x18, error punts at +0x20
+     - Entries in the failover log, 0 to 64
+   * - 0x0C4
+     - ``FO_OVERFLOW``
+     - RW
+     - Entries lost to a full log in bits 15:0, saturating. Writing 1 to
+       bit 31 empties the log and zeroes the count.
+   * - 0x0C8
+     - ``FO_LO``
+     - RO
+     - Oldest log entry: bit 31 valid, bit 12 new state, bits 11:0 liveness
+       index. Zero when empty.
+   * - 0x0CC
+     - ``FO_HI``
+     - RO
+     - Stamp of the oldest entry, zero when empty. Reading it removes the
+       entry.
+   * - 0x100 + 0x40 l
+     - Lane ``l`` counters A
+     - RO
+     - Counter snapshots, see below
+   * - 0x200 + 0x80 l
+     - Lane ``l`` counters B
+     - RO
+     - Counter snapshots, see below
+   * - 0x300
+     - Shared counters
+     - RO
+     - Counter snapshots, see below
+   * - 0x400 + 4w
+     - ``LIVE_WORD0`` to ``LIVE_WORD127``
+     - RO
+     - Liveness map bits ``32w+31:32w``
 
 Byte strobes are honoured, so a byte whose ``wstrb`` bit is 0 is not
-written. ``KICK_BOUND`` uses bits 7:0 and ``SCRUB_INTERVAL`` bits 15:0. A write
-of ``IND_CTRL`` without bit 31 is ignored. Writing 1 to bit 31 of ``ECC_LOG``
-clears the whole register. When both lanes report an uncorrectable error in
-one cycle, lane 0 is logged, and an error in the cycle of a clear is logged.
-The ECC counters add one for each lane that flags an error. ``CTRL`` bit 1
-also clears ``UPD_ERR_COUNT``, ``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT``, and
-with bits 0 and 1 written together the snapshot takes the values before the
-clear.
+written, and a command bit (``CTRL``, bit 31 of ``ECC_LOG``, ``FO_OVERFLOW``
+and ``IND_CTRL``) acts only when its byte is written. ``CTRL`` bit 1 also
+clears ``UPD_ERR_COUNT``, ``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT``. It does not
+touch the failover log.
+
+Interrupts
+~~~~~~~~~~
+
+A bit of ``IRQ_STATUS`` is set by its event and stays set until software
+writes 1 to it. An event in the cycle of that write sets the bit again, so
+none is lost. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``, and follows a change of either within two cycles.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - Completion
+     - A record added to the completion FIFO
+   * - 1
+     - Update error
+     - A malformed update message
+   * - 2
+     - Uncorrectable table error
+     - An uncorrectable error reported by either lane, including one found
+       by the scrubber
+   * - 3
+     - Corrected table error
+     - A corrected error reported by either lane
+   * - 4
+     - Failover log not empty
+     - Every cycle in which the log holds an entry, so a clear does not hold
+       until the log has been read out
+   * - 5
+     - Failover log overflow
+     - An increase of the lost-entry count
+   * - 6
+     - Insert failed
+     - An exact-match insert that the insert engine gives up on
+
+Counters
+~~~~~~~~
+
+Every counter is 48 bits wide, zero after reset, and wraps to zero after
+2^48 - 1 (7.6 days at one event per cycle). Software reads counters only
+through their snapshots. Writing 1 to ``CTRL`` bit 0 copies every counter into
+its snapshot at once, and the snapshot then holds still until the next such
+write, so the two words of a counter and counters of different lanes always
+belong together. Each snapshot is a low word (bits 31:0) at the listed offset
+and a high word (bits 47:32 in bits 15:0) at offset + 4.
+
+A ``CTRL`` write takes effect in cycle ``w``, the cycle before ``bvalid``
+rises for it. The snapshot holds every event of the cycles before ``w``. A
+clear drops every event of the cycles before ``w``, and events of cycle ``w``
+and later are counted after it. With bits 0 and 1 written together the
+snapshot takes the values before the clear.
+
+.. list-table:: Lane counters A, at 0x100 + 0x40 l
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Offset
+     - Counts
+   * - +0x00
+     - Keys accepted
+   * - +0x08
+     - Results taken (``res_valid`` and ``res_ready``)
+   * - +0x10
+     - Wave slots
+   * - +0x18
+     - Default-unit answers: results taken with source 0 that are not error
+       punts
+   * - +0x20
+     - Error punts: results taken with status 3
+
+.. list-table:: Lane counters B, at 0x200 + 0x80 l
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Offset
+     - Counts
+   * - +0x00
+     - Results taken with status CPU and reason receive (3)
+   * - +0x08
+     - Results taken with status CPU and reason ACL CPU (5)
+   * - +0x10
+     - Results taken with status CPU and reason both down (9)
+   * - +0x18
+     - Results taken with status CPU and reason default unit (1)
+   * - +0x20
+     - Results taken with status CPU and any other reason
+   * - +0x28
+     - Corrected table errors reported by the lane
+   * - +0x30
+     - Uncorrectable table errors reported by the lane
+   * - +0x38
+     - Exact-match hits: keys whose exact-match lookup hit, in a table or in
+       the stash
+   * - +0x40
+     - Stash hits: keys that hit in the stash
+   * - +0x48
+     - ACL hits: keys whose ACL lookup matched a rule, whatever its action
+   * - +0x50
+     - Failovers: keys whose selector used a backup or a member other than
+       the hashed one
+   * - +0x58
+     - Scrub passes completed over every RAM of the lane
+
+The five CPU counters of a lane add up to its results taken with status CPU.
+The table error counters count the same reports as ``ECC_SBE_COUNT`` and
+``ECC_DBE_COUNT``, one lane each.
+
+.. list-table:: Shared counters, at 0x300
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Offset
+     - Counts
+   * - +0x00
+     - Exact-match inserts that succeeded
+   * - +0x08
+     - Exact-match inserts that failed
+   * - +0x10
+     - Exact-match deletes
+
+Table errors
+~~~~~~~~~~~~
+
+When both lanes report an uncorrectable error in one cycle, lane 0 is logged
+in ``ECC_LOG``, and an error in the cycle of a clear is logged. The ECC
+counters add one for each lane that flags an error.
 
 Each lane reports at most one table error per cycle. When several reads of a
 lane find errors in the same cycle, an uncorrectable one is reported before a
@@ -973,6 +1131,36 @@ any segment is, and corrected when no segment is uncorrectable and at least
 one was corrected. The scrubber is not built in this release, so
 ``SCRUB_INTERVAL`` starts no reads.
 
+Indirect reads
+~~~~~~~~~~~~~~
+
+.. list-table:: ``IND_CTRL`` fields
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31
+     - start / busy
+     - Write 1 to send the request. Reads 1 until the word has returned.
+   * - 30
+     - lane
+     - Lane whose copy is read
+   * - 29:25
+     - table
+     - Table number
+   * - 24
+     - clear
+     - Read-and-clear, acted on only for table 18
+   * - 19:0
+     - addr
+     - Word address in the table
+
+A write of ``IND_CTRL`` without bit 31, or while the previous request is
+busy, is ignored. Reads return the fields of the last request. The request
+carries all five fields at once.
+
 The indirect read is queued once every update beat accepted before it has
 been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
 operation queue behind earlier
@@ -980,8 +1168,32 @@ operations and returns the word as stored at the time it is performed, so
 software sees its own earlier writes to that lane. An indirect read of the
 protected pairs reads copy 0. A read of the port binding, profile, carve map,
 result configuration or fast-reroute configuration returns the register
-without error flags, and profile word 3 reads as zero. A request written while
-the previous one is busy is ignored.
+without error flags, and profile word 3 reads as zero.
+
+A read of table 18 returns the hit count of rule ``addr`` in that lane in
+``IND_DATA0`` (bits 31:0) and ``IND_DATA1`` (bits 47:32). With the clear bit
+set, the counter is also set to zero. How the clear is ordered against hits
+still in flight is specified in the ACL section.
+
+Failover log and liveness map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The failover log is described in the Liveness section. Software reads an
+entry with ``FO_LO`` and then ``FO_HI``, and the read of ``FO_HI`` removes
+it. A read of ``FO_HI`` while the log is empty returns zero and removes
+nothing. The entry is removed before the next register read is answered, so a
+following ``FO_COUNT``, ``FO_LO`` or ``FO_HI`` sees the next entry.
+
+Writing 1 to bit 31 of ``FO_OVERFLOW`` empties the log and zeroes the lost
+count, with the ordering given in the Liveness section. When a clear and a
+read of ``FO_HI`` meet, the read returns the entry it saw and nothing else
+is removed, so the clear acts first.
+
+``LIVE_WORDw`` returns the liveness map as applied, the same bits that keys
+read. It holds every liveness event accepted before the cycle of the read's
+``arvalid`` and ``arready`` handshake and none accepted in or after it.
+Software keeps a copy of the map by clearing the log, reading the 128 words,
+and then applying the log entries in order.
 
 Planned units
 -------------
