@@ -9,11 +9,10 @@ lint_off -rule VARHIDDEN -file "*rtl/if/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_kb_if.sv"
 // Node bits above the IPv6 leaf results are reserved
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_rd_if.sv" -match "*'data'[511:488]*"
-// Interfaces of the exact-match, ACL, fast-reroute and statistics units, which have no
+// Interfaces of the exact-match, ACL and fast-reroute units, which have no
 // reader on one side until those units are built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_count_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_fo_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_stash_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_stat_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_cfg_if.sv" -match "*'acl_root'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ar_rd_if.sv"

@@ -2,39 +2,43 @@
 module ar_csr_chk
   import ar_pkg::*;
 #(
-    localparam int unsigned NUM_COUNTERS = 5,
-    localparam int unsigned COUNTER_W = 48
+    parameter int unsigned NUM_COUNTERS = 1,
+    parameter int unsigned COUNTER_W = 48
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    awvalid,
-    input logic                                                    awready,
-    input logic   [         11:0]                                  awaddr,
-    input logic                                                    wvalid,
-    input logic                                                    wready,
-    input logic   [         31:0]                                  wdata,
-    input logic   [          3:0]                                  wstrb,
-    input logic                                                    bvalid,
-    input logic                                                    bready,
-    input logic   [          1:0]                                  bresp,
-    input logic                                                    arvalid,
-    input logic                                                    arready,
-    input logic   [         11:0]                                  araddr,
-    input logic                                                    rvalid,
-    input logic                                                    rready,
-    input logic   [         31:0]                                  rdata,
-    input logic   [          1:0]                                  rresp,
-    input logic                                                    comp_valid,
-    input logic                                                    comp_pop,
-    input logic                                                    ind_valid,
-    input logic                                                    ind_ready,
-    input logic                                                    ind_lane,
-    input table_e                                                  ind_table,
-    input logic   [   ADDR_W-1:0]                                  ind_addr,
-    input logic                                                    snapshot_go,
-    input logic                                                    clear_go,
-    input logic   [NUM_LANES-1:0][NUM_COUNTERS-1:0]                count_events,
-    input logic   [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     awvalid,
+    input logic                                     awready,
+    input logic   [            11:0]                awaddr,
+    input logic                                     wvalid,
+    input logic                                     wready,
+    input logic   [            31:0]                wdata,
+    input logic   [             3:0]                wstrb,
+    input logic                                     bvalid,
+    input logic                                     bready,
+    input logic   [             1:0]                bresp,
+    input logic                                     arvalid,
+    input logic                                     arready,
+    input logic   [            11:0]                araddr,
+    input logic                                     rvalid,
+    input logic                                     rready,
+    input logic   [            31:0]                rdata,
+    input logic   [             1:0]                rresp,
+    input logic                                     comp_valid,
+    input logic                                     comp_pop,
+    input logic                                     ind_valid,
+    input logic                                     ind_ready,
+    input logic                                     ind_lane,
+    input table_e                                   ind_table,
+    input logic   [      ADDR_W-1:0]                ind_addr,
+    input logic                                     ind_clear,
+    input logic                                     fo_valid,
+    input logic                                     fo_pop,
+    input logic                                     fo_clear,
+    input logic                                     snapshot_go,
+    input logic                                     clear_go,
+    input logic   [NUM_COUNTERS-1:0]                count_events,
+    input logic   [NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot
 );
 
   // Checks also pause in the first cycle after reset, because disable iff
@@ -82,7 +86,7 @@ module ar_csr_chk
   else $error("csr: AXI4-Lite ready or valid out of reset");
 
   a_ind_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !ind_valid && !comp_pop)
+  assert property (@(posedge clk) !rst_n |=> !ind_valid && !comp_pop && !fo_pop && !fo_clear)
   else $error("csr: request out of reset");
 
   // Handshake stability, both directions
@@ -128,6 +132,8 @@ module ar_csr_chk
       ind_table
   ) && $stable(
       ind_addr
+  ) && $stable(
+      ind_clear
   ))
   else $error("csr: indirect read request changed before ind_ready");
 
@@ -163,12 +169,29 @@ module ar_csr_chk
   assert property (@(posedge clk) disable iff (!live) comp_pop |=> !comp_pop)
   else $error("csr: completion pop longer than one cycle");
 
-  // Lane counters against whole-width counters that see each event, snapshot
+  // Failover log
+  a_fo_pop_non_empty :
+  assert property (@(posedge clk) disable iff (!live) fo_pop |-> $past(fo_valid) && fo_valid)
+  else $error("csr: failover log pop of an empty log");
+
+  a_fo_pop_single :
+  assert property (@(posedge clk) disable iff (!live) fo_pop |=> !fo_pop)
+  else $error("csr: failover log pop longer than one cycle");
+
+  a_fo_clear_single :
+  assert property (@(posedge clk) disable iff (!live) fo_clear |=> !fo_clear)
+  else $error("csr: failover log clear longer than one cycle");
+
+  a_fo_pop_after_clear :
+  assert property (@(posedge clk) disable iff (!live) fo_clear |=> !fo_pop)
+  else $error("csr: failover log pop right after a clear");
+
+  // Counters against whole-width counters that see each event, snapshot
   // and clear in its own cycle. The block takes all three a cycle late, so its
   // snapshot must equal the reference snapshot of the cycle before.
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_count;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_snapshot;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_snapshot_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_count;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_snapshot;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_snapshot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,14 +199,11 @@ module ar_csr_chk
       reference_snapshot <= '0;
       reference_snapshot_q <= '0;
     end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (clear_go) begin
-            reference_count[lane][index] <= COUNTER_W'(count_events[lane][index]);
-          end else begin
-            reference_count[lane][index] <= reference_count[lane][index]
-                + COUNTER_W'(count_events[lane][index]);
-          end
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (clear_go) begin
+          reference_count[index] <= COUNTER_W'(count_events[index]);
+        end else begin
+          reference_count[index] <= reference_count[index] + COUNTER_W'(count_events[index]);
         end
       end
       if (snapshot_go) reference_snapshot <= reference_count;
@@ -193,11 +213,14 @@ module ar_csr_chk
 
   a_counter_snapshot :
   assert property (@(posedge clk) disable iff (!live) snapshot == reference_snapshot_q)
-  else $error("csr: lane counter snapshot differs from the whole-width reference");
+  else $error("csr: counter snapshot differs from the whole-width reference");
 
 endmodule
 
-bind ar_csr ar_csr_chk u_csr_chk (
+bind ar_csr ar_csr_chk #(
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .COUNTER_W   (COUNTER_W)
+) u_csr_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .awvalid     (s_axil_awvalid),
@@ -224,6 +247,10 @@ bind ar_csr ar_csr_chk u_csr_chk (
     .ind_lane    (stat.ind_lane),
     .ind_table   (stat.ind_table),
     .ind_addr    (stat.ind_addr),
+    .ind_clear   (stat.ind_clear),
+    .fo_valid    (fo.valid),
+    .fo_pop      (fo_pop_q),
+    .fo_clear    (fo_clear_q),
     .snapshot_go (snapshot_go),
     .clear_go    (clear_go),
     .count_events(count_events),

@@ -1,8 +1,9 @@
 // Register block on AXI4-Lite: identification, status, interrupts, the
-// completion FIFO window, error logs, lane counters with snapshots and the
-// indirect table read. Each channel takes one transaction at a time, a write
-// completes one cycle after both its address and data are held, and a read
-// answers one cycle after its address is held.
+// completion and failover log windows, error logs, event counters with
+// snapshots, the liveness map words and the indirect table read. Each channel
+// takes one transaction at a time. A write completes one cycle after both its
+// address and data are held, and a read answers two cycles after its address
+// is held, because the wide counter and map selections are registered first.
 module ar_csr
   import ar_pkg::*;
 #(
@@ -38,6 +39,7 @@ module ar_csr
     output logic           [ 1:0] s_axil_rresp,
     output logic                  irq,
            ar_stat_if.csr         stat,
+           ar_fo_if.csr           fo,
            ar_rdret_if.dst        rdret         [NUM_LANES]
 );
 
@@ -60,11 +62,21 @@ module ar_csr
   localparam logic [11:0] REG_ECC_LOG = 12'h048;
   localparam logic [11:0] REG_KICK_BOUND = 12'h050;
   localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h054;
+  localparam logic [11:0] REG_STASH_USED = 12'h058;
   localparam logic [11:0] REG_IND_CTRL = 12'h060;
   localparam logic [11:0] REG_IND_STATUS = 12'h064;
   localparam logic [11:0] REG_IND_DATA = 12'h080;
+  localparam logic [11:0] REG_FO_COUNT = 12'h0C0;
+  localparam logic [11:0] REG_FO_OVERFLOW = 12'h0C4;
+  localparam logic [11:0] REG_FO_LO = 12'h0C8;
+  localparam logic [11:0] REG_FO_HI = 12'h0CC;
   localparam logic [11:0] REG_LANE_COUNTERS = 12'h100;
   localparam int unsigned LANE_STRIDE_LOG2 = 6;
+  localparam logic [11:0] REG_LANE_COUNTERS_B = 12'h200;
+  localparam int unsigned LANE_B_STRIDE_LOG2 = 7;
+  localparam logic [11:0] REG_SHARED_COUNTERS = 12'h300;
+  localparam logic [11:0] REG_LIVE_WORD = 12'h400;
+  localparam int unsigned LIVE_WORD_INDEX_W = 7;
 
   localparam logic [31:0] ID_VALUE = 32'h4152_4642;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -77,12 +89,19 @@ module ar_csr
   localparam int unsigned IRQ_UPDATE_ERROR = 1;
   localparam int unsigned IRQ_ECC_DBE = 2;
   localparam int unsigned IRQ_ECC_SBE = 3;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_FO_NOT_EMPTY = 4;
+  localparam int unsigned IRQ_FO_OVERFLOW = 5;
+  localparam int unsigned IRQ_INSERT_FAIL = 6;
+  localparam int unsigned IRQ_W = 7;
 
-  // Lane counters
+  // Event counters, lane blocks A and B, then the shared block
   localparam int unsigned COUNTER_W = 48;
-  localparam int unsigned HIGH_W = COUNTER_W - COUNTER_LOW_W;
-  localparam int unsigned NUM_COUNTERS = 5;
+  localparam int unsigned LANE_A_COUNTERS = 5;
+  localparam int unsigned LANE_B_COUNTERS = 12;
+  localparam int unsigned LANE_COUNTERS = LANE_A_COUNTERS + LANE_B_COUNTERS;
+  localparam int unsigned SHARED_COUNTERS = 3;
+  localparam int unsigned SHARED_BASE = NUM_LANES * LANE_COUNTERS;
+  localparam int unsigned NUM_COUNTERS = SHARED_BASE + SHARED_COUNTERS;
 
   localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
 
@@ -107,8 +126,9 @@ module ar_csr
   logic write_kick_bound;
   logic write_scrub_interval;
   logic write_ind_ctrl;
+  logic write_fo_overflow;
   // verilator lint_off UNUSEDSIGNAL
-  // Bits 24:20 belong to no register field.
+  // Bits 23:20 belong to no register field.
   logic [31:0] write_bits;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -118,10 +138,16 @@ module ar_csr
   logic [11:2] read_addr;
   logic r_valid_q;
   logic [31:0] r_data_q;
+  logic read_prepare;
+  logic read_prepared_q;
   logic read_go;
   logic ar_held_next;
   logic r_valid_next;
   logic [31:0] read_value;
+  logic [31:0] counter_value;
+  logic [31:0] counter_word_q;
+  logic live_window;
+  logic [31:0] live_word_q;
 
   // Register state
   logic init_done_q;
@@ -133,6 +159,10 @@ module ar_csr
   logic comp_pop_q;
   logic comp_pop_before;
   logic comp_pushed;
+  logic fo_clear_q;
+  logic fo_pop_q;
+  logic fo_valid_q;
+  logic [15:0] fo_overflow_before;
 
   logic [31:0] upd_err_count;
   logic [3:0] upd_err_code;
@@ -148,23 +178,19 @@ module ar_csr
   logic [LANE_W-1:0] dbe_lane;
   logic [7:0] kick_bound;
   logic [15:0] scrub_interval;
+  logic [STASH_INDEX_W:0] stash_used_q;
 
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events_q;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_LOW_W-1:0] counter_low;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][HIGH_W-1:0] counter_high;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] carry_q;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot;
+  logic [NUM_COUNTERS-1:0] count_events;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot;
   logic snapshot_go;
   logic clear_go;
-  logic snapshot_go_q;
-  logic clear_go_q;
 
   logic ind_valid_q;
   logic ind_busy;
   logic [LANE_W-1:0] ind_lane_q;
   logic [TABLE_W-1:0] ind_table_q;
   logic [ADDR_W-1:0] ind_addr_q;
+  logic ind_clear_q;
   logic [NODE_W-1:0] ind_data;
   logic ind_data_valid;
   logic ind_sbe;
@@ -174,6 +200,7 @@ module ar_csr
   logic ind_lane_next;
   logic [TABLE_W-1:0] ind_table_next;
   logic [ADDR_W-1:0] ind_addr_next;
+  logic ind_clear_next;
   logic [NUM_LANES-1:0] ret_valid;
   rdret_t ret[NUM_LANES];
   logic ret_take;
@@ -221,9 +248,11 @@ module ar_csr
   assign write_kick_bound = write_go && (write_addr == REG_KICK_BOUND[11:2]);
   assign write_scrub_interval = write_go && (write_addr == REG_SCRUB_INTERVAL[11:2]);
   assign write_ind_ctrl = write_go && (write_addr == REG_IND_CTRL[11:2]);
+  assign write_fo_overflow = write_go && (write_addr == REG_FO_OVERFLOW[11:2]);
 
   // AXI4-Lite read channel
-  assign read_go = ar_held && !r_valid_q;
+  assign read_prepare = ar_held && !read_prepared_q && !r_valid_q;
+  assign read_go = ar_held && read_prepared_q && !r_valid_q;
   assign ar_held_next = (ar_held || (s_axil_arvalid && ar_ready_q)) && !read_go;
   assign r_valid_next = read_go || (r_valid_q && !s_axil_rready);
 
@@ -231,9 +260,11 @@ module ar_csr
     if (!rst_n) begin
       ar_ready_q <= 1'b0;
       ar_held <= 1'b0;
+      read_prepared_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
       ar_held <= ar_held_next;
+      read_prepared_q <= read_prepare;
       r_valid_q <= r_valid_next;
       ar_ready_q <= !ar_held_next && !r_valid_next;
     end
@@ -263,6 +294,9 @@ module ar_csr
   assign irq_events[IRQ_UPDATE_ERROR] = stat.upd_error;
   assign irq_events[IRQ_ECC_DBE] = |stat.ecc_dbe;
   assign irq_events[IRQ_ECC_SBE] = |stat.ecc_sbe;
+  assign irq_events[IRQ_FO_NOT_EMPTY] = fo_valid_q;
+  assign irq_events[IRQ_FO_OVERFLOW] = fo.overflow > fo_overflow_before;
+  assign irq_events[IRQ_INSERT_FAIL] = stat.em_insert_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,11 +307,15 @@ module ar_csr
       comp_count_before <= '0;
       comp_pop_q <= 1'b0;
       comp_pop_before <= 1'b0;
+      fo_valid_q <= 1'b0;
+      fo_overflow_before <= '0;
     end else begin
       init_done_q <= stat.init_done;
       comp_count_before <= stat.comp_count;
       comp_pop_before <= comp_pop_q;
       comp_pop_q <= read_go && (read_addr == REG_COMP_HI[11:2]) && stat.comp_valid;
+      fo_valid_q <= fo.valid;
+      fo_overflow_before <= fo.overflow;
 
       // Events win over a clear in the same cycle so none is lost
       if (write_irq_status) begin
@@ -294,6 +332,23 @@ module ar_csr
 
   assign irq = irq_q;
   assign stat.comp_pop = comp_pop_q;
+
+  // Failover log. A pop is dropped when a clear lands in the cycle of the
+  // read or the cycle after, so it cannot remove an entry added after the clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fo_clear_q <= 1'b0;
+      fo_pop_q   <= 1'b0;
+    end else begin
+      fo_clear_q <= write_fo_overflow && write_bits[31];
+      fo_pop_q <= read_go && (read_addr == REG_FO_HI[11:2]) && fo.valid && !fo_clear_q
+          && !(write_fo_overflow && write_bits[31]);
+    end
+  end
+
+  assign fo.pop = fo_pop_q;
+  assign fo.clear = fo_clear_q;
+  assign fo.live_word_index = read_addr[2+:LIVE_WORD_INDEX_W];
 
   // Counter commands
   assign snapshot_go = write_ctrl && write_bits[0];
@@ -359,7 +414,9 @@ module ar_csr
     if (!rst_n) begin
       kick_bound <= KICK_BOUND_RESET;
       scrub_interval <= SCRUB_INTERVAL_RESET;
+      stash_used_q <= '0;
     end else begin
+      stash_used_q <= stat.stash_used;
       if (write_kick_bound) begin
         kick_bound <= (kick_bound & ~write_mask[7:0]) | write_bits[7:0];
       end
@@ -372,9 +429,33 @@ module ar_csr
   assign stat.kick_bound = kick_bound;
   assign stat.scrub_interval = scrub_interval;
 
-  // Lane counters
+  // Counter events
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_events
-    assign count_events[lane] = {
+    logic result_cpu;
+    logic cpu_receive;
+    logic cpu_acl;
+    logic cpu_both_down;
+    logic cpu_default;
+
+    assign result_cpu = stat.result_sent[lane] && (stat.result_status[lane] == STATUS_CPU);
+    assign cpu_receive = result_cpu && (stat.result_reason[lane] == RSN_RECEIVE);
+    assign cpu_acl = result_cpu && (stat.result_reason[lane] == RSN_ACL_CPU);
+    assign cpu_both_down = result_cpu && (stat.result_reason[lane] == RSN_BOTH_DOWN);
+    assign cpu_default = result_cpu && (stat.result_reason[lane] == RSN_DEFAULT);
+
+    assign count_events[lane*LANE_COUNTERS+:LANE_COUNTERS] = {
+      stat.scrub_pass[lane],
+      stat.failover[lane],
+      stat.acl_hit[lane],
+      stat.stash_hit[lane],
+      stat.em_hit[lane],
+      stat.ecc_dbe[lane],
+      stat.ecc_sbe[lane],
+      result_cpu && !cpu_receive && !cpu_acl && !cpu_both_down && !cpu_default,
+      cpu_default,
+      cpu_both_down,
+      cpu_acl,
+      cpu_receive,
       stat.error_punt[lane],
       stat.default_answer[lane],
       stat.wave_slot[lane],
@@ -383,49 +464,22 @@ module ar_csr
     };
   end
 
-  // The events are registered here to keep the lane controller off the
-  // increment, and snapshot and clear wait the same cycle to stay in step.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_events_q <= '0;
-      snapshot_go_q <= 1'b0;
-      clear_go_q <= 1'b0;
-    end else begin
-      count_events_q <= count_events;
-      snapshot_go_q <= snapshot_go;
-      clear_go_q <= clear_go;
-    end
-  end
+  assign count_events[SHARED_BASE+:SHARED_COUNTERS] = {
+    stat.em_delete, stat.em_insert_fail, stat.em_insert_ok
+  };
 
-  // The carry out of the low half reaches the high half a cycle later, so a
-  // snapshot adds a carry that is still on its way.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      counter_low <= '0;
-      counter_high <= '0;
-      carry_q <= '0;
-      snapshot <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (clear_go_q) begin
-            counter_low[lane][index] <= COUNTER_LOW_W'(count_events_q[lane][index]);
-            counter_high[lane][index] <= '0;
-            carry_q[lane][index] <= 1'b0;
-          end else begin
-            {carry_q[lane][index], counter_low[lane][index]} <= {1'b0, counter_low[lane][index]}
-                + (COUNTER_LOW_W + 1)'(count_events_q[lane][index]);
-            counter_high[lane][index] <= counter_high[lane][index] + HIGH_W'(carry_q[lane][index]);
-          end
-          if (snapshot_go_q) begin
-            snapshot[lane][index] <= {
-              counter_high[lane][index] + HIGH_W'(carry_q[lane][index]), counter_low[lane][index]
-            };
-          end
-        end
-      end
-    end
-  end
+  ar_csr_counters #(
+      .NUM_COUNTERS (NUM_COUNTERS),
+      .COUNTER_W    (COUNTER_W),
+      .COUNTER_LOW_W(COUNTER_LOW_W)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (count_events),
+      .snapshot_go(snapshot_go),
+      .clear_go   (clear_go),
+      .snapshot   (snapshot)
+  );
 
   // Indirect read
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rdret
@@ -435,10 +489,11 @@ module ar_csr
 
   assign ret_sel = ret[ind_lane_q];
   assign ret_take = ind_busy && !ind_valid_q && ret_valid[ind_lane_q] && (ret_sel.rtag == '0);
-  assign ind_ctrl_value = {ind_busy, 1'(ind_lane_q), ind_table_q, 5'b0, ind_addr_q};
+  assign ind_ctrl_value = {ind_busy, 1'(ind_lane_q), ind_table_q, ind_clear_q, 4'b0, ind_addr_q};
   assign ind_lane_next = (ind_lane_q[0] & ~write_mask[30]) | write_bits[30];
   assign ind_table_next = (ind_table_q & ~write_mask[29:25]) | write_bits[29:25];
   assign ind_addr_next = (ind_addr_q & ~write_mask[ADDR_W-1:0]) | write_bits[ADDR_W-1:0];
+  assign ind_clear_next = (ind_clear_q & ~write_mask[24]) | write_bits[24];
   assign ind_request = write_ind_ctrl && write_bits[31] && !ind_busy;
 
   always_ff @(posedge clk) begin
@@ -448,6 +503,7 @@ module ar_csr
       ind_lane_q <= '0;
       ind_table_q <= '0;
       ind_addr_q <= '0;
+      ind_clear_q <= 1'b0;
       ind_data_valid <= 1'b0;
       ind_sbe <= 1'b0;
       ind_dbe <= 1'b0;
@@ -459,6 +515,7 @@ module ar_csr
         ind_lane_q <= LANE_W'(ind_lane_next);
         ind_table_q <= ind_table_next;
         ind_addr_q <= ind_addr_next;
+        ind_clear_q <= ind_clear_next;
         ind_data_valid <= 1'b0;
       end else if (ind_valid_q && stat.ind_ready) begin
         ind_valid_q <= 1'b0;
@@ -477,19 +534,61 @@ module ar_csr
   assign stat.ind_lane  = ind_lane_q[0];
   assign stat.ind_table = table_e'(ind_table_q);
   assign stat.ind_addr  = ind_addr_q;
-  assign stat.ind_clear = 1'b0;
+  assign stat.ind_clear = ind_clear_q;
 
-  // Read data
-  function automatic logic [11:3] counter_word(input int lane, input int index);
-    return 9'((32'(REG_LANE_COUNTERS) + (lane << LANE_STRIDE_LOG2) + 8 * index) >> 3);
+  // Counter and map words, registered a cycle ahead of the read data
+  function automatic logic [11:3] counter_word(input logic [11:0] base, input int stride_log2,
+                                               input int lane, input int index);
+    return 9'((32'(base) + (lane << stride_log2) + 8 * index) >> 3);
   endfunction
 
+  always_comb begin
+    counter_value = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int index = 0; index < LANE_COUNTERS; index++) begin
+        if (index < LANE_A_COUNTERS) begin
+          if (read_addr[11:3] == counter_word(
+                  REG_LANE_COUNTERS, LANE_STRIDE_LOG2, lane, index
+              )) begin
+            counter_value |= read_addr[2] ?
+                32'(snapshot[lane*LANE_COUNTERS+index][COUNTER_W-1:32]) :
+                snapshot[lane*LANE_COUNTERS+index][31:0];
+          end
+        end else begin
+          if (read_addr[11:3] == counter_word(
+                  REG_LANE_COUNTERS_B, LANE_B_STRIDE_LOG2, lane, index - LANE_A_COUNTERS
+              )) begin
+            counter_value |= read_addr[2] ?
+                32'(snapshot[lane*LANE_COUNTERS+index][COUNTER_W-1:32]) :
+                snapshot[lane*LANE_COUNTERS+index][31:0];
+          end
+        end
+      end
+    end
+    for (int index = 0; index < SHARED_COUNTERS; index++) begin
+      if (read_addr[11:3] == counter_word(REG_SHARED_COUNTERS, 0, 0, index)) begin
+        counter_value |= read_addr[2] ? 32'(snapshot[SHARED_BASE+index][COUNTER_W-1:32]) :
+            snapshot[SHARED_BASE+index][31:0];
+      end
+    end
+  end
+
+  assign live_window = read_addr[11:2+LIVE_WORD_INDEX_W] == REG_LIVE_WORD[11:2+LIVE_WORD_INDEX_W];
+
+  always_ff @(posedge clk) begin
+    if (read_prepare) begin
+      counter_word_q <= counter_value;
+      live_word_q <= live_window ? fo.live_word : '0;
+    end
+  end
+
+  // Read data
   always_comb begin
     read_value = '0;
     unique case (read_addr)
       REG_ID[11:2]: read_value = ID_VALUE;
       REG_VERSION[11:2]: read_value = VERSION_VALUE;
-      REG_STATUS[11:2]: read_value = {29'b0, ind_busy, stat.comp_valid, init_done_q};
+      REG_STATUS[11:2]: read_value = {28'b0, fo.valid, ind_busy, stat.comp_valid, init_done_q};
       REG_IRQ_STATUS[11:2]: read_value = 32'(irq_status);
       REG_IRQ_ENABLE[11:2]: read_value = 32'(irq_enable);
       REG_COMP_COUNT[11:2]: read_value = 32'(stat.comp_count);
@@ -504,20 +603,20 @@ module ar_csr
       REG_ECC_LOG[11:2]: read_value = {log_valid, 1'(log_lane), log_table, 5'b0, log_addr};
       REG_KICK_BOUND[11:2]: read_value = 32'(kick_bound);
       REG_SCRUB_INTERVAL[11:2]: read_value = 32'(scrub_interval);
+      REG_STASH_USED[11:2]: read_value = 32'(stash_used_q);
       REG_IND_CTRL[11:2]: read_value = ind_ctrl_value;
       REG_IND_STATUS[11:2]: read_value = {29'b0, ind_dbe, ind_sbe, ind_data_valid};
+      REG_FO_COUNT[11:2]: read_value = 32'(fo.count);
+      REG_FO_OVERFLOW[11:2]: read_value = 32'(fo.overflow);
+      REG_FO_LO[11:2]: begin
+        read_value = fo.valid ? {1'b1, 18'b0, fo.entry.state, fo.entry.index} : '0;
+      end
+      REG_FO_HI[11:2]: read_value = fo.valid ? fo.entry.stamp : '0;
       default: begin
         if (read_addr[11:6] == REG_IND_DATA[11:6]) begin
           read_value = ind_data[32*read_addr[5:2]+:32];
         end else begin
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            for (int index = 0; index < NUM_COUNTERS; index++) begin
-              if (read_addr[11:3] == counter_word(lane, index)) begin
-                read_value = read_addr[2] ? 32'(snapshot[lane][index][COUNTER_W-1:32]) :
-                    snapshot[lane][index][31:0];
-              end
-            end
-          end
+          read_value = counter_word_q | live_word_q;
         end
       end
     endcase

@@ -135,6 +135,7 @@ module ar_top
       .s_axil_rresp  (s_axil_rresp),
       .irq           (irq),
       .stat          (stat),
+      .fo            (fo),
       .rdret         (rdret)
   );
 
@@ -166,9 +167,6 @@ module ar_top
   assign fo.entry    = '0;
   assign fo.count    = '0;
   assign fo.overflow = '0;
-  assign fo.pop      = 1'b0;
-  assign fo.clear    = 1'b0;
-  assign fo.live_word_index = '0;
   assign fo.live_word       = '0;
 
   // lanes
