@@ -2,9 +2,35 @@
 module ar_csr_tb;
   import ar_pkg::*;
 
-  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned MAX_CYCLES = 1_500_000;
   localparam int unsigned MIN_CHECKS = 3_000;
-  localparam int unsigned NUM_COUNTERS = 5;
+
+  // Counters of a lane: block A first, then block B
+  localparam int unsigned A_COUNTERS = 5;
+  localparam int unsigned B_COUNTERS = 12;
+  localparam int unsigned NUM_COUNTERS = A_COUNTERS + B_COUNTERS;
+  localparam int unsigned SHARED_COUNTERS = 3;
+  localparam int unsigned CPU_RECEIVE = 5;
+  localparam int unsigned CPU_ACL = 6;
+  localparam int unsigned CPU_BOTH_DOWN = 7;
+  localparam int unsigned CPU_DEFAULT = 8;
+  localparam int unsigned CPU_OTHER = 9;
+  localparam int unsigned LANE_SBE = 10;
+  localparam int unsigned LANE_DBE = 11;
+
+  // Single-bit event sources of a lane, in this order
+  localparam int unsigned SRC_KEY = 0;
+  localparam int unsigned SRC_RESULT = 1;
+  localparam int unsigned SRC_WAVE = 2;
+  localparam int unsigned SRC_DEFAULT = 3;
+  localparam int unsigned SRC_ERROR = 4;
+  localparam int unsigned SRC_EM = 5;
+  localparam int unsigned SRC_STASH = 6;
+  localparam int unsigned SRC_ACL = 7;
+  localparam int unsigned SRC_FAILOVER = 8;
+  localparam int unsigned SRC_SCRUB = 9;
+  localparam int unsigned NUM_SOURCES = 10;
+  localparam int unsigned LIVE_WORDS = 128;
 
   // Register map, from the register table of the interface specification
   localparam logic [11:0] ID = 12'h000;
@@ -25,10 +51,18 @@ module ar_csr_tb;
   localparam logic [11:0] ECC_LOG = 12'h048;
   localparam logic [11:0] KICK_BOUND = 12'h050;
   localparam logic [11:0] SCRUB_INTERVAL = 12'h054;
+  localparam logic [11:0] STASH_USED = 12'h058;
   localparam logic [11:0] IND_CTRL = 12'h060;
   localparam logic [11:0] IND_STATUS = 12'h064;
   localparam logic [11:0] IND_DATA = 12'h080;
+  localparam logic [11:0] FO_COUNT = 12'h0C0;
+  localparam logic [11:0] FO_OVERFLOW = 12'h0C4;
+  localparam logic [11:0] FO_LO = 12'h0C8;
+  localparam logic [11:0] FO_HI = 12'h0CC;
   localparam logic [11:0] LANE_COUNTERS = 12'h100;
+  localparam logic [11:0] LANE_COUNTERS_B = 12'h200;
+  localparam logic [11:0] SHARED = 12'h300;
+  localparam logic [11:0] LIVE_WORD = 12'h400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +87,7 @@ module ar_csr_tb;
   logic irq;
 
   ar_stat_if stat_bus ();
+  ar_fo_if fo_bus ();
   ar_rdret_if rdret_bus[NUM_LANES] ();
 
   ar_csr u_dut (
@@ -79,6 +114,7 @@ module ar_csr_tb;
       .s_axil_rresp  (rresp),
       .irq           (irq),
       .stat          (stat_bus),
+      .fo            (fo_bus),
       .rdret         (rdret_bus)
   );
 
@@ -97,6 +133,7 @@ module ar_csr_tb;
   logic narrow_irq;
 
   ar_stat_if narrow_stat ();
+  ar_fo_if narrow_fo ();
   ar_rdret_if narrow_rdret[NUM_LANES] ();
 
   ar_csr #(
@@ -125,6 +162,7 @@ module ar_csr_tb;
       .s_axil_rresp  (narrow_rresp),
       .irq           (narrow_irq),
       .stat          (narrow_stat),
+      .fo            (narrow_fo),
       .rdret         (narrow_rdret)
   );
 
@@ -154,7 +192,17 @@ module ar_csr_tb;
   logic [NUM_LANES-1:0] ecc_dbe = '0;
   logic [NUM_LANES-1:0][TABLE_W-1:0] ecc_table = '0;
   logic [NUM_LANES-1:0][ADDR_W-1:0] ecc_addr = '0;
-  logic [NUM_LANES-1:0][NUM_COUNTERS-1:0] count_events = '0;
+  logic [NUM_LANES-1:0][NUM_SOURCES-1:0] sources = '0;
+  status_e result_status[NUM_LANES] = '{default: STATUS_FORWARD};
+  reason_e result_reason[NUM_LANES] = '{default: RSN_NONE};
+  logic [SHARED_COUNTERS-1:0] shared_events = '0;
+  logic [STASH_INDEX_W:0] stash_used = '0;
+  logic [63:0] fo_queue[$];
+  logic [15:0] fo_overflow = '0;
+  logic [31:0] live_map[LIVE_WORDS];
+  logic fo_valid = 1'b0;
+  fo_entry_t fo_head = '0;
+  logic [6:0] fo_count = '0;
   logic ind_ready = 1'b0;
   logic [NUM_LANES-1:0] ret_valid = '0;
   rdret_t ret_data[NUM_LANES];
@@ -178,14 +226,30 @@ module ar_csr_tb;
   assign stat_bus.init_done = init_done;
   assign stat_bus.ind_ready = ind_ready;
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    assign stat_bus.key_accepted[lane] = count_events[lane][0];
-    assign stat_bus.result_sent[lane] = count_events[lane][1];
-    assign stat_bus.wave_slot[lane] = count_events[lane][2];
-    assign stat_bus.default_answer[lane] = count_events[lane][3];
-    assign stat_bus.error_punt[lane] = count_events[lane][4];
+    assign stat_bus.key_accepted[lane] = sources[lane][SRC_KEY];
+    assign stat_bus.result_sent[lane] = sources[lane][SRC_RESULT];
+    assign stat_bus.wave_slot[lane] = sources[lane][SRC_WAVE];
+    assign stat_bus.default_answer[lane] = sources[lane][SRC_DEFAULT];
+    assign stat_bus.error_punt[lane] = sources[lane][SRC_ERROR];
+    assign stat_bus.em_hit[lane] = sources[lane][SRC_EM];
+    assign stat_bus.stash_hit[lane] = sources[lane][SRC_STASH];
+    assign stat_bus.acl_hit[lane] = sources[lane][SRC_ACL];
+    assign stat_bus.failover[lane] = sources[lane][SRC_FAILOVER];
+    assign stat_bus.scrub_pass[lane] = sources[lane][SRC_SCRUB];
+    assign stat_bus.result_status[lane] = result_status[lane];
+    assign stat_bus.result_reason[lane] = result_reason[lane];
     assign rdret_bus[lane].valid = ret_valid[lane];
     assign rdret_bus[lane].ret = ret_data[lane];
   end
+  assign stat_bus.em_insert_ok = shared_events[0];
+  assign stat_bus.em_insert_fail = shared_events[1];
+  assign stat_bus.em_delete = shared_events[2];
+  assign stat_bus.stash_used = stash_used;
+  assign fo_bus.valid = fo_valid;
+  assign fo_bus.entry = fo_head;
+  assign fo_bus.count = fo_count;
+  assign fo_bus.overflow = fo_overflow;
+  assign fo_bus.live_word = live_map[fo_bus.live_word_index];
 
   // Same inputs for the twin
   assign narrow_stat.comp_valid = comp_valid;
@@ -201,14 +265,30 @@ module ar_csr_tb;
   assign narrow_stat.init_done = init_done;
   assign narrow_stat.ind_ready = ind_ready;
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_narrow_lane
-    assign narrow_stat.key_accepted[lane] = count_events[lane][0];
-    assign narrow_stat.result_sent[lane] = count_events[lane][1];
-    assign narrow_stat.wave_slot[lane] = count_events[lane][2];
-    assign narrow_stat.default_answer[lane] = count_events[lane][3];
-    assign narrow_stat.error_punt[lane] = count_events[lane][4];
+    assign narrow_stat.key_accepted[lane] = sources[lane][SRC_KEY];
+    assign narrow_stat.result_sent[lane] = sources[lane][SRC_RESULT];
+    assign narrow_stat.wave_slot[lane] = sources[lane][SRC_WAVE];
+    assign narrow_stat.default_answer[lane] = sources[lane][SRC_DEFAULT];
+    assign narrow_stat.error_punt[lane] = sources[lane][SRC_ERROR];
+    assign narrow_stat.em_hit[lane] = sources[lane][SRC_EM];
+    assign narrow_stat.stash_hit[lane] = sources[lane][SRC_STASH];
+    assign narrow_stat.acl_hit[lane] = sources[lane][SRC_ACL];
+    assign narrow_stat.failover[lane] = sources[lane][SRC_FAILOVER];
+    assign narrow_stat.scrub_pass[lane] = sources[lane][SRC_SCRUB];
+    assign narrow_stat.result_status[lane] = result_status[lane];
+    assign narrow_stat.result_reason[lane] = result_reason[lane];
     assign narrow_rdret[lane].valid = ret_valid[lane];
     assign narrow_rdret[lane].ret = ret_data[lane];
   end
+  assign narrow_stat.em_insert_ok = shared_events[0];
+  assign narrow_stat.em_insert_fail = shared_events[1];
+  assign narrow_stat.em_delete = shared_events[2];
+  assign narrow_stat.stash_used = stash_used;
+  assign narrow_fo.valid = fo_valid;
+  assign narrow_fo.entry = fo_head;
+  assign narrow_fo.count = fo_count;
+  assign narrow_fo.overflow = fo_overflow;
+  assign narrow_fo.live_word = live_map[narrow_fo.live_word_index];
 
   // Register model
   int unsigned errors;
@@ -216,8 +296,11 @@ module ar_csr_tb;
   int unsigned cycle;
   int unsigned pops_seen;
   int unsigned requests_seen;
-  logic [3:0] model_irq_status;
-  logic [3:0] model_irq_enable;
+  int unsigned fo_pops_seen;
+  int unsigned fo_clears_seen;
+  int unsigned live_reads;
+  logic [6:0] model_irq_status;
+  logic [6:0] model_irq_enable;
   logic [7:0] model_kick;
   logic [15:0] model_scrub;
   logic [31:0] model_upd_count;
@@ -231,6 +314,8 @@ module ar_csr_tb;
   logic [NODE_W-1:0] model_ind_data;
   logic [47:0] model_count[NUM_LANES][NUM_COUNTERS];
   logic [47:0] model_snapshot[NUM_LANES][NUM_COUNTERS];
+  logic [47:0] model_shared[SHARED_COUNTERS];
+  logic [47:0] model_shared_snapshot[SHARED_COUNTERS];
   logic model_busy;
   logic [31:0] request_seen;
 
@@ -261,7 +346,16 @@ module ar_csr_tb;
         model_snapshot[lane][index] = '0;
       end
     end
+    for (int index = 0; index < SHARED_COUNTERS; index++) begin
+      model_shared[index] = '0;
+      model_shared_snapshot[index] = '0;
+    end
   endtask
+
+  function automatic logic [11:0] counter_address(input int lane, input int index);
+    if (index < A_COUNTERS) return LANE_COUNTERS + 12'(64 * lane + 8 * index);
+    return LANE_COUNTERS_B + 12'(128 * lane + 8 * (index - A_COUNTERS));
+  endfunction
 
   function automatic logic [31:0] expected_read(input logic [11:0] addr);
     logic [11:0] word;
@@ -269,7 +363,7 @@ module ar_csr_tb;
     case (word)
       ID: return 32'h4152_4642;
       VERSION: return 32'h0001_0000;
-      STATUS: return {29'b0, model_busy, comp_queue.size() != 0, init_done};
+      STATUS: return {28'b0, fo_queue.size() != 0, model_busy, comp_queue.size() != 0, init_done};
       IRQ_STATUS: return 32'(model_irq_status);
       IRQ_ENABLE: return 32'(model_irq_enable);
       COMP_COUNT: return 32'(comp_queue.size());
@@ -284,21 +378,33 @@ module ar_csr_tb;
       ECC_LOG: return model_log;
       KICK_BOUND: return 32'(model_kick);
       SCRUB_INTERVAL: return 32'(model_scrub);
+      STASH_USED: return 32'(stash_used);
+      FO_COUNT: return 32'(fo_queue.size());
+      FO_OVERFLOW: return 32'(fo_overflow);
+      FO_LO: return fo_queue.size() != 0 ? {1'b1, 18'b0, fo_queue[0][12:0]} : 32'd0;
+      FO_HI: return fo_queue.size() != 0 ? fo_queue[0][44:13] : 32'd0;
       IND_CTRL: return {model_busy, model_ind_ctrl[30:0]};
       IND_STATUS: return 32'(model_ind_status);
       default: begin
         if (word >= IND_DATA && word < IND_DATA + 12'h040) begin
           return model_ind_data[32*((word-IND_DATA)>>2)+:32];
         end
+        if (word >= LIVE_WORD && word < LIVE_WORD + 12'(4 * LIVE_WORDS)) begin
+          return live_map[(word-LIVE_WORD)>>2];
+        end
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           for (int index = 0; index < NUM_COUNTERS; index++) begin
-            if (word == LANE_COUNTERS + 12'(64 * lane + 8 * index)) begin
+            if (word == counter_address(lane, index)) begin
               return model_snapshot[lane][index][31:0];
             end
-            if (word == LANE_COUNTERS + 12'(64 * lane + 8 * index + 4)) begin
+            if (word == counter_address(lane, index) + 12'd4) begin
               return 32'(model_snapshot[lane][index][47:32]);
             end
           end
+        end
+        for (int index = 0; index < SHARED_COUNTERS; index++) begin
+          if (word == SHARED + 12'(8 * index)) return model_shared_snapshot[index][31:0];
+          if (word == SHARED + 12'(8 * index + 4)) return 32'(model_shared_snapshot[index][47:32]);
         end
         return 32'd0;
       end
@@ -394,7 +500,7 @@ module ar_csr_tb;
   endtask
 
   task automatic check_all();
-    for (int addr = 0; addr < 12'h200; addr += 4) check_read(12'(addr));
+    for (int addr = 0; addr < 12'h600; addr += 4) check_read(12'(addr));
   endtask
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
@@ -419,24 +525,37 @@ module ar_csr_tb;
               model_snapshot[lane][index] = model_count[lane][index];
             end
           end
+          for (int index = 0; index < SHARED_COUNTERS; index++) begin
+            model_shared_snapshot[index] = model_shared[index];
+          end
         end
         if (bits[1]) begin
           for (int lane = 0; lane < NUM_LANES; lane++) begin
             for (int index = 0; index < NUM_COUNTERS; index++) model_count[lane][index] = '0;
           end
+          for (int index = 0; index < SHARED_COUNTERS; index++) model_shared[index] = '0;
           model_upd_count = '0;
           model_sbe = '0;
           model_dbe = '0;
         end
       end
-      IRQ_STATUS: model_irq_status &= ~bits[3:0];
-      IRQ_ENABLE: model_irq_enable = (model_irq_enable & ~mask[3:0]) | bits[3:0];
+      IRQ_STATUS: begin
+        model_irq_status &= ~bits[6:0];
+        if (fo_queue.size() != 0) model_irq_status[4] = 1'b1;
+      end
+      IRQ_ENABLE: model_irq_enable = (model_irq_enable & ~mask[6:0]) | bits[6:0];
+      FO_OVERFLOW: begin
+        if (bits[31]) begin
+          fo_queue.delete();
+          fo_overflow = '0;
+        end
+      end
       ECC_LOG: if (bits[31]) model_log = '0;
       KICK_BOUND: model_kick = (model_kick & ~mask[7:0]) | bits[7:0];
       SCRUB_INTERVAL: model_scrub = (model_scrub & ~mask[15:0]) | bits[15:0];
       IND_CTRL: begin
         if (bits[31] && !model_busy) begin
-          model_ind_ctrl = ((model_ind_ctrl & ~mask) | bits) & 32'h7E0F_FFFF;
+          model_ind_ctrl = ((model_ind_ctrl & ~mask) | bits) & 32'h7F0F_FFFF;
           model_busy = 1'b1;
           model_ind_status = '0;
         end
@@ -448,27 +567,92 @@ module ar_csr_tb;
   endtask
 
   // Event sources
+  // Reasons drawn for results, weighted towards the four counted CPU reasons
+  function automatic reason_e draw_reason();
+    case (draw_range(
+        0, 5
+    ))
+      0: return RSN_RECEIVE;
+      1: return RSN_ACL_CPU;
+      2: return RSN_BOTH_DOWN;
+      3: return RSN_DEFAULT;
+      default: return reason_e'(draw_range(0, 11));
+    endcase
+  endfunction
+
+  task automatic drive_events();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int index = 0; index < NUM_SOURCES; index++) begin
+        sources[lane][index] <= draw_range(0, 2) == 0;
+      end
+      result_status[lane] <= status_e'(draw_range(0, 3));
+      result_reason[lane] <= draw_reason();
+    end
+    for (int index = 0; index < SHARED_COUNTERS; index++) begin
+      shared_events[index] <= draw_range(0, 3) == 0;
+    end
+  endtask
+
+  task automatic quiet_events();
+    sources <= '0;
+    shared_events <= '0;
+  endtask
+
   task automatic count_burst(input int unsigned cycles);
     repeat (cycles) begin
       @(posedge clk);
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int index = 0; index < NUM_COUNTERS; index++) begin
-          count_events[lane][index] <= draw_range(0, 2) == 0;
-        end
-      end
+      drive_events();
     end
     @(posedge clk);
-    count_events <= '0;
+    quiet_events();
+    stash_used <= (STASH_INDEX_W + 1)'(draw_range(0, STASH_DEPTH));
     repeat (3) @(posedge clk);
   endtask
+
+  // Counter model, decoding each lane's sources by the counter table
+  function automatic logic [NUM_COUNTERS-1:0] lane_counts(input int lane);
+    logic [NUM_COUNTERS-1:0] counts;
+    logic cpu;
+    counts = '0;
+    counts[0] = sources[lane][SRC_KEY];
+    counts[1] = sources[lane][SRC_RESULT];
+    counts[2] = sources[lane][SRC_WAVE];
+    counts[3] = sources[lane][SRC_DEFAULT];
+    counts[4] = sources[lane][SRC_ERROR];
+    cpu = sources[lane][SRC_RESULT] && result_status[lane] == STATUS_CPU;
+    if (cpu) begin
+      case (result_reason[lane])
+        RSN_RECEIVE: counts[CPU_RECEIVE] = 1'b1;
+        RSN_ACL_CPU: counts[CPU_ACL] = 1'b1;
+        RSN_BOTH_DOWN: counts[CPU_BOTH_DOWN] = 1'b1;
+        RSN_DEFAULT: counts[CPU_DEFAULT] = 1'b1;
+        default: counts[CPU_OTHER] = 1'b1;
+      endcase
+    end
+    counts[LANE_SBE] = ecc_sbe[lane];
+    counts[LANE_DBE] = ecc_dbe[lane];
+    counts[12] = sources[lane][SRC_EM];
+    counts[13] = sources[lane][SRC_STASH];
+    counts[14] = sources[lane][SRC_ACL];
+    counts[15] = sources[lane][SRC_FAILOVER];
+    counts[16] = sources[lane][SRC_SCRUB];
+    return counts;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic [NUM_COUNTERS-1:0] counts;
+        counts = lane_counts(lane);
         for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (count_events[lane][index]) model_count[lane][index]++;
+          if (counts[index]) model_count[lane][index]++;
         end
       end
+      for (int index = 0; index < SHARED_COUNTERS; index++) begin
+        if (shared_events[index]) model_shared[index]++;
+      end
+      if (shared_events[1]) model_irq_status[6] = 1'b1;
+      if (fo_valid) model_irq_status[4] = 1'b1;
     end
   end
 
@@ -537,6 +721,40 @@ module ar_csr_tb;
     comp_count <= 5'(comp_queue.size());
   end
 
+  // Failover log stand-in, with a clear taking precedence over a pop
+  always @(posedge clk) begin
+    if (rst_n && fo_bus.clear) begin
+      fo_clears_seen++;
+      fo_queue.delete();
+      fo_overflow = '0;
+    end
+    if (rst_n && fo_bus.pop && !fo_bus.clear) begin
+      fo_pops_seen++;
+      if (fo_queue.size() == 0) begin
+        fail("pop of an empty failover log");
+      end else begin
+        void'(fo_queue.pop_front());
+      end
+    end
+    fo_valid <= fo_queue.size() != 0;
+    fo_head  <= fo_queue.size() != 0 ? fo_entry_t'(fo_queue[0][44:0]) : '0;
+    fo_count <= 7'(fo_queue.size());
+  end
+
+  task automatic push_fo_entry();
+    @(posedge clk);
+    fo_queue.push_back({19'b0, draw(), 1'(draw()), 12'(draw())});
+    model_irq_status[4] = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic set_fo_overflow(input logic [15:0] value);
+    @(posedge clk);
+    if (value > fo_overflow) model_irq_status[5] = 1'b1;
+    fo_overflow = value;
+    repeat (3) @(posedge clk);
+  endtask
+
   // Twin outputs, read data only while it is valid
   int unsigned narrow_checks;
   int unsigned narrow_wraps;
@@ -551,12 +769,18 @@ module ar_csr_tb;
            rvalid, rresp, irq}) begin
         fail("AXI4-Lite outputs of the narrow twin differ");
       end
+      // The read address register is not reset, so the map index is
+      // compared only while a read holds it
+      if (rvalid && narrow_fo.live_word_index !== fo_bus.live_word_index) begin
+        fail("map word index of the narrow twin differs");
+      end
       if (rvalid && narrow_rdata !== rdata) begin
         fail($sformatf("narrow twin read 0x%08h, the DUT 0x%08h", narrow_rdata, rdata));
       end
-      if ({narrow_stat.comp_pop, narrow_stat.ind_valid, narrow_stat.kick_bound,
-           narrow_stat.scrub_interval} !== {stat_bus.comp_pop, stat_bus.ind_valid,
-           stat_bus.kick_bound, stat_bus.scrub_interval}) begin
+      if ({narrow_stat.comp_pop, narrow_stat.ind_valid, narrow_stat.ind_clear,
+           narrow_stat.kick_bound, narrow_stat.scrub_interval, narrow_fo.pop, narrow_fo.clear} !==
+          {stat_bus.comp_pop, stat_bus.ind_valid, stat_bus.ind_clear, stat_bus.kick_bound,
+           stat_bus.scrub_interval, fo_bus.pop, fo_bus.clear}) begin
         fail("status outputs of the narrow twin differ");
       end
     end
@@ -566,10 +790,10 @@ module ar_csr_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic [NUM_COUNTERS-1:0] counts;
+        counts = lane_counts(lane);
         for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (count_events[lane][index] && (&model_count[lane][index][NARROW_LOW_W-1:0])) begin
-            narrow_wraps++;
-          end
+          if (counts[index] && (&model_count[lane][index][NARROW_LOW_W-1:0])) narrow_wraps++;
         end
       end
     end
@@ -589,7 +813,9 @@ module ar_csr_tb;
         requests_seen++;
         if (request_open) fail("second indirect request while one is open");
         request_open <= 1'b1;
-        request_seen <= {1'b1, stat_bus.ind_lane, stat_bus.ind_table, 5'b0, stat_bus.ind_addr};
+        request_seen <= {
+          1'b1, stat_bus.ind_lane, stat_bus.ind_table, stat_bus.ind_clear, 4'b0, stat_bus.ind_addr
+        };
       end
     end
   end
@@ -631,7 +857,11 @@ module ar_csr_tb;
     bready  <= 1'b0;
     rready  <= 1'b0;
     comp_queue.delete();
-    count_events <= '0;
+    fo_queue.delete();
+    fo_overflow = '0;
+    sources <= '0;
+    shared_events <= '0;
+    stash_used <= '0;
     model_reset();
     rst_n <= 1'b1;
   endtask
@@ -651,7 +881,13 @@ module ar_csr_tb;
       ECC_DBE_COUNT,
       IND_STATUS,
       IND_DATA,
-      LANE_COUNTERS
+      LANE_COUNTERS,
+      STASH_USED,
+      FO_COUNT,
+      FO_LO,
+      LANE_COUNTERS_B,
+      SHARED,
+      LIVE_WORD
   };
 
   function automatic logic listed(input logic [11:0] addr);
@@ -661,8 +897,21 @@ module ar_csr_tb;
         (addr >= IND_DATA && addr < IND_DATA + 12'h040)) begin
       return 1'b1;
     end
-    return addr >= LANE_COUNTERS && addr < LANE_COUNTERS + 12'h028 ||
-        addr >= LANE_COUNTERS + 12'h040 && addr < LANE_COUNTERS + 12'h068;
+    if (addr == STASH_USED || (addr >= FO_COUNT && addr <= FO_HI)) return 1'b1;
+    if (addr >= LIVE_WORD && addr < LIVE_WORD + 12'(4 * LIVE_WORDS)) return 1'b1;
+    if (addr >= SHARED && addr < SHARED + 12'(8 * SHARED_COUNTERS)) return 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (addr == counter_address(
+                lane, index
+            ) || addr == counter_address(
+                lane, index
+            ) + 12'd4) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Stimulus
@@ -684,6 +933,10 @@ module ar_csr_tb;
     order_counts = '{0, 0, 0};
     request_seen = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) ret_data[lane] = '0;
+    for (int word = 0; word < LIVE_WORDS; word++) live_map[word] = draw();
+    fo_pops_seen = 0;
+    fo_clears_seen = 0;
+    live_reads = 0;
     model_reset();
 
     // Reset values, with an access in the first cycle after reset
@@ -798,13 +1051,9 @@ module ar_csr_tb;
         begin
           while (!busy_done) begin
             @(posedge clk);
-            for (int lane = 0; lane < NUM_LANES; lane++) begin
-              for (int index = 0; index < NUM_COUNTERS; index++) begin
-                count_events[lane][index] <= draw_range(0, 2) == 0;
-              end
-            end
+            drive_events();
           end
-          count_events <= '0;
+          quiet_events();
         end
         begin
           repeat (8) begin
@@ -812,8 +1061,8 @@ module ar_csr_tb;
             busy_snapshots++;
             for (int lane = 0; lane < NUM_LANES; lane++) begin
               for (int index = 0; index < NUM_COUNTERS; index++) begin
-                axi_read(LANE_COUNTERS + 12'(64 * lane + 8 * index), value);
-                axi_read(LANE_COUNTERS + 12'(64 * lane + 8 * index + 4), value);
+                axi_read(counter_address(lane, index), value);
+                axi_read(counter_address(lane, index) + 12'd4, value);
               end
             end
           end
@@ -844,7 +1093,7 @@ module ar_csr_tb;
       check_read(ECC_DBE_COUNT);
       checks++;
       if (irq !== 1'b0) fail("irq with every source disabled");
-      value = draw() & 32'hF;
+      value = draw() & 32'h7F;
       write_reg(IRQ_ENABLE, value, 4'hF);
       checks++;
       if (irq !== |(model_irq_status & model_irq_enable))
@@ -915,6 +1164,74 @@ module ar_csr_tb;
     end
     check_all();
 
+    // Failover log window, its interrupts and clear
+    write_reg(IRQ_STATUS, 32'h7F, 4'hF);
+    check_read(IRQ_STATUS);
+    repeat (8) begin
+      records = draw_range(0, 12);
+      for (int i = 0; i < records; i++) push_fo_entry();
+      if (draw_range(0, 1) == 1) set_fo_overflow(16'(draw()));
+      check_read(STATUS);
+      check_read(FO_COUNT);
+      check_read(FO_OVERFLOW);
+      check_read(IRQ_STATUS);
+      write_reg(IRQ_ENABLE, 32'h30, 4'h1);
+      checks++;
+      if (irq !== |(model_irq_status & model_irq_enable)) fail("irq from the failover log bits");
+      for (int i = 0; i <= records; i++) begin
+        write_reg(IRQ_STATUS, 32'h30, 4'h1);
+        check_read(IRQ_STATUS);
+        check_read(FO_LO);
+        if (draw_range(0, 3) == 0) push_fo_entry();
+        check_read(FO_HI);
+        repeat (3) @(posedge clk);
+        check_read(FO_COUNT);
+      end
+      write_reg(IRQ_STATUS, 32'h30, 4'h1);
+      check_read(IRQ_STATUS);
+      for (int i = 0; i < 3; i++) push_fo_entry();
+      set_fo_overflow(fo_overflow + 16'd1);
+      write_reg(FO_OVERFLOW, draw() & 32'h7FFF_FFFF, 4'hF);
+      check_read(FO_COUNT);
+      check_read(FO_OVERFLOW);
+      write_reg(FO_OVERFLOW, 32'h8000_0000, draw_range(0, 1) == 1 ? 4'h8 : 4'h7);
+      check_read(FO_COUNT);
+      check_read(FO_OVERFLOW);
+      check_read(FO_HI);
+      write_reg(IRQ_STATUS, 32'h30, 4'h1);
+      check_read(IRQ_STATUS);
+      write_reg(IRQ_ENABLE, 32'h0, 4'hF);
+    end
+
+    // A read of FO_HI that meets a clear removes nothing else
+    repeat (4) begin
+      for (int i = 0; i < 3; i++) push_fo_entry();
+      fork
+        axi_read(FO_HI, value);
+        write_reg(FO_OVERFLOW, 32'h8000_0000, 4'hF);
+      join
+      repeat (4) @(posedge clk);
+      check_read(FO_COUNT);
+      check_read(FO_LO);
+    end
+
+    // Liveness map words, with the map changed between passes
+    repeat (3) begin
+      for (int word = 0; word < LIVE_WORDS; word++) live_map[word] = draw();
+      for (int word = 0; word < LIVE_WORDS; word++) begin
+        check_read(LIVE_WORD + 12'(4 * word));
+        live_reads++;
+      end
+    end
+
+    // Insert failures and the stash level
+    write_reg(IRQ_STATUS, 32'h7F, 4'hF);
+    count_burst(draw_range(20, 60));
+    check_read(IRQ_STATUS);
+    check_read(STASH_USED);
+    write_reg(CTRL, 32'h1, 4'h1);
+    check_all();
+
     // Reset in the middle of a write, then everything back at its reset value
     awvalid <= 1'b1;
     awaddr  <= KICK_BOUND;
@@ -935,14 +1252,19 @@ module ar_csr_tb;
       passed = 1'b0;
     end
     if (pops_seen < 20 || requests_seen < 10 || order_counts[0] == 0 || order_counts[1] == 0 ||
-        order_counts[2] == 0 || narrow_wraps < 1000 || busy_snapshots < 32) begin
+        order_counts[2] == 0 || narrow_wraps < 1000 || busy_snapshots < 32 || fo_pops_seen < 20 ||
+        fo_clears_seen < 4 || live_reads < 3 * LIVE_WORDS) begin
       $error("cases not exercised: %0d pops, %0d requests, write orders %0d %0d %0d, %0d carries",
              pops_seen, requests_seen, order_counts[0], order_counts[1], order_counts[2],
              narrow_wraps);
+      $error("cases not exercised: %0d log pops, %0d log clears, %0d map reads", fo_pops_seen,
+             fo_clears_seen, live_reads);
       passed = 1'b0;
     end
     $display("csr: %0d checks, %0d pops, %0d indirect reads, %0d twin cycles, %0d carries", checks,
              pops_seen, requests_seen, narrow_checks, narrow_wraps);
+    $display("csr: %0d log pops, %0d log clears, %0d map reads", fo_pops_seen, fo_clears_seen,
+             live_reads);
     if (passed) begin
       $display("TEST PASSED");
     end else begin

@@ -3,5 +3,7 @@ TESTS += csr
 csr_FILES := dv/unit/csr/files.f
 csr_TOP := ar_csr_tb
 csr_DUT := ar_csr
-csr_SEEDS := 1 2
+csr_SEEDS := $(shell cat dv/tests/cases/csr/unit.seeds)
+# The run rules expand PLUSARGS where $(2) is the seed
+csr_PLUSARGS = +seed=$(2)
 csr_TIMEOUT := 600
