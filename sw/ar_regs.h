@@ -21,13 +21,23 @@
 #define AR_REG_ECC_LOG         0x048u
 #define AR_REG_KICK_BOUND      0x050u
 #define AR_REG_SCRUB_INTERVAL  0x054u
+#define AR_REG_STASH_USED      0x058u
 #define AR_REG_IND_CTRL        0x060u
 #define AR_REG_IND_STATUS      0x064u
 #define AR_REG_IND_DATA(i)     (0x080u + 4u * (unsigned)(i))
 #define AR_IND_DATA_WORDS      16u
+#define AR_REG_FO_COUNT        0x0C0u
+#define AR_REG_FO_OVERFLOW     0x0C4u
+#define AR_REG_FO_LO           0x0C8u
+#define AR_REG_FO_HI           0x0CCu
+#define AR_REG_LIVE_WORD(w)    (0x400u + 4u * (unsigned)(w))
+#define AR_LIVE_WORDS          128u
 
-/* Lane counter snapshots, 48 bits each as a low and a high word */
+/* Counter snapshots, 48 bits each as a low and a high word; they wrap */
 #define AR_NUM_LANES               2u
+#define AR_COUNTER_HI_MASK         0x0000FFFFu
+
+/* Lane counters, block A */
 #define AR_REG_LANE(lane)          (0x100u + 0x40u * (unsigned)(lane))
 #define AR_LANE_KEYS_ACCEPTED      0x00u
 #define AR_LANE_RESULTS_TAKEN      0x08u
@@ -36,7 +46,32 @@
 #define AR_LANE_ERROR_PUNTS        0x20u
 #define AR_REG_LANE_LO(lane, cnt)  (AR_REG_LANE(lane) + (cnt))
 #define AR_REG_LANE_HI(lane, cnt)  (AR_REG_LANE(lane) + (cnt) + 4u)
-#define AR_LANE_HI_MASK            0x0000FFFFu
+#define AR_LANE_HI_MASK            AR_COUNTER_HI_MASK
+
+/* Lane counters, block B */
+#define AR_REG_LANE_B(lane)          (0x200u + 0x80u * (unsigned)(lane))
+#define AR_LANE_CPU_RECEIVE          0x00u
+#define AR_LANE_CPU_ACL              0x08u
+#define AR_LANE_CPU_BOTH_DOWN        0x10u
+#define AR_LANE_CPU_DEFAULT          0x18u
+#define AR_LANE_CPU_OTHER            0x20u
+#define AR_LANE_ECC_SBE              0x28u
+#define AR_LANE_ECC_DBE              0x30u
+#define AR_LANE_EM_HITS              0x38u
+#define AR_LANE_STASH_HITS           0x40u
+#define AR_LANE_ACL_HITS             0x48u
+#define AR_LANE_FAILOVERS            0x50u
+#define AR_LANE_SCRUB_PASSES         0x58u
+#define AR_REG_LANE_B_LO(lane, cnt)  (AR_REG_LANE_B(lane) + (cnt))
+#define AR_REG_LANE_B_HI(lane, cnt)  (AR_REG_LANE_B(lane) + (cnt) + 4u)
+
+/* Shared counters */
+#define AR_REG_SHARED           0x300u
+#define AR_SHARED_INSERTS       0x00u
+#define AR_SHARED_INSERT_FAILS  0x08u
+#define AR_SHARED_DELETES       0x10u
+#define AR_REG_SHARED_LO(cnt)   (AR_REG_SHARED + (cnt))
+#define AR_REG_SHARED_HI(cnt)   (AR_REG_SHARED + (cnt) + 4u)
 
 /* Fixed values */
 #define AR_ID_VALUE       0x41524642u
@@ -50,13 +85,17 @@
 #define AR_STATUS_INIT_DONE  (1u << 0)
 #define AR_STATUS_COMP_READY (1u << 1)
 #define AR_STATUS_IND_BUSY   (1u << 2)
+#define AR_STATUS_FO_READY   (1u << 3)
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define AR_IRQ_COMPLETION  (1u << 0)
-#define AR_IRQ_UPD_ERROR   (1u << 1)
-#define AR_IRQ_ECC_DBE     (1u << 2)
-#define AR_IRQ_ECC_SBE     (1u << 3)
-#define AR_IRQ_ALL         0x0000000Fu
+#define AR_IRQ_COMPLETION    (1u << 0)
+#define AR_IRQ_UPD_ERROR     (1u << 1)
+#define AR_IRQ_ECC_DBE       (1u << 2)
+#define AR_IRQ_ECC_SBE       (1u << 3)
+#define AR_IRQ_FO_NOT_EMPTY  (1u << 4)
+#define AR_IRQ_FO_OVERFLOW   (1u << 5)
+#define AR_IRQ_INSERT_FAIL   (1u << 6)
+#define AR_IRQ_ALL           0x0000007Fu
 
 /* COMP_COUNT */
 #define AR_COMP_COUNT_MASK  0x0000001Fu
@@ -107,6 +146,7 @@
 #define AR_IND_CTRL_LANE        (1u << 30)
 #define AR_IND_CTRL_TABLE_MASK  0x3E000000u
 #define AR_IND_CTRL_TABLE_SHIFT 25
+#define AR_IND_CTRL_CLEAR       (1u << 24)
 #define AR_IND_CTRL_ADDR_MASK   0x000FFFFFu
 
 /* IND_STATUS */
@@ -119,5 +159,17 @@
 #define AR_KICK_BOUND_RESET      10u
 #define AR_SCRUB_INTERVAL_MASK   0x0000FFFFu
 #define AR_SCRUB_INTERVAL_RESET  256u
+
+/* STASH_USED */
+#define AR_STASH_USED_MASK  0x0000007Fu
+
+/* Failover log: FO_COUNT, FO_OVERFLOW, FO_LO; FO_HI is the stamp */
+#define AR_FO_COUNT_MASK        0x0000007Fu
+#define AR_FO_DEPTH             64u
+#define AR_FO_OVERFLOW_MASK     0x0000FFFFu
+#define AR_FO_OVERFLOW_CLEAR    (1u << 31)
+#define AR_FO_LO_VALID          (1u << 31)
+#define AR_FO_LO_STATE          (1u << 12)
+#define AR_FO_LO_INDEX_MASK     0x00000FFFu
 
 #endif
