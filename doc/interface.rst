@@ -1185,7 +1185,8 @@ nothing. The entry is removed before the next register read is answered, so a
 following ``FO_COUNT``, ``FO_LO`` or ``FO_HI`` sees the next entry.
 
 Writing 1 to bit 31 of ``FO_OVERFLOW`` empties the log and zeroes the lost
-count, with the ordering given in the Liveness section. When a clear and a
+count. The clear reaches the log in the cycle in which ``bvalid`` rises for
+the write, and from there the ordering given in the Liveness section holds. When a clear and a
 read of ``FO_HI`` meet, the read returns the entry it saw and nothing else
 is removed, so the clear acts first.
 
