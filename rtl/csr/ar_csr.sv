@@ -7,7 +7,7 @@
 module ar_csr
   import ar_pkg::*;
 #(
-    // Low half of each lane counter. The unit test narrows it to reach the carry.
+    // Low half of each counter. The unit test narrows it to reach the carry.
     parameter int unsigned COUNTER_LOW_W = 24
 ) (
     input  logic                  clk,
