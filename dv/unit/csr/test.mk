@@ -6,4 +6,6 @@ csr_DUT := ar_csr
 csr_SEEDS := $(shell cat dv/tests/cases/csr/unit.seeds)
 # The run rules expand PLUSARGS where $(2) is the seed
 csr_PLUSARGS = +seed=$(2)
-csr_TIMEOUT := 600
+# The timeout also bounds the Verilator build of this testbench, which takes
+# about 20 minutes when the machine is shared
+csr_TIMEOUT := 1800
