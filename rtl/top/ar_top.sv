@@ -144,6 +144,7 @@ module ar_top
       .s_axil_rresp  (s_axil_rresp),
       .irq           (irq),
       .stat          (stat),
+      .fo            (fo),
       .rdret         (rdret)
   );
 
@@ -172,10 +173,6 @@ module ar_top
   logic emq_unused;
   assign emq_unused = emq[1].valid ^ (^emq[1].entry) ^ (^emq[1].dbe);
 
-  // The register block does not drive the failover log yet
-  assign fo.pop             = 1'b0;
-  assign fo.clear           = 1'b0;
-  assign fo.live_word_index = '0;
 
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
