@@ -346,7 +346,8 @@ void Bench::read_record() {
     int malformed = (lo >> 16) & 0xF;
     int status = (lo >> 20) & 0xF;
     int applied = (lo >> 24) & 0x1F;
-    int zero = lo >> 29;
+    int zero = lo >> 30;
+    int damaged = (lo >> 29) & 1;
     int inserts = high & 0xFF;
     int insert_fails = (high >> 8) & 0xFF;
     int deletes = (high >> 16) & 0xFF;
@@ -355,14 +356,26 @@ void Bench::read_record() {
     snprintf(text, sizeof text,
              "completion record: expected epoch %d malformed %d status %d applied %d "
              "unsupported %d, seen epoch %d malformed %d status %d applied %d zero %d "
-             "inserts %d/%d deletes %d unsupported %d",
+             "damaged %d inserts %d/%d deletes %d unsupported %d",
              static_cast<int>(expected.epoch & 0xFFFF), expected.malformed, expected.status,
              expected.applied, expected.unsupported, epoch, malformed, status, applied, zero,
-             inserts, insert_fails, deletes, unsupported);
+             damaged, inserts, insert_fails, deletes, unsupported);
+    bool exact_zero = inserts == 0 && insert_fails == 0 && deletes == 0 && damaged == 0;
+    bool applied_ok = expected.exact ? applied >= expected.applied : applied == expected.applied;
     if (epoch != static_cast<int>(expected.epoch & 0xFFFF) || malformed != expected.malformed ||
-        status != expected.status || applied != expected.applied || zero != 0 || inserts != 0 ||
-        insert_fails != 0 || deletes != 0 || unsupported != expected.unsupported) {
+        status != expected.status || !applied_ok || zero != 0 ||
+        (!expected.exact && !exact_zero) || unsupported != expected.unsupported) {
       fail(text);
+    } else if (expected.exact) {
+      ExactCounts counts;
+      counts.inserted = inserts;
+      counts.failed = insert_fails;
+      counts.deleted = deletes;
+      counts.writes = applied - expected.applied;
+      counts.damaged = damaged != 0;
+      counts.aborted = status != 0;
+      std::string complaint = expected.exact(counts);
+      if (!complaint.empty()) fail(std::string(text) + ": " + complaint);
     }
     record_cycles_[expected.epoch] = cycle_;
     completed_floor_ = std::max(completed_floor_, expected.epoch);
@@ -538,6 +551,8 @@ void Bench::commit(const CommitOptions& options) {
   record.status = aborted ? 1 : 0;
   record.applied = aborted ? 0 : static_cast<int>(writes.size());
   record.unsupported = std::min(batch_unsupported_, 255);
+  record.exact = std::move(batch_exact_);
+  batch_exact_ = nullptr;
   records_.push_back(record);
 
   queue_beats(beats);
@@ -569,6 +584,7 @@ void Bench::clear_for_reset() {
   batch_in_place_.clear();
   batch_malformed_ = 0;
   batch_unsupported_ = 0;
+  batch_exact_ = nullptr;
   malformed_total_ = 0;
   records_.clear();
   commits_queued_ = 0;
@@ -612,10 +628,10 @@ void Bench::check_result(int lane, Pending& pending, const ResultSample& sample)
   }
   last_epoch_[lane] = epoch;
 
-  Answer expected = model_->lookup(lane, key, epoch);
+  Answer expected = model_->lookup(lane, key, epoch, &sample.answer);
   if (!(expected == sample.answer)) {
     fail(std::string(prefix) + " epoch " + std::to_string(epoch) + ": expected " + expected.text() +
-         ", seen " + sample.answer.text());
+         model_->alternative() + ", seen " + sample.answer.text());
   }
   results_checked_++;
 
@@ -658,6 +674,7 @@ bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
   read(kTabVrfBind, key.vrf);
   read(kTabRoot4, key.vrf);
   read(kTabRoot6, key.vrf);
+  for (int slot : reads.exact) read(kTabExact, slot);
   bool carved = false;
   for (const auto& node : lpm_nodes(key.vrf, reads, state, epoch, carved)) {
     read(kTabColumn1 + node.column - 1, node.addr);

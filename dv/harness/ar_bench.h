@@ -45,12 +45,27 @@ struct AxiOp {
   std::function<void(uint32_t)> done;
 };
 
+// Exact-match fields of a completion record, and the in-place writes beyond
+// the commit's own
+struct ExactCounts {
+  int inserted = 0;
+  int failed = 0;
+  int deleted = 0;
+  int writes = 0;
+  bool damaged = false;  // bit 29, a slot with an uncorrectable error was met
+  bool aborted = false;
+};
+
+// Returns a complaint about the counts, or an empty string
+using ExactCheck = std::function<std::string(const ExactCounts&)>;
+
 struct ExpectedRecord {
   uint64_t epoch = 0;
   int malformed = 0;
   int status = 0;
   int applied = 0;
   int unsupported = 0;
+  ExactCheck exact;  // when not set, the exact-match counts must be zero
 };
 
 struct CommitOptions {
@@ -125,6 +140,7 @@ class Bench {
   void inject(const std::vector<Beat>& beats, int error_code, uint64_t header);
   void unsupported(const std::vector<Beat>& beats);
   void commit(const CommitOptions& options = CommitOptions());
+  void expect_exact(ExactCheck check) { batch_exact_ = std::move(check); }
   void queue_beats(const std::vector<Beat>& beats);
   void mark_last(int mark);  // on the last beat queued so far
   size_t stream_backlog() const { return stream_.size(); }
@@ -255,6 +271,7 @@ class Bench {
   std::vector<WordWrite> batch_in_place_;
   int batch_malformed_ = 0;
   int batch_unsupported_ = 0;
+  ExactCheck batch_exact_;
   int batch_error_code_ = 0;
   uint64_t batch_error_header_ = 0;
   uint64_t malformed_total_ = 0;
@@ -283,5 +300,6 @@ class Bench {
 
 // Test scenarios
 void run_test(Bench& bench, const std::string& name);
+bool run_exact_test(Bench& bench, const std::string& name);
 
 }  // namespace ar

@@ -99,6 +99,12 @@ void Store::apply(const std::vector<Beat>& message) {
         for (int i = 0; i <= count; i++) store(table, addr + i, value);
       }
       break;
+    case kMsgEmRepair:
+      // A repair clears its slot at the batch's commit, which ends the damage
+      if (table == kTabExact) {
+        batch_.push_back({kTabExact, static_cast<int>((header & 3) << 14) | (addr & 0x3FFF)});
+      }
+      break;
     case kMsgCommit: {
       // In-place writes of an aborted commit are not stored
       std::vector<WordWrite> writes;
@@ -186,6 +192,11 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     case kTabMember: request.ram = kRamMember; break;
     case kTabAdj: request.ram = kRamAdj; break;
     case kTabPair: request.ram = kRamPair; break;
+    case kTabExact:
+      request.ram = kRamExact;
+      request.column = (site.addr >> 14) & 3;
+      request.row = site.addr & 0x3FFF;
+      break;
     default: {
       if (site.table < kTabColumn1 || site.table >= kTabColumn1 + kColumns) {
         throw std::runtime_error("store: table " + std::to_string(site.table) +

@@ -24,7 +24,8 @@ enum FlipRam : int {
   kRamMember = 5,
   kRamAdj = 6,
   kRamPair = 7,
-  kRamBank = 8
+  kRamBank = 8,
+  kRamExact = 9
 };
 
 constexpr int kPairCopies = 4;
@@ -46,7 +47,7 @@ struct FlipRequest {
   int ram = 0;
   int lane = 0;
   int copy = 0;
-  int column = 0;  // 0..7
+  int column = 0;  // 0..7, or the exact-match table
   int bank = 0;
   int row = 0;
   Word mask;

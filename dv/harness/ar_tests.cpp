@@ -2487,6 +2487,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (name == "indirect") return test_indirect(bench);
   if (name == "live") return test_live(bench);
   if (name == "carve") return test_carve(bench);
+  if (run_exact_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }
 

@@ -138,7 +138,13 @@ void Model::reset() {
   pending_.member.assign(geometry_.depth(kTabMember), 0);
   pending_.pair.assign(geometry_.depth(kTabPair), 0);
   pending_.adj.assign(geometry_.depth(kTabAdj), 0);
+  pending_.exact = std::make_shared<const ExactSet>();
   owned_.clear();
+  exact_owned_ = false;
+  next_insert_ = 1;
+  outcomes_.clear();
+  observed_.clear();
+  insert_keys_.clear();
   snapshots_.clear();
   snapshots_[0] = std::make_shared<const TableState>(pending_);
   next_epoch_ = 1;
@@ -212,6 +218,7 @@ void Model::seal(uint64_t epoch, bool applied) {
     pending_ = *previous;
   }
   owned_.clear();
+  exact_owned_ = false;
   next_epoch_++;
 }
 
@@ -293,7 +300,26 @@ Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int sou
   return answer;
 }
 
-Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
+Answer Model::decide(const TableState& state, int source, uint32_t result, uint16_t ecmp_hash,
+                     Reads& reads) const {
+  Answer answer;
+  answer.source = source;
+  uint32_t value = result_value(result);
+  switch (result_kind(result)) {
+    case kKindPath: return fib_walk(state, value, ecmp_hash, source, reads);
+    case kKindDrop:
+      answer.status = kStDrop;
+      answer.reason = source == kSrcExact ? kRsExactDrop : kRsRouteDrop;
+      return answer;
+    default:
+      answer.status = kStCpu;
+      answer.reason = kRsReceive;
+      answer.queue = value & 0xF;
+      return answer;
+  }
+}
+
+Answer Model::lookup(int lane, const Key& key, uint64_t epoch, const Answer* seen) {
   auto found = snapshots_.find(epoch);
   if (found == snapshots_.end()) {
     throw std::runtime_error("model: no table state for epoch " + std::to_string(epoch));
@@ -301,7 +327,29 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
   const TableState& state = *found->second;
   Reads reads;
   bool round_robin = false;
-  Answer answer = answer_of(state, key, epoch, lane, reads, round_robin);
+  uint64_t open = 0;
+  Answer answer = answer_of(state, key, epoch, lane, reads, round_robin, true, open);
+
+  // An entry whose insert may have failed: the answer as absent also counts
+  alternative_.clear();
+  if (open && seen) {
+    Reads absent_reads;
+    bool absent_round_robin = false;
+    uint64_t unused = 0;
+    Answer absent =
+        answer_of(state, key, epoch, lane, absent_reads, absent_round_robin, false, unused);
+    if (!(absent == answer)) {
+      alternative_ = " (or, if the insert failed, " + absent.text() + ")";
+      if (*seen == answer) {
+        observed_[open].first++;
+      } else if (*seen == absent) {
+        observed_[open].second++;
+        answer = absent;
+        reads = absent_reads;
+        round_robin = absent_round_robin;
+      }
+    }
+  }
 
   // An uncorrectable read overrides everything and leaves the default unit alone
   if (hooks_.punt && hooks_.punt(lane, key, reads, state, epoch)) {
@@ -317,7 +365,8 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
 }
 
 Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
-                        Reads& reads, bool& round_robin) const {
+                        Reads& reads, bool& round_robin, bool exact_present,
+                        uint64_t& exact_open) const {
   // Profile choice
   int profile = key.profile & 0xF;
   uint32_t vrf_binding = state.vrf_bind[key.vrf];
@@ -364,26 +413,22 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     if (hooks_.lpm_miss && hooks_.lpm_miss(key, reads, state, epoch)) lpm_result = 0;
   }
 
-  // Merge, where only the LPM can decide in this release
-  bool lpm_listed = false;
-  for (int i = 0; i < 3; i++) {
-    if (word0.get(461 + 2 * i, 2) == kSrcLpm) lpm_listed = true;
+  // Exact match
+  uint32_t exact_result = 0;
+  bool exact_hit = false;
+  if (word0.get(452, 1)) {
+    exact_hit =
+        exact_lookup(state, word0, word1, key, exact_present, reads, exact_result, exact_open);
   }
-  if (lpm_listed && result_kind(lpm_result) != kKindMiss) {
-    Answer answer;
-    answer.source = kSrcLpm;
-    uint32_t value = result_value(lpm_result);
-    switch (result_kind(lpm_result)) {
-      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads);
-      case kKindDrop:
-        answer.status = kStDrop;
-        answer.reason = kRsRouteDrop;
-        return answer;
-      default:
-        answer.status = kStCpu;
-        answer.reason = kRsReceive;
-        answer.queue = value & 0xF;
-        return answer;
+
+  // Merge: the first listed source that decides
+  for (int i = 0; i < 3; i++) {
+    int source = static_cast<int>(word0.get(461 + 2 * i, 2));
+    if (source == kSrcLpm && result_kind(lpm_result) != kKindMiss) {
+      return decide(state, kSrcLpm, lpm_result, ecmp_hash, reads);
+    }
+    if (source == kSrcExact && exact_hit && result_kind(exact_result) != kKindMiss) {
+      return decide(state, kSrcExact, exact_result, ecmp_hash, reads);
     }
   }
 

@@ -8,6 +8,7 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <tuple>
 #include <unordered_map>
 #include <utility>
 #include <vector>
@@ -44,6 +45,38 @@ struct Answer {
   bool operator==(const Answer& other) const;
   std::string text() const;
 };
+
+// Exact-match key as the lookup sees it: the masked 296-bit key (bits 135:0
+// zero for a single-width key), its width and its class
+constexpr int kExactBytes = 37;
+
+struct ExactKey {
+  std::array<uint8_t, kExactBytes> bytes{};
+  int wide = 0;
+  int key_class = 0;
+
+  bool operator<(const ExactKey& other) const {
+    return std::tie(bytes, wide, key_class) < std::tie(other.bytes, other.wide, other.key_class);
+  }
+  bool operator==(const ExactKey& other) const {
+    return bytes == other.bytes && wide == other.wide && key_class == other.key_class;
+  }
+};
+
+// `insert` names the insert that made the entry while its outcome is open
+struct ExactEntry {
+  uint32_t result = 0;
+  uint64_t insert = 0;
+};
+
+using ExactSet = std::map<ExactKey, ExactEntry>;
+
+constexpr uint16_t kExactPoly[4] = {0x8005, 0x1021, 0x3D65, 0x8BB7};
+
+// The key a profile builds from a header (before the width is applied when
+// `raw`), and the key's slot index in exact-match table `table`
+ExactKey exact_key(const Word& word0, const Word& word1, const Key& key, bool raw = false);
+int exact_index(const ExactKey& key, int table, int log2);
 
 struct Route {
   u128 addr = 0;
@@ -89,6 +122,7 @@ struct TableState {
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+  std::shared_ptr<const ExactSet> exact;
 };
 
 // Table words a key reads, apart from its VRF binding and both root words,
@@ -99,6 +133,7 @@ struct Reads {
   u128 addr = 0;
   std::vector<std::pair<int, int>> fib;  // table and address, in walk order
   std::vector<int> other_pairs;          // pairs of the other valid candidate slots
+  std::vector<int> exact;                // exact-match slots read, {table[1:0], index}
 };
 
 // Answers from outside the model, which never sees node images: whether the
@@ -128,10 +163,27 @@ class Model {
   uint64_t sealed_epochs() const { return next_epoch_ - 1; }
   size_t live_snapshots() const { return snapshots_.size(); }
 
-  Answer lookup(int lane, const Key& key, uint64_t epoch);
+  // With `seen`, a key whose exact-match entry waits for its insert's outcome
+  // is answered by the alternative that matches, which is remembered
+  Answer lookup(int lane, const Key& key, uint64_t epoch, const Answer* seen = nullptr);
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
+
+  // Exact match. An insert of a new key is tentative until the completion
+  // record gives its outcome, and em_insert returns its number (0 for a
+  // rewrite of a present key, which cannot fail). em_outcome returns a
+  // complaint when an earlier answer contradicts the outcome.
+  enum ExactState : int { kExactAbsent = 0, kExactPresent = 1, kExactMaybe = 2 };
+  uint64_t em_insert(uint64_t epoch, const ExactKey& key, uint32_t result);
+  int em_delete(uint64_t epoch, const ExactKey& key);  // the state before
+  int em_state(const ExactKey& key) const;             // in the open batch
+  std::string em_outcome(uint64_t insert, bool inserted);
+  void em_outcome_unknown(uint64_t insert);
+  bool em_certain(const ExactEntry& entry) const;
+  bool em_failed(const ExactEntry& entry) const;
+  int exact_log2() const;
+  const std::string& alternative() const { return alternative_; }
 
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
@@ -141,7 +193,12 @@ class Model {
   void check_open(uint64_t epoch) const;
   RouteSet& own_routes(int vrf, bool v6);
   Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
-                   bool& round_robin) const;
+                   bool& round_robin, bool exact_present, uint64_t& exact_open) const;
+  ExactSet& own_exact();
+  bool exact_lookup(const TableState& state, const Word& word0, const Word& word1, const Key& key,
+                    bool present, Reads& reads, uint32_t& result, uint64_t& open) const;
+  Answer decide(const TableState& state, int source, uint32_t result, uint16_t ecmp_hash,
+                Reads& reads) const;
   Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
                   Reads& reads) const;
 
@@ -154,6 +211,14 @@ class Model {
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
   Hooks hooks_;
+
+  enum class Outcome { kOpen, kInserted, kFailed, kUnknown };
+  bool exact_owned_ = false;
+  uint64_t next_insert_ = 1;
+  std::map<uint64_t, Outcome> outcomes_;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> observed_;
+  std::map<uint64_t, ExactKey> insert_keys_;  // answers as present, as absent
+  std::string alternative_;
 };
 
 }  // namespace ar

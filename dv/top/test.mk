@@ -42,3 +42,48 @@ capacity:
 	  $(RUN_TEST) 'top_capacity seed 1' $(CAPACITY_DIR)/seed1.result $(CAPACITY_DIR)/seed1.log -- \
 	  $(call sim_test_command,top_capacity,1,$(CAPACITY_DIR)/seed1.status)
 	@grep -q '^PASS' $(CAPACITY_DIR)/seed1.result
+
+# Exact match and the insert engine. The fill-heavy tests run at TABLE_SHIFT 6
+# (256 slots a table) so that high fill takes a few thousand inserts.
+EM_TESTS := em em_moves em_batch
+$(foreach test,$(EM_TESTS),$(eval $(call top_test,$(test))))
+top_em_moves_FILES := dv/top/tb_em.f
+top_em_batch_FILES := dv/top/tb_em.f
+top_em_moves_TIMEOUT := 1800
+top_em_batch_TIMEOUT := 1800
+
+# Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
+# full-size table.
+EM_FILL_SHIFT ?= 0
+EM_FILL_TIMEOUT ?= 14400
+EM_FILL_DIR = $(BUILD)/em_fill
+EM_FILL_RUNS := single double mixed
+
+define em_fill_test
+top_em_fill_$(1)_FILES := $(EM_FILL_DIR)/tb.f
+top_em_fill_$(1)_TOP := tb_top
+top_em_fill_$(1)_DUT := ar_top
+top_em_fill_$(1)_CXX := $(TOP_CXX)
+top_em_fill_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
+top_em_fill_$(1)_PLUSARGS := +test=em_fill_$(1)
+endef
+
+$(foreach run,$(EM_FILL_RUNS),$(eval $(call em_fill_test,$(run))))
+
+.PHONY: em-fill
+em-fill: $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).result)
+	@grep -h 'exact-match fill' $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).log) | sed 's/^\[[0-9]*\] //'
+	@for run in $(EM_FILL_RUNS); do grep -q '^PASS' $(EM_FILL_DIR)/$$run.result || echo "em-fill $$run: failed, see $(EM_FILL_DIR)/$$run.log"; done
+	@! grep -L '^PASS' $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).result) | grep -q .
+
+$(EM_FILL_DIR)/tb.f: FORCE
+	@mkdir -p $(@D)
+	@printf '+define+AR_TABLE_SHIFT=%s\n-f dv/top/tb.f\n' $(EM_FILL_SHIFT) > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
+	@rm -f $(EM_FILL_DIR)/$*.status
+	@TEST_TIMEOUT=$(EM_FILL_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) 'top_em_fill_$* TABLE_SHIFT $(EM_FILL_SHIFT)' $@ $(EM_FILL_DIR)/$*.log -- \
+	  $(call sim_test_command,top_em_fill_$*,1,$(EM_FILL_DIR)/$*.status) || true

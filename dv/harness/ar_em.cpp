@@ -1,0 +1,363 @@
+// Exact-match control plane of the top-level testbench
+
+#include "ar_em.h"
+
+#include <algorithm>
+#include <stdexcept>
+
+namespace ar {
+
+namespace {
+
+constexpr int kSingleBytes = 20;
+constexpr int kTabStash = 15;
+constexpr int kStashEntries = 64;
+
+Word result_beat(const ExactItem& item) {
+  return word_of((item.result & 0x3FFFF) | (static_cast<uint64_t>(item.key.key_class & 3) << 18) |
+                 (static_cast<uint64_t>(item.key.wide & 1) << 20));
+}
+
+uint32_t indirect_ctrl(int lane, int table, int addr) {
+  return (1u << 31) | (static_cast<uint32_t>(lane) << 30) | (static_cast<uint32_t>(table) << 25) |
+         (static_cast<uint32_t>(addr) & 0xFFFFF);
+}
+
+}  // namespace
+
+ExactPlane::ExactPlane(Bench& bench) : bench_(bench) {}
+
+Word ExactPlane::key_word(const ExactKey& key) {
+  Word word;
+  for (int j = 0; j < kExactBytes; j++) word.set(288 - 8 * j, 8, key.bytes[j]);
+  return word;
+}
+
+// Messages
+
+// A key touched twice in a batch can have two of its writes merged into one
+void ExactPlane::touch(const ExactKey& key) {
+  ExactKey bytes = key;
+  bytes.wide = 0;
+  bytes.key_class = 0;
+  if (std::find(batch_.touched.begin(), batch_.touched.end(), bytes) != batch_.touched.end()) {
+    batch_.writes_min--;
+  } else {
+    batch_.touched.push_back(bytes);
+  }
+}
+
+void ExactPlane::insert(const ExactItem& item) {
+  int before = state(item.key);
+  if (before == Model::kExactMaybe) {
+    throw std::runtime_error("harness: insert of a key whose earlier insert is undecided");
+  }
+  std::vector<Beat> message;
+  Beat header;
+  header.data = msg_header(kMsgEmInsert, kTabExact, 5, 0, 0);
+  message.push_back(header);
+  msg_append_word(message, key_word(item.key), 5);
+  msg_append_word(message, result_beat(item), 1);
+  message.back().last = true;
+
+  touch(item.key);
+  uint64_t id = bench_.model().em_insert(bench_.open_epoch(), item.key, item.result);
+  batch_.inserts.push_back({id, item});
+  if (before == Model::kExactPresent) {
+    // One write per half, or a new stash entry set and the old one cleared
+    batch_.rewrites++;
+    batch_.writes_min += item.key.wide ? 2 : 1;
+    batch_.writes_max += 2;
+  } else {
+    batch_.writes_max += item.key.wide ? 2 : 1;
+  }
+  items_.push_back(item);
+  bench_.queue_beats(message);
+}
+
+void ExactPlane::remove(const ExactKey& key) {
+  std::vector<Beat> message;
+  Beat header;
+  header.data = msg_header(kMsgEmDelete, kTabExact, 4, 0, 0);
+  message.push_back(header);
+  msg_append_word(message, key_word(key), 5);
+  message.back().last = true;
+
+  touch(key);
+  int before = bench_.model().em_delete(bench_.open_epoch(), key);
+  if (before == Model::kExactPresent) {
+    batch_.deletes_sure++;
+    batch_.writes_min += 1;
+    batch_.writes_max += 2;
+  } else if (before == Model::kExactMaybe) {
+    batch_.deletes_maybe++;
+    batch_.writes_max += 2;
+  }
+  bench_.queue_beats(message);
+}
+
+// `cleared` names the key that the harness found in the slot
+void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
+  std::vector<Beat> message;
+  Beat header;
+  header.data = msg_header(kMsgEmRepair, kTabExact, 0, static_cast<uint32_t>(index), 0, table);
+  message.push_back(header);
+  Beat body;
+  body.data = bench_.next();
+  body.last = true;
+  message.push_back(body);
+  if (cleared) {
+    touch(*cleared);
+    bench_.model().em_delete(bench_.open_epoch(), *cleared);
+  }
+  batch_.writes_min += 1;
+  batch_.writes_max += 2;
+  bench_.queue_beats(message);
+}
+
+void ExactPlane::commit(const CommitOptions& options) {
+  auto batch = std::make_shared<Batch>(std::move(batch_));
+  batch_ = Batch();
+  open_batches_++;
+  bench_.expect_exact([this, batch](const ExactCounts& counts) {
+    open_batches_--;
+    totals_.batches++;
+    return settle(*batch, counts);
+  });
+  bench_.commit(options);
+}
+
+// The record decides each new insert when all succeeded, all failed, or
+// there was one. Otherwise the keys stay unknown and tests delete them.
+std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
+  std::vector<std::string> complaints;
+  int inserts = static_cast<int>(batch.inserts.size());
+  int fresh = inserts - batch.rewrites;
+  int fresh_ok = counts.inserted - batch.rewrites;
+  if (counts.inserted + counts.failed != inserts || fresh_ok < 0) {
+    complaints.push_back("inserts counted " + std::to_string(counts.inserted) + " and " +
+                         std::to_string(counts.failed) + ", sent " + std::to_string(inserts) +
+                         " of which " + std::to_string(batch.rewrites) + " rewrite present keys");
+  }
+  if (counts.deleted < batch.deletes_sure ||
+      counts.deleted > batch.deletes_sure + batch.deletes_maybe) {
+    complaints.push_back("deletes expected " + std::to_string(batch.deletes_sure) +
+                         (batch.deletes_maybe
+                              ? " to " + std::to_string(batch.deletes_sure + batch.deletes_maybe)
+                              : std::string()));
+  }
+  if ((batch.damage == 0 && counts.damaged) || (batch.damage == 1 && !counts.damaged)) {
+    complaints.push_back(std::string("uncorrectable-slot flag ") +
+                         (counts.damaged ? "set" : "clear"));
+  }
+
+  bool decided = fresh_ok == fresh || counts.failed == 0 || fresh_ok == 0 || fresh <= 1;
+  int writes_min = batch.writes_min;
+  int writes_max = batch.writes_max;
+  for (const auto& insert : batch.inserts) {
+    if (!insert.id) continue;
+    const ExactItem& item = insert.item;
+    if (counts.aborted) {
+      bench_.model().em_outcome(insert.id, false);
+      continue;
+    }
+    if (decided) {
+      bool inserted = fresh_ok > 0;
+      std::string seen = bench_.model().em_outcome(insert.id, inserted);
+      if (!seen.empty()) complaints.push_back(seen);
+      if (inserted) {
+        totals_.inserted++;
+        writes_min += 1;
+      } else {
+        totals_.failed++;
+        writes_max -= item.key.wide ? 2 : 1;
+        if (failure_hook_) failure_hook_(item);
+      }
+    } else {
+      bench_.model().em_outcome_unknown(insert.id);
+      totals_.unknown++;
+    }
+  }
+  if (!counts.aborted) {
+    totals_.deleted += counts.deleted;
+    if (counts.writes < writes_min || counts.writes > writes_max) {
+      complaints.push_back("exact-match writes " + std::to_string(counts.writes) + ", expected " +
+                           std::to_string(writes_min) + " to " + std::to_string(writes_max));
+    }
+  }
+  if (!decided && failure_hook_) failure_hook_(batch.inserts.front().item);
+
+  std::string text;
+  for (const auto& complaint : complaints) text += (text.empty() ? "" : ", ") + complaint;
+  return text;
+}
+
+std::vector<ExactItem> ExactPlane::present() const {
+  std::vector<ExactItem> found;
+  for (const auto& item : items_) {
+    if (state(item.key) == Model::kExactPresent) found.push_back(item);
+  }
+  std::sort(found.begin(), found.end(),
+            [](const ExactItem& a, const ExactItem& b) { return a.key < b.key; });
+  found.erase(std::unique(found.begin(), found.end(),
+                          [](const ExactItem& a, const ExactItem& b) { return a.key == b.key; }),
+              found.end());
+  return found;
+}
+
+// Stimulus
+
+ExactItem ExactPlane::make_item(int profile, uint32_t result) {
+  Key probe;
+  probe.profile = profile;
+  probe.vrf = static_cast<int>(bench_.random(kVrfs));
+  probe.port = static_cast<int>(bench_.random(kPorts));
+  for (auto& byte : probe.header) byte = static_cast<uint8_t>(bench_.next());
+  return item_from(probe, result);
+}
+
+// The key that the probe's profile builds from its header
+ExactItem ExactPlane::item_from(const Key& probe, uint32_t result) const {
+  const ExactProfile& spec = profiles_[probe.profile];
+  ExactItem item;
+  item.probe = probe;
+  for (int j = 0; j < kExactBytes; j++) {
+    if (spec.wide || j < kSingleBytes) {
+      int select = spec.select[j];
+      uint8_t byte = select < kHeaderBytes ? probe.header[select] : 0;
+      item.key.bytes[j] = byte & spec.mask[j];
+    }
+  }
+  item.key.wide = spec.wide ? 1 : 0;
+  item.key.key_class = spec.key_class;
+  item.result = result & 0x3FFFF;
+  return item;
+}
+
+// The item's header with every bit that the key does not use redrawn
+Key ExactPlane::probe(const ExactItem& item) {
+  const ExactProfile& spec = profiles_[item.probe.profile];
+  std::array<uint8_t, kHeaderBytes> used{};
+  for (int j = 0; j < kExactBytes; j++) {
+    if (!(spec.wide || j < kSingleBytes)) continue;
+    if (spec.select[j] < kHeaderBytes) used[spec.select[j]] |= spec.mask[j];
+  }
+  Key key = item.probe;
+  for (int i = 0; i < kHeaderBytes; i++) {
+    uint8_t fresh = static_cast<uint8_t>(bench_.next());
+    key.header[i] = (item.probe.header[i] & used[i]) | (fresh & ~used[i]);
+  }
+  key.port = static_cast<int>(bench_.random(kPorts));
+  if (bench_.chance(0.3)) key.vrf = static_cast<int>(bench_.random(kVrfs));
+  return key;
+}
+
+// A key aimed at a present item with `present_share`, otherwise at any item
+// ever inserted or at a random key
+bool ExactPlane::aimed_key(int lane, Key& key, double present_share) {
+  (void)lane;
+  if (!items_.empty() && bench_.chance(present_share + (1.0 - present_share) * 0.6)) {
+    const ExactItem& item = items_[bench_.random(items_.size())];
+    key = probe(item);
+    return true;
+  }
+  key.profile = static_cast<int>(bench_.random(kProfiles));
+  key.vrf = static_cast<int>(bench_.random(kVrfs));
+  key.port = static_cast<int>(bench_.random(kPorts));
+  for (auto& byte : key.header) byte = static_cast<uint8_t>(bench_.next());
+  return true;
+}
+
+// Indirect reads. Nothing else may write IND_CTRL meanwhile.
+
+void ExactPlane::read_entry(int lane, int table, int index,
+                            std::function<void(const Word&, uint32_t)> done) {
+  bench_.axi_write(kRegIndCtrl, indirect_ctrl(lane, kTabExact, (table << 14) | index));
+  auto poll = std::make_shared<std::function<void(int)>>();
+  *poll = [this, done, poll](int left) {
+    bench_.axi_read(kRegIndCtrl, [this, done, poll, left](uint32_t ctrl) {
+      if (ctrl >> 31) {
+        if (left == 0) {
+          bench_.fail("indirect read of table 14 still busy after 4000 polls");
+          return;
+        }
+        (*poll)(left - 1);
+        return;
+      }
+      auto status = std::make_shared<uint32_t>(0);
+      auto word = std::make_shared<Word>();
+      bench_.axi_read(kRegIndStatus, [status](uint32_t value) { *status = value; });
+      for (int i = 0; i < 8; i++) {
+        bench_.axi_read(kRegIndData + 4 * i, [word, status, done, i](uint32_t value) {
+          word->part[i / 2] |= static_cast<uint64_t>(value) << (32 * (i & 1));
+          if (i == 7) done(*word, *status);
+        });
+      }
+    });
+  };
+  (*poll)(4000);
+}
+
+// The four candidate slots in lane 0, one after the other
+void ExactPlane::locate(const ExactKey& key, std::function<void(const ExactPlace&)> done) {
+  auto place = std::make_shared<ExactPlace>();
+  auto step = std::make_shared<std::function<void(int)>>();
+  *step = [this, key, place, step, done](int table) {
+    if (table == 4) {
+      done(*place);
+      return;
+    }
+    int slot = index(key, table);
+    read_entry(0, table, slot, [key, place, step, table, slot](const Word& entry, uint32_t) {
+      // Half 0 holds key bits 295:136 in entry bits 159:0
+      Word half0 = key_word(key);
+      bool match = entry.get(160, 1) && static_cast<int>(entry.get(161, 2)) == key.key_class &&
+                   static_cast<int>(entry.get(163, 1)) == key.wide && entry.get(164, 1) == 0;
+      for (int bit = 0; bit < 160 && match; bit += 32) {
+        if (entry.get(bit, 32) != half0.get(136 + bit, 32)) match = false;
+      }
+      if (match && !place->found) {
+        place->found = true;
+        place->table = table;
+        place->index = slot;
+        place->partner_table = static_cast<int>(entry.get(165, 2));
+        place->partner_index = static_cast<int>(entry.get(167, 14));
+      }
+      (*step)(table + 1);
+    });
+  };
+  (*step)(0);
+}
+
+void ExactPlane::count_stash(int lane, std::function<void(int)> done) {
+  auto count = std::make_shared<int>(0);
+  auto step = std::make_shared<std::function<void(int)>>();
+  *step = [this, lane, count, step, done](int index) {
+    if (index == kStashEntries) {
+      done(*count);
+      return;
+    }
+    bench_.axi_write(kRegIndCtrl, indirect_ctrl(lane, kTabStash, index));
+    auto poll = std::make_shared<std::function<void(int)>>();
+    *poll = [this, poll, count, step, index](int left) {
+      bench_.axi_read(kRegIndCtrl, [this, poll, count, step, index, left](uint32_t ctrl) {
+        if (ctrl >> 31) {
+          if (left == 0) {
+            bench_.fail("indirect read of table 15 still busy after 4000 polls");
+            return;
+          }
+          (*poll)(left - 1);
+          return;
+        }
+        bench_.axi_read(kRegIndData, [count, step, index](uint32_t value) {
+          *count += value & 1;
+          (*step)(index + 1);
+        });
+      });
+    };
+    (*poll)(4000);
+  };
+  (*step)(0);
+}
+
+}  // namespace ar

@@ -1,0 +1,620 @@
+// Top-level tests of exact match and the insert engine
+
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <set>
+#include <stdexcept>
+
+#include "ar_bench.h"
+#include "ar_em.h"
+
+namespace ar {
+
+namespace {
+
+constexpr int kExactPaths = 16;
+constexpr int kStashEntries = 64;
+
+// Profiles: 0/1, 2/3 and 4/5 are twins that build the same key bytes under
+// another class or width, 6 and 7 have exact match disabled
+struct ExactSetup {
+  std::array<ExactProfile, kProfiles> profiles;
+  std::array<std::array<int, 3>, kProfiles> precedence{};
+  std::vector<int> vrfs = {1, 2, 3, 4};
+};
+
+uint32_t exact_result(Bench& bench) {
+  switch (bench.random(10)) {
+    case 0: return make_result(kKindDrop, static_cast<uint32_t>(bench.next()));
+    case 1: return make_result(kKindReceive, static_cast<uint32_t>(bench.next()));
+    case 2: return make_result(kKindMiss, static_cast<uint32_t>(bench.next()));
+    default: return make_result(kKindPath, static_cast<uint32_t>(bench.random(kExactPaths)));
+  }
+}
+
+ExactProfile random_exact_profile(Bench& bench, bool wide, int key_class) {
+  ExactProfile spec;
+  spec.wide = wide;
+  spec.key_class = key_class;
+  for (int j = 0; j < kExactBytes; j++) {
+    spec.select[j] = bench.chance(0.92) ? static_cast<int>(bench.random(kHeaderBytes))
+                                        : kHeaderBytes + static_cast<int>(bench.random(24));
+    spec.mask[j] = bench.chance(0.8) ? 0xFF : static_cast<uint8_t>(bench.next());
+  }
+  return spec;
+}
+
+std::array<Word, 3> exact_profile_words(Bench& bench, const ExactProfile& spec,
+                                        const std::array<int, 3>& precedence, bool v6) {
+  std::array<Word, 3> words;
+  for (int j = 0; j < kExactBytes; j++) {
+    words[0].set(6 * j, 6, static_cast<uint64_t>(spec.select[j]));
+    words[0].set(222 + 6 * j, 6, bench.random(64));
+    words[1].set(288 - 8 * j, 8, spec.mask[j]);
+    words[2].set(288 - 8 * j, 8, bench.random(256));
+  }
+  words[0].set(444, 1, 1);
+  words[0].set(445, 1, v6 ? 1 : 0);
+  words[0].set(446, 6, bench.random(v6 ? 25 : 37));
+  words[0].set(452, 1, spec.enabled ? 1 : 0);
+  words[0].set(453, 1, spec.wide ? 1 : 0);
+  words[0].set(454, 2, static_cast<uint64_t>(spec.key_class));
+  words[0].set(457, 4, bench.random(16));
+  for (int i = 0; i < 3; i++) words[0].set(461 + 2 * i, 2, static_cast<uint64_t>(precedence[i]));
+  words[1].set(296, 40, bench.next() & ((1ULL << 40) - 1));
+  words[1].set(336, 40, bench.next() & ((1ULL << 40) - 1));
+  return words;
+}
+
+// Paths 0..15 to four groups of four member rows, pairs and adjacencies 0..15
+void write_exact_fib(Bench& bench) {
+  std::vector<Word> words;
+  for (int i = 0; i < 16; i++) words.push_back(word_of(bench.next()));
+  bench.burst(kTabAdj, 0, words);
+  words.clear();
+  for (int i = 0; i < 16; i++) {
+    uint64_t value = bench.random(1ULL << 12) | (static_cast<uint64_t>(i) << 12) |
+                     (bench.random(2) << 26) | (bench.random(1ULL << 12) << 27) |
+                     (bench.random(16) << 39);
+    words.push_back(word_of(value));
+  }
+  bench.burst(kTabPair, 0, words);
+  words.clear();
+  for (int row = 0; row < 16; row++) {
+    uint64_t slots = 0;
+    for (int slot = 0; slot < 4; slot++) {
+      if (row < 12 && slot != static_cast<int>(bench.random(4))) continue;
+      slots |= static_cast<uint64_t>(1u << 14 | ((row + slot) & 15)) << (15 * slot);
+    }
+    words.push_back(word_of(slots));
+  }
+  bench.burst(kTabMember, 0, words);
+  for (int group = 0; group < 4; group++) {
+    bench.word(kTabGroup, group, word_of((1u << 17) | ((4 * group) << 3) | 2), false);
+  }
+  for (int path = 0; path < kExactPaths; path++) {
+    bench.word(kTabPath, path, word_of((bench.chance(0.9) ? 1u << 14 : 0) | (path % 4)), false);
+  }
+}
+
+// Profiles, result configuration, FIB and a few routes that compete with
+// exact match in the probe VRFs
+void write_exact_tables(Bench& bench, ExactPlane& plane, ExactSetup& setup) {
+  std::array<std::pair<bool, int>, 8> kinds = {
+      {{false, 0}, {false, 1}, {true, 2}, {true, 0}, {false, 3}, {true, 3}, {false, 0}, {true, 1}}};
+  for (int profile = 0; profile < kProfiles; profile++) {
+    int base = profile & 7;
+    ExactProfile spec;
+    if ((base & 1) && base < 6) {
+      spec = setup.profiles[profile - 1];
+    } else {
+      spec = random_exact_profile(bench, kinds[base].first, kinds[base].second);
+    }
+    spec.wide = kinds[base].first;
+    spec.key_class = kinds[base].second;
+    spec.enabled = base < 6;
+    setup.profiles[profile] = spec;
+
+    std::array<int, 3> order = {kSrcExact, kSrcLpm, kSrcAcl};
+    std::shuffle(order.begin(), order.end(), bench.rng());
+    if (bench.chance(0.2)) order[bench.random(3)] = 0;
+    if (profile < 4) order = {kSrcExact, kSrcLpm, 0};
+    setup.precedence[profile] = order;
+    auto words = exact_profile_words(bench, spec, order, false);
+    for (int w = 0; w < 3; w++) bench.word(kTabProfile, profile * 4 + w, words[w], false);
+    plane.set_profile(profile, spec);
+  }
+  bench.word(kTabResultCfg, 0,
+             word_of(bench.random(4) | (bench.random(16) << 2) | (bench.random(8) << 6) |
+                     (static_cast<uint64_t>(make_result(kKindPath, 3)) << 11)),
+             false);
+  write_exact_fib(bench);
+  for (int vrf : setup.vrfs) {
+    if (bench.chance(0.5)) bench.route_add(vrf, false, 0, 0, exact_result(bench));
+    for (int i = 0; i < 6; i++) {
+      int len = 1 + static_cast<int>(bench.random(24));
+      u128 addr = bench.next() & 0xFFFFFFFFULL & ~((1ULL << (32 - len)) - 1);
+      if (!bench.builder().has_route(vrf, false, addr, len)) {
+        bench.route_add(vrf, false, addr, len, exact_result(bench));
+      }
+    }
+  }
+}
+
+// Shared opening, as the other top-level tests open
+void open_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> setup) {
+  bench.wait_cycles(1);
+  bench.then([&bench]() { return bench.init_done(); });
+  bench.then_do([&bench, &plane, setup]() {
+    bench.axi_write(kRegIrqEnable, 0x3);
+    write_exact_tables(bench, plane, *setup);
+    CommitOptions options;
+    options.shadow_all = true;
+    bench.commit(options);
+  });
+  bench.wait_completions();
+}
+
+void close_exact(Bench& bench, ExactPlane& plane) {
+  bench.wait_drained();
+  bench.check_counters();
+  bench.then_do([&bench, &plane]() {
+    const ExactTotals& totals = plane.totals();
+    char text[200];
+    snprintf(text, sizeof text,
+             "exact match: %llu inserts succeeded, %llu failed, %llu undecided, %llu deletes, "
+             "%llu batches",
+             static_cast<unsigned long long>(totals.inserted),
+             static_cast<unsigned long long>(totals.failed),
+             static_cast<unsigned long long>(totals.unknown),
+             static_cast<unsigned long long>(totals.deleted),
+             static_cast<unsigned long long>(totals.batches));
+    bench.log(text);
+  });
+}
+
+// A new item under one of the exact-match profiles
+ExactItem new_item(Bench& bench, ExactPlane& plane, const ExactSetup& setup, int profile) {
+  for (int tries = 0; tries < 100; tries++) {
+    ExactItem item = plane.make_item(profile, exact_result(bench));
+    item.probe.vrf = setup.vrfs[bench.random(setup.vrfs.size())];
+    if (plane.state(item.key) == Model::kExactAbsent) return item;
+  }
+  throw std::runtime_error("test: no new exact-match key found");
+}
+
+int exact_profile(Bench& bench, bool singles_only) {
+  static const int kSingles[] = {0, 1, 4};
+  static const int kAll[] = {0, 1, 2, 3, 4, 5};
+  return singles_only ? kSingles[bench.random(3)] : kAll[bench.random(6)];
+}
+
+// Probes of inserted keys, their twins, and random keys
+Bench::KeySource exact_source(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> setup,
+                              std::shared_ptr<std::vector<ExactItem>> focus) {
+  return [&bench, &plane, setup, focus](int lane, Key& key) {
+    if (focus && !focus->empty() && bench.chance(0.85)) {
+      key = plane.probe((*focus)[bench.random(focus->size())]);
+    } else {
+      plane.aimed_key(lane, key, 0.7);
+      if (!plane.items().empty() && bench.chance(0.1)) key.profile ^= 1;
+    }
+    if (bench.chance(0.7)) key.vrf = setup->vrfs[bench.random(setup->vrfs.size())];
+    return true;
+  };
+}
+
+// Batches of up to `per_batch` new keys until `cost` slots are taken or an
+// insert fails. Doubles cost two slots.
+void fill_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> setup, double fill,
+                bool singles_only, int per_batch) {
+  auto cost = std::make_shared<int>(0);
+  bench.then([&bench, &plane, setup, fill, singles_only, per_batch, cost]() {
+    int target = static_cast<int>(fill * plane.slots());
+    if (*cost >= target) return true;
+    if (plane.totals().failed || plane.totals().unknown) {
+      throw std::runtime_error("test: an insert failed while filling to " +
+                               std::to_string(static_cast<int>(fill * 100)) + "%");
+    }
+    if (bench.stream_backlog() > 200) return false;
+    int writes = 0;
+    for (int i = 0; i < per_batch && *cost < target; i++) {
+      int profile = exact_profile(bench, singles_only);
+      int slots = setup->profiles[profile].wide ? 2 : 1;
+      if (writes + slots > kMaxInPlace) break;
+      plane.insert(new_item(bench, plane, *setup, profile));
+      writes += slots;
+      *cost += slots;
+    }
+    plane.commit();
+    return false;
+  });
+  bench.wait_completions();
+}
+
+// top_em: random batches of inserts, rewrites and deletes on both lanes,
+// with in-place writes beside them and backpressure on the results
+void test_em(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  bench.set_min_results(8000);
+  bench.set_rate(0.3 + 0.1 * static_cast<double>(bench.random(7)),
+                 1 + static_cast<int>(bench.random(32)));
+  bench.set_backpressure(0.6 + 0.1 * static_cast<double>(bench.random(4)),
+                         1 + static_cast<int>(bench.random(30)));
+  bench.set_update_gaps(0.1);
+  bench.set_key_source(exact_source(bench, *plane, setup, nullptr));
+  open_exact(bench, *plane, setup);
+  fill_exact(bench, *plane, setup, 0.2, false, 8);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+
+  for (int round = 0; round < 80; round++) {
+    bench.then([&bench]() { return bench.stream_backlog() < 300; });
+    bench.then_do([&bench, plane, setup]() {
+      int messages = 1 + static_cast<int>(bench.random(6));
+      auto present = plane->present();
+      for (int m = 0; m < messages; m++) {
+        if (plane->writes_max() + 2 > kMaxInPlace - 2) break;
+        int choice = static_cast<int>(bench.random(10));
+        if (choice < 4 || present.empty()) {
+          plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, false)));
+        } else if (choice < 6) {
+          ExactItem item = present[bench.random(present.size())];
+          if (plane->state(item.key) != Model::kExactPresent) continue;
+          item.result = exact_result(bench);
+          plane->insert(item);
+        } else if (choice < 9) {
+          const ExactItem& item = present[bench.random(present.size())];
+          plane->remove(item.key);
+        } else {
+          ExactItem absent = plane->make_item(0, 0);
+          plane->remove(absent.key);
+        }
+      }
+      if (bench.chance(0.3)) bench.word(kTabAdj, static_cast<int>(bench.random(16)),
+                                        word_of(bench.next()), true);
+      plane->commit();
+    });
+    bench.wait_cycles(50 + static_cast<int>(bench.random(300)));
+    if (bench.chance(0.1)) bench.wait_completions();
+  }
+  bench.wait_cycles(600);
+  close_exact(bench, *plane);
+}
+
+// The keys whose hash slots meet the new key's slots, then theirs: the
+// entries a walk for `key` can move first
+std::vector<ExactItem> neighbours(ExactPlane& plane, const ExactKey& key, int depth) {
+  std::set<std::pair<int, int>> slots;
+  for (int table = 0; table < 4; table++) slots.insert({table, plane.index(key, table)});
+  std::vector<ExactItem> found;
+  std::set<ExactKey> seen;
+  auto present = plane.present();
+  for (int level = 0; level < depth; level++) {
+    std::set<std::pair<int, int>> next;
+    for (const auto& item : present) {
+      if (item.key.wide || seen.count(item.key)) continue;
+      bool meets = false;
+      for (int table = 0; table < 4 && !meets; table++) {
+        meets = slots.count({table, plane.index(item.key, table)}) != 0;
+      }
+      if (!meets) continue;
+      seen.insert(item.key);
+      found.push_back(item);
+      for (int table = 0; table < 4; table++) next.insert({table, plane.index(item.key, table)});
+    }
+    slots = next;
+  }
+  return found;
+}
+
+// top_em_moves: inserts at high fill under full key load on both lanes,
+// aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0
+void test_em_moves(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto focus = std::make_shared<std::vector<ExactItem>>();
+  bench.set_min_results(20000);
+  bench.set_max_cycles(2000000);
+  bench.set_rate(1.0, 256);
+  bench.set_key_source(exact_source(bench, *plane, setup, focus));
+  open_exact(bench, *plane, setup);
+  fill_exact(bench, *plane, setup, 0.88 + 0.01 * static_cast<double>(bench.random(5)), true, 16);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+
+  auto moved = std::make_shared<int>(0);
+  for (int bound : {10, 2, 1, 0}) {
+    bench.then_do([&bench, bound]() {
+      bench.log("kick-out bound " + std::to_string(bound));
+      bench.axi_write(kRegKickBound, static_cast<uint32_t>(bound));
+    });
+    for (int round = 0; round < 10; round++) {
+      auto item = std::make_shared<ExactItem>();
+      bench.then_do([&bench, plane, setup, focus, item]() {
+        *item = new_item(bench, *plane, *setup, exact_profile(bench, true));
+        *focus = neighbours(*plane, item->key, 2);
+        focus->push_back(*item);
+      });
+      bench.wait_cycles(80);
+      bench.then_do([&bench, plane, item]() {
+        plane->insert(*item);
+        plane->commit();
+      });
+      bench.wait_completions();
+      bench.wait_cycles(150);
+      // The key just inserted, when it failed, must not stay in the focus
+      bench.then_do([plane, focus, moved]() {
+        (*moved) += static_cast<int>(focus->size());
+        focus->clear();
+      });
+    }
+  }
+  bench.then_do([&bench, moved]() {
+    bench.log("lookups aimed at " + std::to_string(*moved) + " keys a walk could move");
+  });
+  close_exact(bench, *plane);
+}
+
+// Two double-width keys that share half 0, two that share half 1, and a key
+// with a shared half that was never inserted
+void shared_halves(Bench& bench, ExactPlane& plane, ExactSetup& setup,
+                   std::vector<ExactItem>& focus) {
+  int profile = 2;
+  const ExactProfile& spec = setup.profiles[profile];
+  ExactItem first = new_item(bench, plane, setup, profile);
+
+  // Header bytes that do not feed the kept half are redrawn
+  std::array<bool, kHeaderBytes> feeds_top{};
+  for (int j = 0; j < 20; j++) {
+    if (spec.select[j] < kHeaderBytes && spec.mask[j]) feeds_top[spec.select[j]] = true;
+  }
+  auto variant = [&](const ExactItem& base, bool keep_top) {
+    for (int tries = 0; tries < 200; tries++) {
+      Key probe = base.probe;
+      for (int i = 0; i < kHeaderBytes; i++) {
+        if (feeds_top[i] != keep_top) probe.header[i] = static_cast<uint8_t>(bench.next());
+      }
+      ExactItem item = plane.item_from(probe, exact_result(bench));
+      bool top_same = std::equal(item.key.bytes.begin(), item.key.bytes.begin() + 20,
+                                 base.key.bytes.begin());
+      bool low_same = std::equal(item.key.bytes.begin() + 20, item.key.bytes.end(),
+                                 base.key.bytes.begin() + 20);
+      if (top_same == keep_top && low_same != keep_top &&
+          plane.state(item.key) == Model::kExactAbsent) {
+        return item;
+      }
+    }
+    throw std::runtime_error("test: no double-width key sharing a half found");
+  };
+
+  ExactItem same_top = variant(first, true);
+  ExactItem same_low = variant(first, false);
+  ExactItem never = variant(first, true);
+  plane.insert(first);
+  plane.insert(same_top);
+  plane.insert(same_low);
+  focus = {first, same_top, same_low, never};
+}
+
+// top_em_batch: batches whose messages meet at 85 to 95% fill
+void test_em_batch(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto focus = std::make_shared<std::vector<ExactItem>>();
+  bench.set_min_results(15000);
+  bench.set_max_cycles(3000000);
+  bench.set_rate(0.8, 64);
+  bench.set_backpressure(0.8, 12);
+  bench.set_key_source(exact_source(bench, *plane, setup, focus));
+  open_exact(bench, *plane, setup);
+  double fill = 0.85 + 0.01 * static_cast<double>(bench.random(10));
+  fill_exact(bench, *plane, setup, fill, true, 16);
+  bench.then_do([&bench, fill]() {
+    bench.log("filled to " + std::to_string(static_cast<int>(fill * 100)) + "% of the slots");
+    bench.set_keys(true);
+  });
+
+  // Delete then insert a present key with a new result, and insert then
+  // delete a new key, in one batch
+  for (int round = 0; round < 6; round++) {
+    bench.then_do([&bench, plane, setup, focus]() {
+      auto present = plane->present();
+      ExactItem again = present[bench.random(present.size())];
+      ExactItem fresh = new_item(bench, *plane, *setup, exact_profile(bench, false));
+      again.result = exact_result(bench);
+      *focus = {again, fresh};
+      if (bench.chance(0.5)) {
+        plane->remove(again.key);
+        plane->insert(again);
+        plane->insert(fresh);
+        plane->remove(fresh.key);
+      } else {
+        plane->insert(fresh);
+        plane->remove(fresh.key);
+        plane->remove(again.key);
+        plane->insert(again);
+      }
+      plane->commit();
+    });
+    bench.wait_completions();
+    bench.wait_cycles(300);
+  }
+
+  // An aborted batch after moves: new keys at high fill, then a malformed
+  // message. Nothing of the batch may show, before or after its commit.
+  for (int round = 0; round < 4; round++) {
+    bench.then_do([&bench, plane, setup, focus]() {
+      focus->clear();
+      for (int i = 0; i < 4; i++) {
+        ExactItem item = new_item(bench, *plane, *setup, exact_profile(bench, true));
+        auto near = neighbours(*plane, item.key, 1);
+        focus->insert(focus->end(), near.begin(), near.end());
+        focus->push_back(item);
+        plane->insert(item);
+      }
+      auto present = plane->present();
+      plane->remove(present[bench.random(present.size())].key);
+      std::vector<Beat> bad;
+      Beat header;
+      header.data = msg_header(7 + static_cast<int>(bench.random(9)), kTabAdj, 0, 0, 0);
+      bad.push_back(header);
+      Beat body;
+      body.data = bench.next();
+      body.last = true;
+      bad.push_back(body);
+      bench.inject(bad, kErrKind, header.data);
+      plane->commit();
+    });
+    bench.wait_completions();
+    bench.wait_cycles(400);
+  }
+
+  // Two doubles that share a half
+  bench.then_do([&bench, plane, setup, focus]() {
+    shared_halves(bench, *plane, *setup, *focus);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1500);
+
+  // The stash: with no moves allowed, new keys go to the stash once their
+  // four slots are taken, until it is full and an insert fails
+  auto stash_fails = std::make_shared<int>(0);
+  plane->on_failure([stash_fails](const ExactItem&) { (*stash_fails)++; });
+  bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 0); });
+  bench.then([&bench, plane, setup, focus, stash_fails]() {
+    if (*stash_fails > 0) return true;
+    if (plane->any_open() || bench.stream_backlog() > 0) return false;
+    ExactItem item = new_item(bench, *plane, *setup, exact_profile(bench, true));
+    focus->push_back(item);
+    if (focus->size() > 40) focus->erase(focus->begin());
+    plane->insert(item);
+    plane->commit();
+    return false;
+  });
+  auto used = std::make_shared<int>(-1);
+  bench.wait_drained();
+  bench.then_do([&bench, plane, used]() {
+    plane->count_stash(0, [used](int count) { *used = count; });
+  });
+  bench.then([used]() { return *used >= 0; });
+  bench.then_do([&bench, used]() {
+    bench.log("stash entries valid in lane 0 at the failed insert: " + std::to_string(*used));
+    if (*used != kStashEntries) {
+      bench.fail("an insert failed with " + std::to_string(*used) + " of 64 stash entries used");
+    }
+    bench.set_keys(true);
+  });
+  bench.wait_cycles(1000);
+
+  // Freeing a stash entry: delete keys, then the same number of new keys fit
+  bench.then_do([&bench, plane, setup, focus]() {
+    for (size_t i = 0; i + 1 < focus->size() && i < 4; i++) plane->remove((*focus)[i].key);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plane, setup, focus, stash_fails]() {
+    *stash_fails = 0;
+    plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)));
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, stash_fails]() {
+    if (*stash_fails) bench.fail("an insert failed after four keys were deleted");
+  });
+  bench.wait_cycles(1000);
+  close_exact(bench, *plane);
+}
+
+// Figures of a fill run
+struct FillRun {
+  int singles = 0;  // keys placed
+  int doubles = 0;
+  bool failed = false;
+  bool undecided = false;
+  int stash = -1;
+};
+
+// em_fill_single, em_fill_double, em_fill_mixed: new keys at the default
+// bound until the first failed insert, 16 slots a batch up to 80% and one
+// key a batch from there
+void test_em_fill(Bench& bench, int mode) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto run = std::make_shared<FillRun>();
+  bench.set_min_results(2000);
+  bench.set_max_cycles(60000000);
+  bench.set_rate(0.05, 4);
+  bench.set_key_source(exact_source(bench, *plane, setup, nullptr));
+  open_exact(bench, *plane, setup);
+  plane->on_failure([plane, run](const ExactItem& item) {
+    run->failed = true;
+    run->undecided = plane->totals().unknown > 0;
+    (item.key.wide ? run->doubles : run->singles)--;
+  });
+  bench.then_do([&bench]() { bench.set_keys(true); });
+
+  auto cost = std::make_shared<int>(0);
+  bench.then([&bench, plane, setup, run, cost, mode]() {
+    if (run->failed) return true;
+    bool bulk = *cost < 0.8 * plane->slots();
+    if (plane->any_open() && (!bulk || bench.stream_backlog() > 400)) return false;
+    int writes = 0;
+    int keys = bulk ? 16 : 1;
+    for (int i = 0; i < keys; i++) {
+      bool wide = mode == 1 || (mode == 2 && bench.chance(0.5));
+      int profile = wide ? 2 : 0;
+      int slots = wide ? 2 : 1;
+      if (writes + slots > kMaxInPlace) break;
+      plane->insert(new_item(bench, *plane, *setup, profile));
+      writes += slots;
+      *cost += slots;
+      (wide ? run->doubles : run->singles)++;
+    }
+    plane->commit();
+    return false;
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, run]() {
+    plane->count_stash(0, [run](int count) { run->stash = count; });
+  });
+  bench.then([run]() { return run->stash >= 0; });
+  bench.then_do([&bench, plane, run, mode]() {
+    static const char* kNames[] = {"single-width", "double-width", "mixed"};
+    int slots = plane->slots();
+    int keys = run->singles + run->doubles;
+    int demand = run->singles + 2 * run->doubles;
+    // Stash keys hold no slot. Which stash keys are doubles is not known in
+    // the mixed run, so its table fill is given as a range.
+    int stash_doubles_max = std::min(run->stash, run->doubles);
+    int stash_doubles_min = std::max(0, run->stash - run->singles);
+    double fill_low = static_cast<double>(demand - run->stash - stash_doubles_max) / slots;
+    double fill_high = static_cast<double>(demand - run->stash - stash_doubles_min) / slots;
+    char text[400];
+    snprintf(text, sizeof text,
+             "exact-match fill (%s), %d slots, kick-out bound 10: first failed insert after %d "
+             "keys (%d single, %d double)%s, stash %d of 64, table fill %.2f%% to %.2f%%",
+             kNames[mode], slots, keys, run->singles, run->doubles,
+             run->undecided ? " with a batch undecided" : "", run->stash, 100.0 * fill_low,
+             100.0 * fill_high);
+    bench.log(text);
+    if (mode == 0 && fill_high < 0.9) bench.fail("single-width fill below the 90% target");
+  });
+  bench.wait_cycles(300);
+  close_exact(bench, *plane);
+}
+
+}  // namespace
+
+bool run_exact_test(Bench& bench, const std::string& name) {
+  if (name == "em") return test_em(bench), true;
+  if (name == "em_moves") return test_em_moves(bench), true;
+  if (name == "em_batch") return test_em_batch(bench), true;
+  if (name == "em_fill_single") return test_em_fill(bench, 0), true;
+  if (name == "em_fill_double") return test_em_fill(bench, 1), true;
+  if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;
+  return false;
+}
+
+}  // namespace ar
