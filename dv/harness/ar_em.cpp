@@ -27,6 +27,12 @@ uint32_t indirect_ctrl(int lane, int table, int addr) {
 
 ExactPlane::ExactPlane(Bench& bench) : bench_(bench) {}
 
+// Keys inserted before the reset stay as probes that must miss
+void ExactPlane::reset() {
+  batch_ = Batch();
+  open_batches_ = 0;
+}
+
 Word ExactPlane::key_word(const ExactKey& key) {
   Word word;
   for (int j = 0; j < kExactBytes; j++) word.set(288 - 8 * j, 8, key.bytes[j]);

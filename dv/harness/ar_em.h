@@ -48,6 +48,7 @@ struct ExactTotals {
 class ExactPlane {
  public:
   explicit ExactPlane(Bench& bench);
+  void reset();  // after a reset of the block, with the model's
 
   // Messages of the open batch
   void insert(const ExactItem& item);

@@ -527,6 +527,165 @@ void test_em_batch(Bench& bench) {
   close_exact(bench, *plane);
 }
 
+// Present keys of one width, in no particular order
+std::vector<ExactItem> present_of(ExactPlane& plane, bool wide) {
+  std::vector<ExactItem> found;
+  for (const auto& item : plane.present()) {
+    if (item.key.wide == (wide ? 1 : 0)) found.push_back(item);
+  }
+  return found;
+}
+
+// One damaged slot: find a key's slot, flip two bits of its first data
+// segment in one lane, look up the keys that read it, repair it, look up
+// again, then insert the key again
+void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
+                  std::shared_ptr<std::vector<ExactItem>> focus, int lane, bool wide) {
+  auto target = std::make_shared<ExactItem>();
+  auto place = std::make_shared<ExactPlace>();
+  auto located = std::make_shared<bool>(false);
+  auto punts = std::make_shared<uint64_t>(0);
+
+  bench.then([&bench, plane, target, place, located, wide]() {
+    if (!bench.axi_idle()) return false;
+    if (place->found) return true;
+    if (*located) *located = false;
+    auto candidates = present_of(*plane, wide);
+    if (candidates.empty()) throw std::runtime_error("test: no key to damage");
+    *target = candidates[bench.random(candidates.size())];
+    plane->locate(target->key, [place, located](const ExactPlace& seen) {
+      *place = seen;
+      *located = true;
+    });
+    return false;
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, target, place, focus, punts, lane, wide]() {
+    char text[160];
+    snprintf(text, sizeof text, "damaging table %d slot %d in lane %d (%s key)", place->table,
+             place->index, lane, wide ? "double-width" : "single-width");
+    bench.log(text);
+    bench.axi_write(kRegEccLog, 1u << 31);
+    bench.axi_write(kRegIrqStatus, 0xC);
+    Word mask;
+    mask.set(3, 1, 1);
+    mask.set(41, 1, 1);
+    bench.store().flip({lane, kTabExact, (place->table << 14) | place->index, 0}, mask,
+                       bench.current_epoch());
+    *punts = bench.model().punts(lane);
+
+    // Every key whose slot in that table is the damaged one reads it
+    focus->clear();
+    focus->push_back(*target);
+    for (const auto& item : plane->items()) {
+      if (plane->index(item.key, place->table) == place->index) focus->push_back(item);
+    }
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0; });
+  bench.wait_cycles(4);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(1500);
+  bench.then_do([&bench, punts, lane]() {
+    uint64_t seen = bench.model().punts(lane) - *punts;
+    bench.log("punts expected while the slot was damaged: " + std::to_string(seen));
+    if (seen < 20) bench.fail("only " + std::to_string(seen) + " keys read the damaged slot");
+  });
+
+  // Lane 0 alone serves the insert engine's reads, so only its damage is
+  // seen by the repair, which then leaves a double-width partner alone
+  bench.then_do([&bench, plane, target, place, lane, wide]() {
+    plane->repair(place->table, place->index, &target->key);
+    if (wide && lane == 0) plane->repair(place->partner_table, place->partner_index);
+    plane->expect_damage(lane == 0 ? 1 : 0);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+
+  // The record of the repair says where the log must point
+  bench.then_do([&bench, place, lane]() {
+    uint32_t expected = (1u << 31) | (static_cast<uint32_t>(lane) << 30) | (kTabExact << 25) |
+                        static_cast<uint32_t>((place->table << 14) | place->index);
+    bench.expect_register(kRegEccLog, expected, "ECC_LOG after a damaged exact-match slot");
+    bench.axi_read(kRegIrqStatus, [&bench](uint32_t status) {
+      if (!(status & 4)) bench.fail("IRQ_STATUS uncorrectable bit clear after a damaged slot");
+    });
+  });
+
+  bench.then_do([&bench, plane, target]() {
+    target->result = exact_result(bench);
+    plane->insert(*target);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+  bench.then_do([focus, place]() {
+    focus->clear();
+    *place = ExactPlace();
+  });
+}
+
+// top_em_ecc: a double-bit error in an exact-match slot punts the keys that
+// read it, a repair clears it, and the key is inserted again
+void test_em_ecc(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto focus = std::make_shared<std::vector<ExactItem>>();
+  bench.set_min_results(8000);
+  bench.set_max_cycles(1500000);
+  bench.set_rate(0.7, 16);
+  bench.set_key_source(exact_source(bench, *plane, setup, focus));
+  open_exact(bench, *plane, setup);
+  fill_exact(bench, *plane, setup, 0.3, false, 8);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(500);
+  exact_damage(bench, plane, focus, 0, false);
+  exact_damage(bench, plane, focus, 1, false);
+  exact_damage(bench, plane, focus, 0, true);
+  exact_damage(bench, plane, focus, 1, true);
+  close_exact(bench, *plane);
+}
+
+// top_reset_busy: reset while the insert engine walks at high fill, then
+// the tables again from zero
+void test_reset_busy(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  bench.set_min_results(4000);
+  bench.set_max_cycles(2000000);
+  bench.set_rate(0.8, 32);
+  bench.set_backpressure(0.8, 10);
+  bench.set_key_source(exact_source(bench, *plane, setup, nullptr));
+  bench.on_reset([plane]() { plane->reset(); });
+  open_exact(bench, *plane, setup);
+
+  for (int round = 0; round < 3; round++) {
+    fill_exact(bench, *plane, setup, round == 0 ? 0.9 : 0.85, true, 16);
+    bench.then_do([&bench]() { bench.set_keys(true); });
+    bench.wait_cycles(300);
+    bench.then_do([&bench, plane, setup]() {
+      for (int i = 0; i < 8; i++) {
+        plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)));
+      }
+      plane->commit();
+    });
+    bench.then([&bench]() { return bench.stream_backlog() <= 1; });
+    bench.wait_cycles(static_cast<int>(bench.random(40)));
+    bench.then_do([&bench]() {
+      bench.log("reset with the insert engine busy");
+      bench.request_reset(1 + static_cast<int>(bench.random(4)));
+    });
+    bench.wait_cycles(2);
+    bench.then([&bench]() { return bench.init_done(); });
+    bench.then_do([&bench]() { bench.set_keys(false); });
+    bench.then([&bench]() { return bench.keys_idle(); });
+    open_exact(bench, *plane, setup);
+    bench.then_do([&bench]() { bench.set_keys(true); });
+    bench.wait_cycles(800);
+  }
+  close_exact(bench, *plane);
+}
+
 // Figures of a fill run
 struct FillRun {
   int singles = 0;  // keys placed
@@ -611,6 +770,8 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em") return test_em(bench), true;
   if (name == "em_moves") return test_em_moves(bench), true;
   if (name == "em_batch") return test_em_batch(bench), true;
+  if (name == "em_ecc") return test_em_ecc(bench), true;
+  if (name == "reset_busy") return test_reset_busy(bench), true;
   if (name == "em_fill_single") return test_em_fill(bench, 0), true;
   if (name == "em_fill_double") return test_em_fill(bench, 1), true;
   if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;

@@ -45,10 +45,11 @@ capacity:
 
 # Exact match and the insert engine. The fill-heavy tests run at TABLE_SHIFT 6
 # (256 slots a table) so that high fill takes a few thousand inserts.
-EM_TESTS := em em_moves em_batch
+EM_TESTS := em em_moves em_batch em_ecc reset_busy
 $(foreach test,$(EM_TESTS),$(eval $(call top_test,$(test))))
 top_em_moves_FILES := dv/top/tb_em.f
 top_em_batch_FILES := dv/top/tb_em.f
+top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
 
