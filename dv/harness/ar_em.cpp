@@ -11,6 +11,7 @@ namespace {
 
 constexpr int kSingleBytes = 20;
 constexpr int kTabStash = 15;
+constexpr int kTabClassLimit = 26;
 constexpr int kStashEntries = 64;
 
 Word result_beat(const ExactItem& item) {
@@ -53,7 +54,7 @@ void ExactPlane::touch(const ExactKey& key) {
   }
 }
 
-void ExactPlane::insert(const ExactItem& item) {
+void ExactPlane::insert(const ExactItem& item, int expect) {
   int before = state(item.key);
   if (before == Model::kExactMaybe) {
     throw std::runtime_error("harness: insert of a key whose earlier insert is undecided");
@@ -68,7 +69,7 @@ void ExactPlane::insert(const ExactItem& item) {
 
   touch(item.key);
   uint64_t id = bench_.model().em_insert(bench_.open_epoch(), item.key, item.result);
-  batch_.inserts.push_back({id, item});
+  batch_.inserts.push_back({id, item, expect});
   if (before == Model::kExactPresent) {
     // One write per half, or a new stash entry set and the old one cleared
     batch_.rewrites++;
@@ -78,6 +79,14 @@ void ExactPlane::insert(const ExactItem& item) {
     batch_.writes_max += item.key.wide ? 2 : 1;
   }
   items_.push_back(item);
+  bench_.queue_beats(message);
+}
+
+// Table 26 is held by the insert engine and written outside a commit
+void ExactPlane::class_limit(int key_class, int limit, bool enable) {
+  std::vector<Beat> message;
+  msg_write(message, {kTabClassLimit, key_class,
+                      word_of((static_cast<uint64_t>(enable) << 17) | (limit & 0x1FFFF)), 1});
   bench_.queue_beats(message);
 }
 
@@ -171,6 +180,10 @@ std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
       bool inserted = fresh_ok > 0;
       std::string seen = bench_.model().em_outcome(insert.id, inserted);
       if (!seen.empty()) complaints.push_back(seen);
+      if (insert.expect >= 0 && insert.expect != (inserted ? 1 : 0)) {
+        complaints.push_back(std::string("an insert that must ") +
+                             (insert.expect ? "succeed failed" : "fail succeeded"));
+      }
       if (inserted) {
         totals_.inserted++;
         writes_min += 1;

@@ -51,7 +51,9 @@ class ExactPlane {
   void reset();  // after a reset of the block, with the model's
 
   // Messages of the open batch
-  void insert(const ExactItem& item);
+  // `expect`: 1 must succeed, 0 must fail, -1 either
+  void insert(const ExactItem& item, int expect = -1);
+  void class_limit(int key_class, int limit, bool enable);
   void remove(const ExactKey& key);
   void repair(int table, int index, const ExactKey* cleared = nullptr);
   void commit(const CommitOptions& options = CommitOptions());
@@ -89,6 +91,7 @@ class ExactPlane {
   struct Insert {
     uint64_t id = 0;  // 0 for a rewrite
     ExactItem item;
+    int expect = -1;
   };
 
   struct Batch {

@@ -283,6 +283,15 @@ void test_em(Bench& bench) {
   close_exact(bench, *plane);
 }
 
+// Present keys of one width, in no particular order
+std::vector<ExactItem> present_of(ExactPlane& plane, bool wide) {
+  std::vector<ExactItem> found;
+  for (const auto& item : plane.present()) {
+    if (item.key.wide == (wide ? 1 : 0)) found.push_back(item);
+  }
+  return found;
+}
+
 // The keys whose hash slots meet the new key's slots, then theirs: the
 // entries a walk for `key` can move first
 std::vector<ExactItem> neighbours(ExactPlane& plane, const ExactKey& key, int depth) {
@@ -478,6 +487,35 @@ void test_em_batch(Bench& bench) {
   bench.wait_completions();
   bench.wait_cycles(1500);
 
+  // A class limit: two more keys of class 3 fit, the next two fail, and a
+  // delete in the same batch makes room for one
+  bench.then_do([&bench, plane, setup, focus]() {
+    int count = 0;
+    for (const auto& item : plane->present()) count += item.key.key_class == 3 ? 1 : 0;
+    bench.log("class 3 limit at " + std::to_string(count + 2) + " keys");
+    plane->class_limit(3, count + 2, true);
+    focus->clear();
+    for (int i = 0; i < 4; i++) {
+      ExactItem item = new_item(bench, *plane, *setup, 4);
+      focus->push_back(item);
+      plane->insert(item, i < 2 ? 1 : 0);
+      plane->commit();
+    }
+    auto present = present_of(*plane, false);
+    for (const auto& item : present) {
+      if (item.key.key_class != 3) continue;
+      plane->remove(item.key);
+      ExactItem fresh = new_item(bench, *plane, *setup, 4);
+      focus->push_back(fresh);
+      plane->insert(fresh, 1);
+      plane->commit();
+      break;
+    }
+    plane->class_limit(3, 0, false);
+  });
+  bench.wait_completions();
+  bench.wait_cycles(800);
+
   // The stash: with no moves allowed, new keys go to the stash once their
   // four slots are taken, until it is full and an insert fails
   auto stash_fails = std::make_shared<int>(0);
@@ -508,32 +546,31 @@ void test_em_batch(Bench& bench) {
   });
   bench.wait_cycles(1000);
 
-  // Freeing a stash entry: delete keys, then the same number of new keys fit
-  bench.then_do([&bench, plane, setup, focus]() {
-    for (size_t i = 0; i + 1 < focus->size() && i < 4; i++) plane->remove((*focus)[i].key);
+  // Deleting keys frees a slot or a stash entry for each, so the first of
+  // them fits again once the deleting commit's record is out, with no moves
+  auto freed = std::make_shared<std::vector<ExactItem>>();
+  bench.then_do([&bench, plane, focus, freed]() {
+    for (size_t i = 2; i <= focus->size() && freed->size() < 4; i++) {
+      const ExactItem& item = (*focus)[focus->size() - i];
+      if (plane->state(item.key) != Model::kExactPresent) continue;
+      freed->push_back(item);
+      plane->remove(item.key);
+    }
     plane->commit();
   });
   bench.wait_completions();
-  bench.then_do([&bench, plane, setup, focus, stash_fails]() {
-    *stash_fails = 0;
-    plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)));
-    plane->commit();
+  bench.then_do([&bench, plane, freed]() {
+    // Only the first is sure to fit: it may take a slot another one freed
+    for (size_t i = 0; i < freed->size(); i++) {
+      (*freed)[i].result = exact_result(bench);
+      plane->insert((*freed)[i], i == 0 ? 1 : -1);
+      plane->commit();
+    }
   });
   bench.wait_completions();
-  bench.then_do([&bench, stash_fails]() {
-    if (*stash_fails) bench.fail("an insert failed after four keys were deleted");
-  });
+  bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 10); });
   bench.wait_cycles(1000);
   close_exact(bench, *plane);
-}
-
-// Present keys of one width, in no particular order
-std::vector<ExactItem> present_of(ExactPlane& plane, bool wide) {
-  std::vector<ExactItem> found;
-  for (const auto& item : plane.present()) {
-    if (item.key.wide == (wide ? 1 : 0)) found.push_back(item);
-  }
-  return found;
 }
 
 // One damaged slot: find a key's slot, flip two bits of its first data
