@@ -318,15 +318,17 @@ std::vector<ExactItem> neighbours(ExactPlane& plane, const ExactKey& key, int de
   return found;
 }
 
-// top_em_moves: inserts at high fill under full key load on both lanes,
-// aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0
+// top_em_moves: inserts at high fill under heavy key load on both lanes,
+// aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0.
+// The walk's reads and moves need cycles that keys leave free, so the key
+// stream leaves short gaps.
 void test_em_moves(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
   auto focus = std::make_shared<std::vector<ExactItem>>();
   bench.set_min_results(20000);
   bench.set_max_cycles(2000000);
-  bench.set_rate(1.0, 256);
+  bench.set_rate(0.9, 16);
   bench.set_key_source(exact_source(bench, *plane, setup, focus));
   open_exact(bench, *plane, setup);
   fill_exact(bench, *plane, setup, 0.88 + 0.01 * static_cast<double>(bench.random(5)), true, 16);
