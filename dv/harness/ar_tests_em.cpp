@@ -318,6 +318,29 @@ std::vector<ExactItem> neighbours(ExactPlane& plane, const ExactKey& key, int de
   return found;
 }
 
+// Places of `items` in lane 0, one after the other
+void locate_all(Bench& bench, std::shared_ptr<ExactPlane> plane,
+                std::shared_ptr<std::vector<ExactItem>> items,
+                std::shared_ptr<std::vector<ExactPlace>> places) {
+  auto done = std::make_shared<bool>(false);
+  bench.then_do([plane, items, places, done]() {
+    places->clear();
+    auto step = std::make_shared<std::function<void()>>();
+    *step = [plane, items, places, done, step]() {
+      if (places->size() == items->size()) {
+        *done = true;
+        return;
+      }
+      plane->locate((*items)[places->size()].key, [places, step](const ExactPlace& place) {
+        places->push_back(place);
+        (*step)();
+      });
+    };
+    (*step)();
+  });
+  bench.then([done]() { return *done; });
+}
+
 // top_em_moves: inserts at high fill under heavy key load on both lanes,
 // aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0.
 // The walk's reads and moves need cycles that keys leave free, so the key
@@ -334,6 +357,9 @@ void test_em_moves(Bench& bench) {
   fill_exact(bench, *plane, setup, 0.88 + 0.01 * static_cast<double>(bench.random(5)), true, 16);
   bench.then_do([&bench]() { bench.set_keys(true); });
 
+  // The first rounds at bound 10 locate the first ring of neighbours before
+  // and after the insert, so that the test can tell that entries did move
+  auto aimed = std::make_shared<int>(0);
   auto moved = std::make_shared<int>(0);
   for (int bound : {10, 2, 1, 0}) {
     bench.then_do([&bench, bound]() {
@@ -341,12 +367,18 @@ void test_em_moves(Bench& bench) {
       bench.axi_write(kRegKickBound, static_cast<uint32_t>(bound));
     });
     for (int round = 0; round < 10; round++) {
+      bool watch = bound == 10 && round < 8;
       auto item = std::make_shared<ExactItem>();
-      bench.then_do([&bench, plane, setup, focus, item]() {
+      auto ring = std::make_shared<std::vector<ExactItem>>();
+      auto before = std::make_shared<std::vector<ExactPlace>>();
+      auto after = std::make_shared<std::vector<ExactPlace>>();
+      bench.then_do([&bench, plane, setup, focus, item, ring]() {
         *item = new_item(bench, *plane, *setup, exact_profile(bench, true));
+        *ring = neighbours(*plane, item->key, 1);
         *focus = neighbours(*plane, item->key, 2);
         focus->push_back(*item);
       });
+      if (watch) locate_all(bench, plane, ring, before);
       bench.wait_cycles(80);
       bench.then_do([&bench, plane, item]() {
         plane->insert(*item);
@@ -354,15 +386,27 @@ void test_em_moves(Bench& bench) {
       });
       bench.wait_completions();
       bench.wait_cycles(150);
+      if (watch) locate_all(bench, plane, ring, after);
       // The key just inserted, when it failed, must not stay in the focus
-      bench.then_do([plane, focus, moved]() {
-        (*moved) += static_cast<int>(focus->size());
+      bench.then_do([&bench, focus, aimed, moved, ring, before, after, watch]() {
+        (*aimed) += static_cast<int>(focus->size());
         focus->clear();
+        if (!watch) return;
+        int count = 0;
+        for (size_t i = 0; i < ring->size(); i++) {
+          const ExactPlace& old_place = (*before)[i];
+          const ExactPlace& new_place = (*after)[i];
+          if (old_place.found != new_place.found || old_place.table != new_place.table) count++;
+        }
+        bench.log("entries of the first ring that moved: " + std::to_string(count) + " of " +
+                  std::to_string(ring->size()));
+        *moved += count;
       });
     }
   }
-  bench.then_do([&bench, moved]() {
-    bench.log("lookups aimed at " + std::to_string(*moved) + " keys a walk could move");
+  bench.then_do([&bench, aimed, moved]() {
+    bench.log("lookups aimed at " + std::to_string(*aimed) + " keys a walk could move");
+    if (*moved == 0) bench.fail("no entry was seen to move in the watched inserts");
   });
   close_exact(bench, *plane);
 }
