@@ -330,8 +330,10 @@ void ExactPlane::locate(const ExactKey& key, std::function<void(const ExactPlace
     read_entry(0, table, slot, [key, place, step, table, slot](const Word& entry, uint32_t) {
       // Half 0 holds key bits 295:136 in entry bits 159:0
       Word half0 = key_word(key);
+      // A single-width entry's half field is ignored
       bool match = entry.get(160, 1) && static_cast<int>(entry.get(161, 2)) == key.key_class &&
-                   static_cast<int>(entry.get(163, 1)) == key.wide && entry.get(164, 1) == 0;
+                   static_cast<int>(entry.get(163, 1)) == key.wide &&
+                   (!key.wide || entry.get(164, 1) == 0);
       for (int bit = 0; bit < 160 && match; bit += 32) {
         if (entry.get(bit, 32) != half0.get(136 + bit, 32)) match = false;
       }
