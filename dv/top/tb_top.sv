@@ -20,6 +20,7 @@ module tb_top;
   localparam int FlipAdj = 6;
   localparam int FlipPair = 7;
   localparam int FlipBank = 8;
+  localparam int FlipExact = 9;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -386,6 +387,17 @@ module tb_top;
       always @(negedge clk) begin
         if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
           u_dut.g_lane[lane].u_table_mem.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(flip_row, flip_mask);
+        end
+      end
+    end
+
+    // The column field names the exact-match table
+    for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em
+      always @(negedge clk) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipExact && flip_column == table_index)
+        begin
+          u_dut.g_lane[lane].u_table_mem.u_em.g_copy[table_index].u_table.u_ram.u_ram.flip(
+              flip_row, flip_mask);
         end
       end
     end
