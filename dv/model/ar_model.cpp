@@ -151,6 +151,7 @@ void Model::reset() {
   round_robin_.fill(0);
   default_answers_.fill(0);
   punts_.fill(0);
+  exact_hits_.fill(0);
 }
 
 void Model::check_open(uint64_t epoch) const {
@@ -360,6 +361,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, const Answer* see
     return punt;
   }
   if (answer.source == kSrcDefault) default_answers_[lane]++;
+  if (reads.exact_hit) exact_hits_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
   return answer;
 }

@@ -134,6 +134,7 @@ struct Reads {
   std::vector<std::pair<int, int>> fib;  // table and address, in walk order
   std::vector<int> other_pairs;          // pairs of the other valid candidate slots
   std::vector<int> exact;                // exact-match slots read, {table[1:0], index}
+  bool exact_hit = false;
 };
 
 // Answers from outside the model, which never sees node images: whether the
@@ -168,6 +169,7 @@ class Model {
   Answer lookup(int lane, const Key& key, uint64_t epoch, const Answer* seen = nullptr);
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
+  uint64_t exact_hits(int lane) const { return exact_hits_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
 
   // Exact match. An insert of a new key is tentative until the completion
@@ -210,6 +212,7 @@ class Model {
   std::array<int, kLanes> round_robin_{};
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
+  std::array<uint64_t, kLanes> exact_hits_{};
   Hooks hooks_;
 
   enum class Outcome { kOpen, kInserted, kFailed, kUnknown };

@@ -146,6 +146,7 @@ bool Model::exact_lookup(const TableState& state, const Word& word0, const Word&
     if (!present) return false;
   }
   result = entry.result;
+  reads.exact_hit = true;
   return true;
 }
 
