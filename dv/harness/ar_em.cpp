@@ -44,13 +44,10 @@ Word ExactPlane::key_word(const ExactKey& key) {
 
 // A key touched twice in a batch can have two of its writes merged into one
 void ExactPlane::touch(const ExactKey& key) {
-  ExactKey bytes = key;
-  bytes.wide = 0;
-  bytes.key_class = 0;
-  if (std::find(batch_.touched.begin(), batch_.touched.end(), bytes) != batch_.touched.end()) {
+  if (std::find(batch_.touched.begin(), batch_.touched.end(), key) != batch_.touched.end()) {
     batch_.writes_min--;
   } else {
-    batch_.touched.push_back(bytes);
+    batch_.touched.push_back(key);
   }
 }
 
@@ -93,7 +90,7 @@ void ExactPlane::class_limit(int key_class, int limit, bool enable) {
 void ExactPlane::remove(const ExactKey& key) {
   std::vector<Beat> message;
   Beat header;
-  header.data = msg_header(kMsgEmDelete, kTabExact, 4, 0, 0);
+  header.data = msg_header(kMsgEmDelete, kTabExact, 4, 0, 0, key.key_class | key.wide << 2);
   message.push_back(header);
   msg_append_word(message, key_word(key), 5);
   message.back().last = true;

@@ -68,21 +68,10 @@ int Model::em_state(const ExactKey& key) const {
   return em_certain(found->second) ? kExactPresent : kExactMaybe;
 }
 
-// A delete carries only the key bits, so it removes the key in every class
-// and width
 int Model::em_delete(uint64_t epoch, const ExactKey& key) {
   check_open(epoch);
-  int before = kExactAbsent;
-  for (int wide = 0; wide < 2; wide++) {
-    for (int key_class = 0; key_class < 4; key_class++) {
-      ExactKey copy = key;
-      copy.wide = wide;
-      copy.key_class = key_class;
-      int state = em_state(copy);
-      if (state == kExactPresent || (state == kExactMaybe && before == kExactAbsent)) before = state;
-      if (pending_.exact->count(copy)) own_exact().erase(copy);
-    }
-  }
+  int before = em_state(key);
+  if (pending_.exact->count(key)) own_exact().erase(key);
   return before;
 }
 
