@@ -32,6 +32,7 @@ ExactPlane::ExactPlane(Bench& bench) : bench_(bench) {}
 void ExactPlane::reset() {
   batch_ = Batch();
   open_batches_ = 0;
+  totals_.records = {};
 }
 
 Word ExactPlane::key_word(const ExactKey& key) {
@@ -134,6 +135,9 @@ void ExactPlane::commit(const CommitOptions& options) {
   bench_.expect_exact([this, batch](const ExactCounts& counts) {
     open_batches_--;
     totals_.batches++;
+    totals_.records[0] += counts.inserted;
+    totals_.records[1] += counts.failed;
+    totals_.records[2] += counts.deleted;
     return settle(*batch, counts);
   });
   bench_.commit(options);

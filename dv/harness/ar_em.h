@@ -43,6 +43,7 @@ struct ExactTotals {
   uint64_t unknown = 0;
   uint64_t deleted = 0;
   uint64_t batches = 0;
+  std::array<uint64_t, 3> records{};  // record counts of every batch, aborted ones too
 };
 
 class ExactPlane {

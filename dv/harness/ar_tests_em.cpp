@@ -156,9 +156,49 @@ void open_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
   bench.wait_completions();
 }
 
+// Snapshot counters of exact match, read after check_counters took the
+// snapshot: hits per lane against the model, stash hits within them, and the
+// shared insert and delete counters against the completion records
+void check_exact_counters(Bench& bench, ExactPlane& plane) {
+  auto values = std::make_shared<std::array<uint64_t, 7>>();
+  bench.then_do([&bench, values]() {
+    std::array<uint32_t, 7> addrs = {0x238, 0x240, 0x2B8, 0x2C0, 0x300, 0x308, 0x310};
+    for (size_t i = 0; i < addrs.size(); i++) {
+      bench.axi_read(addrs[i], [values, i](uint32_t low) { (*values)[i] = low; });
+      bench.axi_read(addrs[i] + 4, [values, i](uint32_t high) {
+        (*values)[i] |= static_cast<uint64_t>(high & 0xFFFF) << 32;
+      });
+    }
+  });
+  bench.then([&bench]() { return bench.axi_idle(); });
+  bench.then_do([&bench, &plane, values]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint64_t hits = (*values)[2 * lane];
+      uint64_t stash = (*values)[2 * lane + 1];
+      bench.log("lane " + std::to_string(lane) + " exact-match hits " + std::to_string(hits) +
+                ", stash hits " + std::to_string(stash));
+      if (hits != bench.model().exact_hits(lane)) {
+        bench.fail("lane " + std::to_string(lane) + " counter exact-match hits: expected " +
+                   std::to_string(bench.model().exact_hits(lane)) + ", seen " +
+                   std::to_string(hits));
+      }
+      if (stash > hits) bench.fail("more stash hits than exact-match hits");
+    }
+    const char* names[] = {"inserts that succeeded", "inserts that failed", "deletes"};
+    for (int i = 0; i < 3; i++) {
+      if ((*values)[4 + i] != plane.totals().records[i]) {
+        bench.fail(std::string("shared counter of ") + names[i] + ": " +
+                   std::to_string((*values)[4 + i]) + ", the records add up to " +
+                   std::to_string(plane.totals().records[i]));
+      }
+    }
+  });
+}
+
 void close_exact(Bench& bench, ExactPlane& plane) {
   bench.wait_drained();
   bench.check_counters();
+  check_exact_counters(bench, plane);
   bench.then_do([&bench, &plane]() {
     const ExactTotals& totals = plane.totals();
     char text[200];
