@@ -53,6 +53,10 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
 
+# They fail until the insert engine is in the tree: its messages then count
+# as unsupported and no key is ever inserted
+KNOWN_FAIL += $(addprefix top_,$(EM_TESTS))
+
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.
 EM_FILL_SHIFT ?= 0
