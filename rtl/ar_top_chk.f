@@ -1,3 +1,5 @@
+rtl/check/ar_acl_count_chk.sv
+rtl/check/ar_acl_pipe_chk.sv
 rtl/check/ar_csr_chk.sv
 rtl/check/ar_em_engine_chk.sv
 rtl/check/ar_em_stash_chk.sv
