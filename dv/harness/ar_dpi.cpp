@@ -9,6 +9,10 @@ using ar::Bench;
 
 extern "C" {
 
+void ar_tb_exact_engine(int built) {
+  Bench::get().set_exact_engine(built != 0);
+}
+
 void ar_tb_start(const char* test, int seed, int shift) {
   Bench::get().start(test, static_cast<uint32_t>(seed), shift);
 }

@@ -360,6 +360,7 @@ void random_round(Bench& bench, Universe& universe, const std::vector<int>& vrfs
   int budget = kMaxInPlace;
   std::set<std::pair<int, int>> touched;
   int operations = 1 + static_cast<int>(bench.random(4));
+  auto exact_sent = std::make_shared<std::pair<int, int>>(0, 0);  // inserts, deletes
   for (int op = 0; op < operations && budget > 0; op++) {
     switch (bench.random(12)) {
       case 0:
@@ -429,6 +430,10 @@ void random_round(Bench& bench, Universe& universe, const std::vector<int>& vrfs
         budget--;
         break;
       default: {
+        // Exact-match messages of keys no profile looks up, each good for
+        // up to two in-place writes of the commit once the engine performs them
+        if (bench.exact_engine() && budget < 2) break;
+        if (bench.exact_engine()) budget -= 2;
         std::vector<Beat> message;
         bool insert = bench.chance(0.5);
         Word key;
@@ -445,10 +450,26 @@ void random_round(Bench& bench, Universe& universe, const std::vector<int>& vrfs
           message.push_back(result);
         }
         message.back().last = true;
-        bench.unsupported(message);
+        if (!bench.exact_engine()) {
+          bench.unsupported(message);
+          break;
+        }
+        bench.queue_beats(message);
+        (insert ? exact_sent->first : exact_sent->second)++;
         break;
       }
     }
+  }
+  if (exact_sent->first || exact_sent->second) {
+    bench.expect_exact([exact_sent](const ExactCounts& counts) -> std::string {
+      auto [inserts, deletes] = *exact_sent;
+      if (counts.inserted + counts.failed != inserts || counts.deleted > deletes ||
+          counts.damaged || counts.writes > 2 * (inserts + deletes)) {
+        return "exact-match counts do not match " + std::to_string(inserts) + " inserts and " +
+               std::to_string(deletes) + " deletes";
+      }
+      return "";
+    });
   }
   bench.commit();
 }
@@ -814,7 +835,8 @@ void test_malformed(Bench& bench) {
   for (int code = kErrKind; code <= kErrCommitPart; code++) {
     bench.wait_cycles(300);
     bench.then_do([&bench, code, errors, logged]() {
-      // A well-formed exact-match message counts as unsupported
+      // A repair of an empty slot, which the abort cancels, or an
+      // unsupported message before the insert engine
       std::vector<Beat> repair;
       Beat header;
       header.data = msg_header(kMsgEmRepair, kTabExact, 0, 5, 0, 2);
@@ -823,7 +845,17 @@ void test_malformed(Bench& bench) {
       body.data = bench.next();
       body.last = true;
       repair.push_back(body);
-      bench.unsupported(repair);
+      if (bench.exact_engine()) {
+        bench.queue_beats(repair);
+        bench.expect_exact([](const ExactCounts& counts) -> std::string {
+          if (counts.inserted || counts.failed || counts.deleted || counts.damaged) {
+            return "an aborted batch with one repair reports exact-match counts";
+          }
+          return "";
+        });
+      } else {
+        bench.unsupported(repair);
+      }
 
       for (int adjacency = 0; adjacency < 4; adjacency++) {
         bench.word(kTabAdj, adjacency, word_of(bench.next()), true);

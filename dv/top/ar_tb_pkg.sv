@@ -8,6 +8,8 @@ package ar_tb_pkg;
     input int shift
   );
 
+  import "DPI-C" function void ar_tb_exact_engine(input int built);
+
   import "DPI-C" function void ar_tb_result(
     input int lane,
     input int valid,

@@ -6,6 +6,10 @@ TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
 
+# Insert, delete and repair messages are performed once the insert engine is
+# in the tree, and counted as unsupported before
+EXACT_ENGINE := $(if $(wildcard rtl/em/ar_cuckoo_insert.sv),+exact_engine)
+
 define top_test
 TESTS += top_$(1)
 top_$(1)_FILES := dv/top/tb.f
@@ -14,7 +18,7 @@ top_$(1)_DUT := ar_top
 top_$(1)_SEEDS := $$(shell cat $(TOP_SEED_DIR)/$(1).seeds)
 top_$(1)_CXX := $(TOP_CXX)
 top_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_$(1)_PLUSARGS := +test=$(1)
+top_$(1)_PLUSARGS := +test=$(1) $(EXACT_ENGINE)
 top_$(1)_TIMEOUT := 600
 endef
 
@@ -26,7 +30,7 @@ top_capacity_TOP := tb_top
 top_capacity_DUT := ar_top
 top_capacity_CXX := $(TOP_CXX)
 top_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_capacity_PLUSARGS := +test=capacity
+top_capacity_PLUSARGS := +test=capacity $(EXACT_ENGINE)
 CAPACITY_TIMEOUT ?= 14400
 # For a Verilator run by name, make TESTS=top_capacity test-verilator
 top_capacity_SEEDS := 1
@@ -53,9 +57,10 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
 
-# They fail until the insert engine is in the tree: its messages then count
-# as unsupported and no key is ever inserted
+# Without the insert engine no key is ever inserted, so they fail
+ifeq ($(EXACT_ENGINE),)
 KNOWN_FAIL += $(addprefix top_,$(EM_TESTS))
+endif
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.
@@ -70,7 +75,7 @@ top_em_fill_$(1)_TOP := tb_top
 top_em_fill_$(1)_DUT := ar_top
 top_em_fill_$(1)_CXX := $(TOP_CXX)
 top_em_fill_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_em_fill_$(1)_PLUSARGS := +test=em_fill_$(1)
+top_em_fill_$(1)_PLUSARGS := +test=em_fill_$(1) $(EXACT_ENGINE)
 endef
 
 $(foreach run,$(EM_FILL_RUNS),$(eval $(call em_fill_test,$(run))))
