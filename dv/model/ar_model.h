@@ -13,6 +13,7 @@
 #include <utility>
 #include <vector>
 
+#include "ar_model_acl.h"
 #include "ar_spec.h"
 #include "ar_word.h"
 
@@ -123,6 +124,7 @@ struct TableState {
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
   std::shared_ptr<const ExactSet> exact;
+  std::array<std::shared_ptr<const AclRuleList>, kRuleSets> acl_sets;
 };
 
 // Table words a key reads, apart from its VRF binding and both root words,
@@ -143,6 +145,10 @@ struct Hooks {
   std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
   std::function<bool(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
 };
+
+// Whether the ACL walk ends early, in a bank not carved to the ACL. It gets
+// the rule set, the ACL key and the first match the model found.
+using AclHook = std::function<bool(int, const AclKey&, int, const TableState&, uint64_t)>;
 
 class Model {
  public:
@@ -186,6 +192,11 @@ class Model {
   bool em_failed(const ExactEntry& entry) const;
   int exact_log2() const;
   const std::string& alternative() const { return alternative_; }
+  // ACL rule sets and per-lane hit counts of every rule
+  void set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules);
+  void set_acl_hook(AclHook hook) { acl_hook_ = std::move(hook); }
+  uint64_t acl_hits(int lane, int rule) const;
+  void clear_acl_hits(int lane, int rule) { acl_hits_[lane].erase(rule); }
 
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
@@ -203,6 +214,7 @@ class Model {
                 Reads& reads) const;
   Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
                   Reads& reads) const;
+  int acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const;
 
   Geometry geometry_;
   TableState pending_;
@@ -214,13 +226,15 @@ class Model {
   std::array<uint64_t, kLanes> punts_{};
   std::array<uint64_t, kLanes> exact_hits_{};
   Hooks hooks_;
+  AclHook acl_hook_;
+  std::array<std::map<int, uint64_t>, kLanes> acl_hits_;
 
   enum class Outcome { kOpen, kInserted, kFailed, kUnknown };
   bool exact_owned_ = false;
   uint64_t next_insert_ = 1;
   std::map<uint64_t, Outcome> outcomes_;
-  std::map<uint64_t, std::pair<uint64_t, uint64_t>> observed_;
-  std::map<uint64_t, ExactKey> insert_keys_;  // answers as present, as absent
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> observed_;  // answers as present, as absent
+  std::map<uint64_t, ExactKey> insert_keys_;
   std::string alternative_;
 };
 
