@@ -111,6 +111,14 @@ void write_exact_tables(Bench& bench, ExactPlane& plane, ExactSetup& setup) {
     } else {
       spec = random_exact_profile(bench, kinds[base].first, kinds[base].second);
     }
+    // Profile 2 takes every header byte once, so that its two halves come
+    // from different bytes and two keys can share one half
+    if (base == 2) {
+      std::array<int, kHeaderBytes> order;
+      for (int i = 0; i < kHeaderBytes; i++) order[i] = i;
+      std::shuffle(order.begin(), order.end(), bench.rng());
+      for (int j = 0; j < kExactBytes; j++) spec.select[j] = order[j];
+    }
     spec.wide = kinds[base].first;
     spec.key_class = kinds[base].second;
     spec.enabled = base < 6;
