@@ -143,6 +143,8 @@ class Bench {
   void expect_exact(ExactCheck check) { batch_exact_ = std::move(check); }
   void set_exact_engine(bool built) { exact_engine_ = built; }
   bool exact_engine() const { return exact_engine_; }
+  void set_exact_counters(bool built) { exact_counters_ = built; }
+  bool exact_counters() const { return exact_counters_; }
   void queue_beats(const std::vector<Beat>& beats);
   void mark_last(int mark);  // on the last beat queued so far
   size_t stream_backlog() const { return stream_.size(); }
@@ -275,6 +277,7 @@ class Bench {
   int batch_unsupported_ = 0;
   ExactCheck batch_exact_;
   bool exact_engine_ = false;
+  bool exact_counters_ = false;
   int batch_error_code_ = 0;
   uint64_t batch_error_header_ = 0;
   uint64_t malformed_total_ = 0;

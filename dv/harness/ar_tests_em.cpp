@@ -168,6 +168,10 @@ void open_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
 // snapshot: hits per lane against the model, stash hits within them, and the
 // shared insert and delete counters against the completion records
 void check_exact_counters(Bench& bench, ExactPlane& plane) {
+  if (!bench.exact_counters()) {
+    bench.then_do([&bench]() { bench.log("exact-match counters not in the registers, not checked"); });
+    return;
+  }
   auto values = std::make_shared<std::array<uint64_t, 7>>();
   bench.then_do([&bench, values]() {
     std::array<uint32_t, 7> addrs = {0x238, 0x240, 0x2B8, 0x2C0, 0x300, 0x308, 0x310};

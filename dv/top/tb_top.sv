@@ -196,7 +196,8 @@ module tb_top;
     axi_state = AxiIdle;
     reset_seen = 1'b0;
     flip_valid = 1'b0;
-    ar_tb_exact_engine(int'($test$plusargs("exact_engine")));
+    ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
+                       (int'($test$plusargs("exact_counters")) << 1));
     ar_tb_start(test_name, seed, TableShift);
   end
 
