@@ -167,7 +167,7 @@ void open_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
 // Snapshot counters of exact match, read after check_counters took the
 // snapshot: hits per lane against the model, stash hits within them, and the
 // shared insert and delete counters against the completion records
-void check_exact_counters(Bench& bench, ExactPlane& plane) {
+void check_exact_counters(Bench& bench, std::shared_ptr<ExactPlane> plane) {
   if (!bench.exact_counters()) {
     bench.then_do([&bench]() { bench.log("exact-match counters not in the registers, not checked"); });
     return;
@@ -183,7 +183,7 @@ void check_exact_counters(Bench& bench, ExactPlane& plane) {
     }
   });
   bench.then([&bench]() { return bench.axi_idle(); });
-  bench.then_do([&bench, &plane, values]() {
+  bench.then_do([&bench, plane, values]() {
     for (int lane = 0; lane < kLanes; lane++) {
       uint64_t hits = (*values)[2 * lane];
       uint64_t stash = (*values)[2 * lane + 1];
@@ -198,21 +198,22 @@ void check_exact_counters(Bench& bench, ExactPlane& plane) {
     }
     const char* names[] = {"inserts that succeeded", "inserts that failed", "deletes"};
     for (int i = 0; i < 3; i++) {
-      if ((*values)[4 + i] != plane.totals().records[i]) {
+      if ((*values)[4 + i] != plane->totals().records[i]) {
         bench.fail(std::string("shared counter of ") + names[i] + ": " +
                    std::to_string((*values)[4 + i]) + ", the records add up to " +
-                   std::to_string(plane.totals().records[i]));
+                   std::to_string(plane->totals().records[i]));
       }
     }
   });
 }
 
-void close_exact(Bench& bench, ExactPlane& plane) {
+// The last steps hold the plane, which the earlier steps kept alive
+void close_exact(Bench& bench, std::shared_ptr<ExactPlane> plane) {
   bench.wait_drained();
   bench.check_counters();
   check_exact_counters(bench, plane);
-  bench.then_do([&bench, &plane]() {
-    const ExactTotals& totals = plane.totals();
+  bench.then_do([&bench, plane]() {
+    const ExactTotals& totals = plane->totals();
     char text[200];
     snprintf(text, sizeof text,
              "exact match: %llu inserts succeeded, %llu failed, %llu undecided, %llu deletes, "
@@ -332,7 +333,7 @@ void test_em(Bench& bench) {
     if (bench.chance(0.1)) bench.wait_completions();
   }
   bench.wait_cycles(600);
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 // Present keys of one width, in no particular order
@@ -460,7 +461,7 @@ void test_em_moves(Bench& bench) {
     bench.log("lookups aimed at " + std::to_string(*aimed) + " keys a walk could move");
     if (*moved == 0) bench.fail("no entry was seen to move in the watched inserts");
   });
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 // Two double-width keys that share half 0, two that share half 1, and a key
@@ -668,7 +669,7 @@ void test_em_batch(Bench& bench) {
   bench.wait_completions();
   bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 10); });
   bench.wait_cycles(1000);
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 // One damaged slot: find a key's slot, flip two bits of its first data
@@ -778,7 +779,7 @@ void test_em_ecc(Bench& bench) {
   exact_damage(bench, plane, focus, 1, false);
   exact_damage(bench, plane, focus, 0, true);
   exact_damage(bench, plane, focus, 1, true);
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 // top_reset_busy: reset while the insert engine walks at high fill, then
@@ -818,7 +819,7 @@ void test_reset_busy(Bench& bench) {
     bench.then_do([&bench]() { bench.set_keys(true); });
     bench.wait_cycles(800);
   }
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 // Figures of a fill run
@@ -896,7 +897,7 @@ void test_em_fill(Bench& bench, int mode) {
     if (mode == 0 && fill_high < 0.9) bench.fail("single-width fill below the 90% target");
   });
   bench.wait_cycles(300);
-  close_exact(bench, *plane);
+  close_exact(bench, plane);
 }
 
 }  // namespace

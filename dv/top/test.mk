@@ -69,8 +69,6 @@ KNOWN_FAIL += $(addprefix top_,$(EM_TESTS))
 else
 # An insert fails with stash entries free after a class limit was lifted
 KNOWN_FAIL += top_em_batch
-# The harness faults in the simulator's foreign code, cause not found yet
-KNOWN_FAIL += top_em
 endif
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
