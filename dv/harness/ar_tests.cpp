@@ -876,7 +876,9 @@ void test_malformed(Bench& bench) {
           push(bench.next(), true);
           break;
         case kErrTable:
-          push(msg_header(kMsgWrite, 14 + static_cast<int>(bench.random(5)), 0, 0, 0), false);
+          // The exact-match tables, the stash and the hit counters take no stream write
+          push(msg_header(kMsgWrite, std::array<int, 3>{14, 15, 18}[bench.random(3)], 0, 0, 0),
+               false);
           push(bench.next(), true);
           break;
         case kErrAddress:
