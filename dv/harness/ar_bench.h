@@ -45,12 +45,27 @@ struct AxiOp {
   std::function<void(uint32_t)> done;
 };
 
+// Exact-match fields of a completion record, and the in-place writes beyond
+// the commit's own
+struct ExactCounts {
+  int inserted = 0;
+  int failed = 0;
+  int deleted = 0;
+  int writes = 0;
+  bool damaged = false;  // bit 29, a slot with an uncorrectable error was met
+  bool aborted = false;
+};
+
+// Returns a complaint about the counts, or an empty string
+using ExactCheck = std::function<std::string(const ExactCounts&)>;
+
 struct ExpectedRecord {
   uint64_t epoch = 0;
   int malformed = 0;
   int status = 0;
   int applied = 0;
   int unsupported = 0;
+  ExactCheck exact;  // when not set, the exact-match counts must be zero
 };
 
 struct CommitOptions {
@@ -133,6 +148,11 @@ class Bench {
   void inject(const std::vector<Beat>& beats, int error_code, uint64_t header);
   void unsupported(const std::vector<Beat>& beats);
   void commit(const CommitOptions& options = CommitOptions());
+  void expect_exact(ExactCheck check) { batch_exact_ = std::move(check); }
+  void set_exact_engine(bool built) { exact_engine_ = built; }
+  bool exact_engine() const { return exact_engine_; }
+  void set_exact_counters(bool built) { exact_counters_ = built; }
+  bool exact_counters() const { return exact_counters_; }
   void queue_beats(const std::vector<Beat>& beats);
   void mark_last(int mark);  // on the last beat queued so far
   size_t stream_backlog() const { return stream_.size(); }
@@ -263,6 +283,9 @@ class Bench {
   std::vector<WordWrite> batch_in_place_;
   int batch_malformed_ = 0;
   int batch_unsupported_ = 0;
+  ExactCheck batch_exact_;
+  bool exact_engine_ = false;
+  bool exact_counters_ = false;
   int batch_error_code_ = 0;
   uint64_t batch_error_header_ = 0;
   uint64_t malformed_total_ = 0;
@@ -295,6 +318,7 @@ class Bench {
 
 // Test scenarios
 void run_test(Bench& bench, const std::string& name);
+bool run_exact_test(Bench& bench, const std::string& name);
 bool run_acl_test(Bench& bench, const std::string& name);
 
 }  // namespace ar

@@ -141,13 +141,20 @@ void Model::reset() {
   pending_.member.assign(geometry_.depth(kTabMember), MemberRow());
   pending_.pair.assign(geometry_.depth(kTabPair), 0);
   pending_.adj.assign(geometry_.depth(kTabAdj), 0);
+  pending_.exact = std::make_shared<const ExactSet>();
   owned_.clear();
+  exact_owned_ = false;
+  next_insert_ = 1;
+  outcomes_.clear();
+  observed_.clear();
+  insert_keys_.clear();
   snapshots_.clear();
   snapshots_[0] = std::make_shared<const TableState>(pending_);
   next_epoch_ = 1;
   round_robin_.fill(0);
   default_answers_.fill(0);
   punts_.fill(0);
+  exact_hits_.fill(0);
   for (auto& hits : acl_hits_) hits.clear();
   live_.reset();
 }
@@ -217,6 +224,7 @@ void Model::seal(uint64_t epoch, bool applied) {
     pending_ = *previous;
   }
   owned_.clear();
+  exact_owned_ = false;
   next_epoch_++;
 }
 
@@ -246,6 +254,25 @@ std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
 
 // Lookup
 
+Answer Model::decide(const TableState& state, int source, uint32_t result, uint16_t ecmp_hash,
+                     Reads& reads, const LiveView& live) const {
+  Answer answer;
+  answer.source = source;
+  uint32_t value = result_value(result);
+  switch (result_kind(result)) {
+    case kKindPath: return fib_walk(state, value, ecmp_hash, source, reads, live);
+    case kKindDrop:
+      answer.status = kStDrop;
+      answer.reason = source == kSrcExact ? kRsExactDrop : kRsRouteDrop;
+      return answer;
+    default:
+      answer.status = kStCpu;
+      answer.reason = kRsReceive;
+      answer.queue = value & 0xF;
+      return answer;
+  }
+}
+
 Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted,
                      const Answer& seen) {
   auto found = snapshots_.find(epoch);
@@ -262,33 +289,79 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
   };
   std::vector<View> views(1);
   bool round_robin = false;
+  // The earliest map the key may read, then one answer per later change of a
+  // bit it reads inside its window. An exact-match entry whose insert may have
+  // failed adds the same answers with the entry absent.
+  struct View {
+    Answer answer;
+    Reads reads;
+    bool round_robin = false;
+    bool absent = false;
+  };
+  std::vector<View> views;
   LiveView live{&live_, accepted + kLiveReadFirst};
-  views[0].answer = answer_of(state, key, epoch, lane, views[0].reads, round_robin, live);
-  for (uint64_t cycle : live_.changes(accepted + kLiveReadFirst, accepted + kLiveReadLast,
-                                      views[0].reads.live_bits)) {
-    View view;
-    bool ignored = false;
-    view.answer = answer_of(state, key, epoch, lane, view.reads, ignored, {&live_, cycle});
-    bool known = false;
-    for (const auto& other : views) known = known || other.answer == view.answer;
-    if (!known) views.push_back(view);
-  }
+  auto add = [&views](View view) {
+    for (const auto& other : views) {
+      if (other.answer == view.answer) return;
+    }
+    views.push_back(std::move(view));
+  };
+  uint64_t open = 0;
+  auto add_views = [&](bool present) {
+    View first;
+    first.absent = !present;
+    uint64_t entry_open = 0;
+    first.answer = answer_of(state, key, epoch, lane, first.reads, first.round_robin, live,
+                             present, entry_open);
+    if (present) open = entry_open;
+    std::vector<int> bits = first.reads.live_bits;
+    add(first);
+    for (uint64_t cycle : live_.changes(accepted + kLiveReadFirst, accepted + kLiveReadLast, bits)) {
+      View view;
+      view.absent = !present;
+      uint64_t unused = 0;
+      view.answer = answer_of(state, key, epoch, lane, view.reads, view.round_robin,
+                              {&live_, cycle}, present, unused);
+      add(view);
+    }
+  };
+  add_views(true);
   alternatives_ = static_cast<int>(views.size());
+  alternative_.clear();
+  if (open) {
+    size_t present_views = views.size();
+    add_views(false);
+    if (views.size() > present_views) {
+      alternative_ = " (or, if the insert failed, " + views[present_views].answer.text() + ")";
+    }
+  }
   detail_.clear();
-  for (size_t i = 0; i < views[0].reads.live_bits.size(); i += 2) {
+  for (size_t i = 0; i + 1 < views[0].reads.live_bits.size(); i += 2) {
     int primary = views[0].reads.live_bits[i];
     int backup = views[0].reads.live_bits[i + 1];
     detail_ += " " + std::to_string(primary) + "/" + std::to_string(backup) + "=" +
                std::to_string(live.bit(primary)) + std::to_string(live.bit(backup));
   }
   size_t pick = 0;
+  bool matched = false;
   for (size_t i = 0; i < views.size(); i++) {
     if (views[i].answer == seen) {
       pick = i;
+      matched = true;
       break;
     }
   }
   const View& view = views[pick];
+  bool undecided_insert = false;
+  for (const auto& other : views) undecided_insert = undecided_insert || other.absent;
+  if (undecided_insert && matched) {
+    if (view.absent) {
+      observed_[open].second++;
+    } else {
+      observed_[open].first++;
+    }
+  }
+  bool round_robin = view.round_robin;
   failover_ = view.answer.status == kStForward && view.reads.failover;
 
   // A punt for another table still counts the ACL hit. No test damages the
@@ -305,6 +378,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
     return punt;
   }
   if (view.answer.source == kSrcDefault) default_answers_[lane]++;
+  if (view.reads.exact_hit) exact_hits_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
   return view.answer;
 }
@@ -314,7 +388,8 @@ void Model::live_release_before(uint64_t accepted) {
 }
 
 Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
-                        Reads& reads, bool& round_robin, const LiveView& live) const {
+                        Reads& reads, bool& round_robin, const LiveView& live,
+                        bool exact_present, uint64_t& exact_open) const {
   // Profile choice
   int profile = key.profile & 0xF;
   uint32_t vrf_binding = state.vrf_bind[key.vrf];
@@ -361,6 +436,14 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     if (hooks_.lpm_miss && hooks_.lpm_miss(key, reads, state, epoch)) lpm_result = 0;
   }
 
+  // Exact match
+  uint32_t exact_result = 0;
+  bool exact_hit = false;
+  if (word0.get(452, 1)) {
+    exact_hit =
+        exact_lookup(state, word0, word1, key, exact_present, reads, exact_result, exact_open);
+  }
+
   // ACL, whose match is reported whichever source decides
   int acl_rule = acl_lookup(state, key, profile, epoch);
   const AclRule* acl = nullptr;
@@ -380,19 +463,10 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     Answer answer;
     answer.source = source;
     if (source == kSrcLpm && result_kind(lpm_result) != kKindMiss) {
-      uint32_t value = result_value(lpm_result);
-      switch (result_kind(lpm_result)) {
-        case kKindPath: return with_acl(fib_walk(state, value, ecmp_hash, kSrcLpm, reads, live));
-        case kKindDrop:
-          answer.status = kStDrop;
-          answer.reason = kRsRouteDrop;
-          return with_acl(answer);
-        default:
-          answer.status = kStCpu;
-          answer.reason = kRsReceive;
-          answer.queue = value & 0xF;
-          return with_acl(answer);
-      }
+      return with_acl(decide(state, kSrcLpm, lpm_result, ecmp_hash, reads, live));
+    }
+    if (source == kSrcExact && exact_hit && result_kind(exact_result) != kKindMiss) {
+      return with_acl(decide(state, kSrcExact, exact_result, ecmp_hash, reads, live));
     }
     if (source == kSrcAcl && acl && acl->action != kAclPermit) {
       switch (acl->action) {

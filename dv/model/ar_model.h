@@ -8,6 +8,7 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <tuple>
 #include <unordered_map>
 #include <utility>
 #include <vector>
@@ -46,6 +47,38 @@ struct Answer {
   bool operator==(const Answer& other) const;
   std::string text() const;
 };
+
+// Exact-match key as the lookup sees it: the masked 296-bit key (bits 135:0
+// zero for a single-width key), its width and its class
+constexpr int kExactBytes = 37;
+
+struct ExactKey {
+  std::array<uint8_t, kExactBytes> bytes{};
+  int wide = 0;
+  int key_class = 0;
+
+  bool operator<(const ExactKey& other) const {
+    return std::tie(bytes, wide, key_class) < std::tie(other.bytes, other.wide, other.key_class);
+  }
+  bool operator==(const ExactKey& other) const {
+    return bytes == other.bytes && wide == other.wide && key_class == other.key_class;
+  }
+};
+
+// `insert` names the insert that made the entry while its outcome is open
+struct ExactEntry {
+  uint32_t result = 0;
+  uint64_t insert = 0;
+};
+
+using ExactSet = std::map<ExactKey, ExactEntry>;
+
+constexpr uint16_t kExactPoly[4] = {0x8005, 0x1021, 0x3D65, 0x8BB7};
+
+// The key a profile builds from a header (before the width is applied when
+// `raw`), and the key's slot index in exact-match table `table`
+ExactKey exact_key(const Word& word0, const Word& word1, const Key& key, bool raw = false);
+int exact_index(const ExactKey& key, int table, int log2);
 
 struct Route {
   u128 addr = 0;
@@ -91,6 +124,7 @@ struct TableState {
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+  std::shared_ptr<const ExactSet> exact;
   std::array<std::shared_ptr<const AclRuleList>, kRuleSets> acl_sets;
 };
 
@@ -104,6 +138,8 @@ struct Reads {
   int partner_row = -1;                  // member copy 1, read with the hashed row
   std::vector<int> live_bits;            // liveness bits of the valid candidates
   bool failover = false;
+  std::vector<int> exact;                // exact-match slots read, {table[1:0], index}
+  bool exact_hit = false;
 };
 
 // Answers from outside the model, which never sees node images: whether the
@@ -138,8 +174,9 @@ class Model {
   size_t live_snapshots() const { return snapshots_.size(); }
 
   // The answer for a key accepted in cycle `accepted`. When liveness events
-  // inside the key's read window change the answer, the one equal to `seen`
-  // is returned if there is one, and `alternatives()` tells how many exist.
+  // inside the key's read window change the answer, or an exact-match entry
+  // waits for its insert's outcome, the one equal to `seen` is returned if
+  // there is one, and `alternatives()` tells how many the liveness window gives.
   Answer lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted, const Answer& seen);
   int alternatives() const { return alternatives_; }
   // Liveness bits of the last key's valid candidates, primary/backup=states
@@ -153,8 +190,23 @@ class Model {
   const LiveMap& live() const { return live_; }
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
+  uint64_t exact_hits(int lane) const { return exact_hits_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
 
+  // Exact match. An insert of a new key is tentative until the completion
+  // record gives its outcome, and em_insert returns its number (0 for a
+  // rewrite of a present key, which cannot fail). em_outcome returns a
+  // complaint when an earlier answer contradicts the outcome.
+  enum ExactState : int { kExactAbsent = 0, kExactPresent = 1, kExactMaybe = 2 };
+  uint64_t em_insert(uint64_t epoch, const ExactKey& key, uint32_t result);
+  int em_delete(uint64_t epoch, const ExactKey& key);  // the state before
+  int em_state(const ExactKey& key) const;             // in the open batch
+  std::string em_outcome(uint64_t insert, bool inserted);
+  void em_outcome_unknown(uint64_t insert);
+  bool em_certain(const ExactEntry& entry) const;
+  bool em_failed(const ExactEntry& entry) const;
+  int exact_log2() const;
+  const std::string& alternative() const { return alternative_; }
   // ACL rule sets and per-lane hit counts of every rule
   void set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules);
   void set_acl_hook(AclHook hook) { acl_hook_ = std::move(hook); }
@@ -169,7 +221,13 @@ class Model {
   void check_open(uint64_t epoch) const;
   RouteSet& own_routes(int vrf, bool v6);
   Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
-                   bool& round_robin, const LiveView& live) const;
+                   bool& round_robin, const LiveView& live, bool exact_present,
+                   uint64_t& exact_open) const;
+  ExactSet& own_exact();
+  bool exact_lookup(const TableState& state, const Word& word0, const Word& word1, const Key& key,
+                    bool present, Reads& reads, uint32_t& result, uint64_t& open) const;
+  Answer decide(const TableState& state, int source, uint32_t result, uint16_t ecmp_hash,
+                Reads& reads, const LiveView& live) const;
   Answer fib_walk(const TableState& state, int path, uint16_t hash, int source, Reads& reads,
                   const LiveView& live) const;
   int acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const;
@@ -182,6 +240,7 @@ class Model {
   std::array<int, kLanes> round_robin_{};
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
+  std::array<uint64_t, kLanes> exact_hits_{};
   Hooks hooks_;
   AclHook acl_hook_;
   std::array<std::map<int, uint64_t>, kLanes> acl_hits_;
@@ -189,6 +248,14 @@ class Model {
   int alternatives_ = 1;
   std::string detail_;
   bool failover_ = false;
+
+  enum class Outcome { kOpen, kInserted, kFailed, kUnknown };
+  bool exact_owned_ = false;
+  uint64_t next_insert_ = 1;
+  std::map<uint64_t, Outcome> outcomes_;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> observed_;  // answers as present, as absent
+  std::map<uint64_t, ExactKey> insert_keys_;
+  std::string alternative_;
 };
 
 }  // namespace ar

@@ -20,6 +20,7 @@ module tb_top;
   localparam int FlipAdj = 6;
   localparam int FlipPair = 7;
   localparam int FlipBank = 8;
+  localparam int FlipExact = 9;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -195,6 +196,8 @@ module tb_top;
     axi_state = AxiIdle;
     reset_seen = 1'b0;
     flip_valid = 1'b0;
+    ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
+                       (int'($test$plusargs("exact_counters")) << 1));
     ar_tb_start(test_name, seed, TableShift);
   end
 
@@ -391,6 +394,17 @@ module tb_top;
       always @(negedge clk) begin
         if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
           u_dut.g_lane[lane].u_table_mem.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(
+              flip_row, flip_mask);
+        end
+      end
+    end
+
+    // The column field names the exact-match table
+    for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em
+      always @(negedge clk) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipExact && flip_column == table_index)
+        begin
+          u_dut.g_lane[lane].u_table_mem.u_em.g_copy[table_index].u_table.u_ram.u_ram.flip(
               flip_row, flip_mask);
         end
       end

@@ -11,6 +11,12 @@ TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
 
+# Insert, delete and repair messages are performed once the insert engine is
+# in the tree, and counted as unsupported before
+EXACT_ENGINE := $(if $(wildcard rtl/em/ar_cuckoo_insert.sv),+exact_engine)
+# The exact-match counters are checked once the register header lists them
+EXACT_ENGINE += $(if $(shell grep -l AR_REG_LANE_B sw/ar_regs.h 2>/dev/null),+exact_counters)
+
 define top_test
 TESTS += top_$(1)
 top_$(1)_FILES := dv/top/tb.f
@@ -19,7 +25,7 @@ top_$(1)_DUT := ar_top
 top_$(1)_SEEDS := $$(shell cat $(TOP_SEED_DIR)/$(1).seeds)
 top_$(1)_CXX := $(TOP_CXX)
 top_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_$(1)_PLUSARGS := +test=$(1)
+top_$(1)_PLUSARGS := +test=$(1) $(EXACT_ENGINE)
 top_$(1)_TIMEOUT := 600
 endef
 
@@ -31,7 +37,7 @@ top_capacity_TOP := tb_top
 top_capacity_DUT := ar_top
 top_capacity_CXX := $(TOP_CXX)
 top_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_capacity_PLUSARGS := +test=capacity
+top_capacity_PLUSARGS := +test=capacity $(EXACT_ENGINE)
 CAPACITY_TIMEOUT ?= 14400
 # For a Verilator run by name, make TESTS=top_capacity test-verilator
 top_capacity_SEEDS := 1
@@ -57,3 +63,57 @@ top_frr_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
 top_frr_capacity_PLUSARGS := +test=frr_bound
 top_frr_capacity_SEEDS := 1
 top_frr_capacity_TIMEOUT = $(CAPACITY_TIMEOUT)
+
+# Exact match and the insert engine. The fill-heavy tests run at TABLE_SHIFT 6
+# (256 slots a table) so that high fill takes a few thousand inserts.
+EM_TESTS := em em_moves em_batch em_ecc reset_busy
+$(foreach test,$(EM_TESTS),$(eval $(call top_test,$(test))))
+top_em_moves_FILES := dv/top/tb_em.f
+top_em_batch_FILES := dv/top/tb_em.f
+top_reset_busy_FILES := dv/top/tb_em.f
+top_em_moves_TIMEOUT := 1800
+top_em_batch_TIMEOUT := 1800
+
+# Without the insert engine no key is ever inserted, so they fail
+ifeq ($(filter +exact_engine,$(EXACT_ENGINE)),)
+KNOWN_FAIL += $(addprefix top_,$(EM_TESTS))
+else
+# An insert fails with stash entries free after a class limit was lifted
+KNOWN_FAIL += top_em_batch
+endif
+
+# Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
+# full-size table.
+EM_FILL_SHIFT ?= 0
+EM_FILL_TIMEOUT ?= 14400
+EM_FILL_DIR = $(BUILD)/em_fill
+EM_FILL_RUNS := single double mixed
+
+define em_fill_test
+top_em_fill_$(1)_FILES := $(EM_FILL_DIR)/tb.f
+top_em_fill_$(1)_TOP := tb_top
+top_em_fill_$(1)_DUT := ar_top
+top_em_fill_$(1)_CXX := $(TOP_CXX)
+top_em_fill_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
+top_em_fill_$(1)_PLUSARGS := +test=em_fill_$(1) $(EXACT_ENGINE)
+endef
+
+$(foreach run,$(EM_FILL_RUNS),$(eval $(call em_fill_test,$(run))))
+
+.PHONY: em-fill
+em-fill: $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).result)
+	@grep -h 'exact-match fill' $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).log) | sed 's/^\[[0-9]*\] //'
+	@for run in $(EM_FILL_RUNS); do grep -q '^PASS' $(EM_FILL_DIR)/$$run.result || echo "em-fill $$run: failed, see $(EM_FILL_DIR)/$$run.log"; done
+	@! grep -L '^PASS' $(foreach run,$(EM_FILL_RUNS),$(EM_FILL_DIR)/$(run).result) | grep -q .
+
+$(EM_FILL_DIR)/tb.f: FORCE
+	@mkdir -p $(@D)
+	@printf '+define+AR_TABLE_SHIFT=%s\n-f dv/top/tb.f\n' $(EM_FILL_SHIFT) > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
+	@rm -f $(EM_FILL_DIR)/$*.status
+	@TEST_TIMEOUT=$(EM_FILL_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) 'top_em_fill_$* TABLE_SHIFT $(EM_FILL_SHIFT)' $@ $(EM_FILL_DIR)/$*.log -- \
+	  $(call sim_test_command,top_em_fill_$*,1,$(EM_FILL_DIR)/$*.status) || true
