@@ -282,14 +282,6 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
   const TableState& state = *found->second;
 
   // The earliest map the key may read, then one answer per later change of a
-  // bit it reads inside its window
-  struct View {
-    Answer answer;
-    Reads reads;
-  };
-  std::vector<View> views(1);
-  bool round_robin = false;
-  // The earliest map the key may read, then one answer per later change of a
   // bit it reads inside its window. An exact-match entry whose insert may have
   // failed adds the same answers with the entry absent.
   struct View {
