@@ -88,6 +88,19 @@ module ar_acl_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Cycle watchdog, far above a normal run of about 25,000 cycles
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  int unsigned watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles == WATCHDOG_CYCLES) begin
+      $display("TEST FAILED");
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   ar_acl_tb_dut u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
