@@ -1,0 +1,372 @@
+Cuckoo move model
+=================
+
+``ar_cuckoo_insert`` is the only writer of the exact-match tables and the
+stash. It moves entries with ordinary writes while both lanes keep looking
+keys up, and it publishes new keys with the in-place writes of a commit. The
+lanes take the moves through their own queues and apply the commit at
+different times. Whether a key can be missed, seen twice with two results, or
+lost along the way depends on the order of these writes, so we check the
+protocol with a Murphi model, ``model/cuckoo.m``. ``make model`` runs it with
+Rumur beside the two commit models (``doc/commit_model.rst``).
+
+The model
+---------
+
+The model has no clock. It takes one step per operation, and a lookup is an
+invariant: in every state, each lane reads the four slots and the stash for
+every key at once and compares the result with the key set of that lane's
+epoch. This is what a key sees in the design, where it reads all four tables
+and the stash in one cycle at one stage and where the commit models check
+that a wave lands between two keys.
+
+The insert engine takes the messages of a batch one at a time. For each
+message it sends one quad read through lane 0's queue and waits for its data.
+An insert whose four slots are all taken then walks, one read per step. A walk
+that finds a path pushes its moves into both lanes' queues, from the empty end
+back to the new key's slot, and buffers the publish for the commit. Deletes
+and rewrites buffer clears and rewrites the same way. The commit pushes a
+marker into both queues. A commit may be aborted, and its moves have then
+been performed already.
+
+Each lane serves its queue in order through one pending register per table,
+as ``ar_table_mem`` does. The four tables are read at one stage, so they share
+their free cycles, and of the writes in the registers the oldest one that no
+wave holds is performed first. A commit marker waits at the head until every
+register is empty. The wave is then loaded, and it lands later in one step, at
+a time of the lane's own. Between load and landing the hold rule applies,
+so ordinary writes can pile up behind a loaded wave. A write at the head with
+no wave loaded and no register busy is performed at once, since nothing could
+pass it.
+
+The stash data is one shared copy, written by the engine while the entry is
+invalid in both lanes. The valid bits are per lane and are set and cleared by
+the in-place writes of a commit.
+
+.. list-table:: Sizes
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Parameter
+     - Model
+     - Design
+   * - Tables, rows per table
+     - 4, 2
+     - 4, 16K
+   * - Keys
+     - 8 (6 at the start)
+     - unbounded
+   * - Stash entries
+     - 2
+     - 64
+   * - Lanes
+     - 2
+     - 2
+   * - Operation queue per lane
+     - 2
+     - 128
+   * - Kick-out bound
+     - 5
+     - programmable, 10 by default
+   * - Batches per run
+     - 2, then the run starts over
+     - unbounded
+   * - Messages
+     - at most 3 a batch and 4 a run
+     - unbounded
+   * - Double-bit errors
+     - none, or lane 0's copy of table 2 row 0
+     - any word
+
+Keys have fixed hashes, chosen with a small script so that walks of one to
+five moves, walks that run into their own path, bound hits and stash inserts
+all occur. Key ``k`` can sit in table ``t`` only at row ``h_t(k)``.
+
+.. list-table:: Hashes and start layout
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Key
+     - h0
+     - h1
+     - h2
+     - h3
+     - Start slot
+   * - 0
+     - 0
+     - 1
+     - 1
+     - 1
+     - table 1 row 1
+   * - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - table 0 row 1
+   * - 2
+     - 1
+     - 0
+     - 1
+     - 1
+     - table 3 row 1
+   * - 3
+     - 1
+     - 0
+     - 0
+     - 1
+     - table 1 row 0
+   * - 4
+     - 1
+     - 1
+     - 0
+     - 0
+     - table 3 row 0
+   * - 5
+     - 1
+     - 0
+     - 0
+     - 0
+     - table 2 row 0
+   * - X
+     - 1
+     - 1
+     - 0
+     - 0
+     - absent
+   * - Y
+     - 1
+     - 0
+     - 0
+     - 0
+     - absent
+
+Table 0 row 0 and table 2 row 1 start empty. Every message is chosen freely
+from five: insert X, insert Y, insert 0 (a rewrite, or a new insert after a
+delete of 0), delete 0 and delete X. An insert gives its key a result other
+than its current one, so that a lost or early rewrite shows. Each commit may
+be aborted. The start state also chooses the walk's pointer and whether lane
+0's copy of table 2 row 0 (key 5) reads with a double-bit error. Then the
+walk must treat that slot as taken and locked, and a lane-0 lookup of a key
+with that slot among its four is a punt and is not checked.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Check
+   * - Lookups
+     - In every state, each lane finds exactly the keys of its epoch, each
+       with its result, and no hit has another result. This covers every key
+       that is in the key set before and after a move, in both lanes during
+       the move.
+   * - One owner per slot
+     - The walk never plans two entries into one slot and never ends on its
+       own path (checked when the path is planned).
+   * - Overwrites
+     - An ordinary write or a publish replaces only an empty slot, the same
+       key, or an entry that still has another copy in that lane (make before
+       break). No write of any kind touches a slot flagged with a double-bit
+       error (R5).
+   * - S4
+     - A clear removes only a key that is absent at the new epoch, a spare
+       copy, or a key that a later write of the same wave puts back.
+   * - Stale copies (R2)
+     - Once a lane has performed everything of the closed batches, no key has
+       two copies in its tables and stash.
+   * - Stash reuse
+     - An entry is written only while it is invalid in both lanes.
+   * - Progress
+     - After the second commit has landed in both lanes the run starts over,
+       so any other state without a successor is a deadlock, which Rumur
+       reports. The engine, the queues and both waves must always move on.
+   * - Messages
+     - A read result the engine does not expect, a queue overflow, a read in
+       lane 1 and waves out of order are errors.
+
+To see that no check passes by construction, we broke the model on purpose
+in copies of it, and each one failed. With no stale clears after an abort,
+the stale-copy check failed. With clears not locking their slots, a lookup
+found a deleted key that a walk had moved. A walk that ignores the double-bit
+flag wrote the flagged slot. Stash entries taken without the in-use flag gave
+a lane the wrong key. A lane that never lands its second wave deadlocked. A
+delete that ignores the batch view made a lookup fail. We also made sure, with
+an ``error`` put in each branch, that the model reaches a stash rewrite by
+swap, a rewrite that fails for want of a free stash entry, a stash delete, a
+stash entry freed after both lanes cleared it, two writes held behind a wave,
+a bound hit and walks of four and five moves.
+
+Counterexamples
+---------------
+
+Each fix is a switch at the top of ``model/cuckoo.m``. Set to ``false`` with
+the others left on, each switch gives back the trace below. With every switch
+off, which is the protocol as first stated, Rumur stopped on the first one
+after 7,051 states. Each trace is a candidate directed test for the insert
+engine once it is built.
+
+**A rewrite overwrites a publish** (``FIX_BATCH_VIEW``). Insert X finds its
+four slots full. Key 0, in table 1 row 1, has its table 0 slot free, so the
+walk writes 0 there and will publish X in table 1 row 1. Insert 0 of the same
+batch then reads lane 0 and finds 0 twice, in table 1 row 1 (the copy the
+move left) and in table 0 row 0, and queues a rewrite of both. The wave
+writes X into table 1 row 1 and then 0 over it, so X is gone at the new
+epoch. With insert 0 taken out of the messages, the same switch gives two more
+traces. Insert X then delete X in one batch: the delete reads no X in lane 0,
+and X survives. Insert X twice: the second insert sees no X either and
+publishes it again, so the new epoch holds two copies with different results.
+The fix is decision 6.
+
+**A walk runs into its own path** (``FIX_WALK_PATH``). Lane 0's table 2
+row 0 is flagged and the pointer starts at 1. Batch 1 deletes 0, which locks
+table 1 row 1 until both lanes have applied the clear. Batch 2 inserts X while
+lane 1 still holds batch 1. X's slots are table 0 row 1 (key 1), table 1 row 1
+(locked), table 2 row 0 (flagged) and table 3 row 0 (key 4). No alternative of
+1 or 4 is free, so the walk follows 4, and then 1, whose alternatives are the
+locked and the flagged slot and table 3 row 0, where the path began. Lane 1
+now applies batch 1 and the lock goes. The next step finds table 1 row 1 free
+as an alternative of 4, the occupant of table 3 row 0, and the path is X to
+table 3 row 0, 4 to table 0 row 1, 1 to table 3 row 0 and 4 to table 1 row 1.
+Table 3 row 0 is planned for both X and 1, and the publish of X would
+overwrite 1. A script that runs the walk as stated on random layouts of two
+and three rows per table, at the default bound of 10, found such paths in
+layouts with one locked slot or more, and none in a million walks without
+locks. The fix is decision 3.
+
+**S4 across batches** (``FIX_S4_BATCH``). Batch 1 deletes 0 and inserts it
+again. The clear locks table 1 row 1, so 0 is published in its table 0 slot.
+Lane 0 applies batch 1 and lane 1 does not yet. Batch 2 deletes 0. Its read
+finds 0 in table 0 row 0, which holds a publish of batch 1 that is not yet in
+lane 1, so the delete as stated skips it. Lane 0 applies batch 2 and still
+finds 0 at epoch 2. The fix is decision 7.
+
+**A stash rewrite reaches the older epoch** (``FIX_STASH_REWRITE``). Lane
+0's table 2 row 0 is flagged. Batch 1 rewrites 0, which locks table 1 row 1,
+and inserts X. The walk follows 4 and then 1, finds nothing free or movable,
+and X goes to stash entry 0 with result 1. Batch 2 inserts X again, which is a
+rewrite of the stash entry in place. The stash data has one copy for both
+lanes, so the rewrite lands with the first lane to apply batch 2. Lane 0
+applies batch 2 before lane 1 applies batch 1, and lane 1 at epoch 1 then
+finds X with the result of epoch 2. The fix is decision 8.
+
+**A move overtakes a held move** (``FIX_EM_HOLD``). Batch 1 rewrites 0 in
+table 1 row 1. Both lanes load the wave, lane 0 applies it, and lane 1 holds
+it, as under a key burst. Batch 2 inserts X with table 1 row 1 still locked,
+and the walk finds a path of five moves: X to table 3 row 0, 4 to table 0
+row 1, 1 to table 2 row 0, 5 to table 1 row 0, 3 to table 3 row 1 and 2 to
+table 2 row 1. Lane 1 performs the writes of 2 and 3. The write of 5 to table
+1 row 0 waits in table 1's register, because the loaded wave holds a write
+for table 1. The write of 1 to table 2 row 0 sits in table 2's register, is
+not held, and is performed, which overwrites 5 before its new copy exists.
+Every lookup of 5 in lane 1 misses until the wave lands. This follows from
+decision 3 of the commit model, which holds ordinary operations per RAM, and
+from the per-RAM registers of R6. The fix is decision 10.
+
+Decisions
+---------
+
+The protocol as stated left these points open. We settled them as follows,
+and each belongs in the specification of the insert engine.
+
+#. A walk step reads the four slots of every movable occupant of its
+   frontier. The first frontier is the new key's four slots, and each later
+   one is the three other slots of the occupant followed. A step ends the walk
+   at the first usable empty slot, taking occupants in table order and then
+   their slots in table order. Otherwise it follows the first movable
+   occupant whose table is at or after the pointer, counting round, and the
+   pointer then moves on by one table.
+#. A path of ``n`` moves is allowed when ``n`` is at most the bound. The walk
+   follows one more occupant only if the next step could still end within
+   the bound. When it cannot, or no occupant of the frontier is movable, the
+   key goes to the stash, and with no free stash entry the insert fails and
+   is counted as failed in the completion record.
+#. A walk never follows or expands a slot already on its own path.
+#. A slot is movable when it is occupied, not locked, not flagged with a
+   double-bit error and not on the path. An empty slot is usable when it is
+   neither locked nor flagged. A new key takes the first usable empty slot of
+   its four in table order.
+#. A rewrite locks its slot as a publish or a clear does. Locks last until
+   the commit has landed in both lanes, and a walk sees them as they stand at
+   each read, so a lock can go in the middle of a walk.
+#. Presence, rewrites and deletes use the batch view: lane 0's data as read,
+   with the in-place writes of the open batch applied on top in message
+   order. An insert of a key with a pending publish rewrites that slot by a
+   later in-place write of the same commit, and a delete of such a key clears
+   the publish slot in the same commit, which also removes the copy that the
+   moves left there. S4 then follows from the view, since a slot with a
+   pending publish shows the new key, not the one being deleted. The rule of
+   S4 should therefore say that a delete clears the slots where the batch view
+   shows its key.
+#. The S4 skip concerns the open batch only. A publish of an earlier batch
+   is ahead of the delete in each lane's queue, so the clear is safe even
+   while that publish is not yet in both lanes.
+#. A stash result is never rewritten in place once the entry may be valid in
+   a lane. The engine writes the key with its new result into a free entry
+   and the commit sets the new entry's valid bit and clears the old one. An
+   entry set in the open batch is still invalid in both lanes, and its data
+   may change at once. With no free entry the rewrite fails.
+#. A stash entry is in use from the moment it is taken until its clear has
+   landed in both lanes, or until an abort drops the commit that would have
+   set it. Valid bits alone do not tell this, because a set that has landed
+   in neither lane leaves the entry invalid in both.
+#. A wave write to any exact-match table holds ordinary operations on all
+   four tables and the quad reads, so in each lane the moves are performed in
+   queue order.
+#. A quad read is one operation on all four tables. It waits until every
+   earlier operation of lane 0 is performed and no loaded wave holds its
+   tables, so the walk sees the previous commit in lane 0.
+#. An abort becomes known at the commit, after the moves were performed. The
+   stale copies are exactly the slots of the dropped publishes whose walk
+   moved an entry out, also where a delete of the same batch turned the
+   publish into a clear. The engine clears them with ordinary writes in both
+   lanes, behind the aborted commit and ahead of the next read. Stash entries
+   whose set is dropped are free again at once.
+#. A slot flagged with a double-bit error is taken and locked for the walk,
+   and the engine never moves, clears or rewrites it. Its key stays
+   unreachable in that lane (lookups punt) until software repairs the slot
+   (S5).
+#. A delete and then an insert of the same key in one batch leave the cleared
+   slot locked, so the insert places the key elsewhere or walks.
+#. Each message waits for its own reads. The engine pushes an ordinary write
+   only when both lanes' queues have room, and a read when lane 0's has.
+
+What the model leaves out
+-------------------------
+
+* Double-width keys, entirely. The specification must still say how a half
+  is moved (its partner's link must name the new slot before the old one is
+  overwritten, which takes a rewrite of the partner in between), whether a
+  double can be displaced at all, how a double walk chooses its two tables,
+  and how its displaced singles count against the bound.
+* Repair messages, a double-bit error in lane 1 or one that appears during a
+  run, and inserts or deletes of the key in a flagged slot. What a delete
+  does when one of its key's slots reads uncorrectable is left open: the
+  engine cannot tell whether the key is there.
+* Wave timing, admission and completion records. A wave lands in one step,
+  which the commit models justify.
+* Malformed messages other than an aborted commit, and an abort known in the
+  middle of a batch.
+* The quad reads of one walk step are one read. Nothing else writes the
+  tables between them, so this changes no outcome.
+* A walk does not use a frontier slot that became free when a lock went
+  during the walk. It may then go to the stash where a path existed, which
+  costs capacity but no correctness.
+* A walk needs at most seven moves in eight slots, so the bound is 5, not 10,
+  to keep bound hits reachable at this size.
+* No liveness check beyond deadlock freedom.
+
+Result
+------
+
+``make model`` reports no error for ``model/cuckoo.m``: 1,253,807 states and
+3,541,240 rules fired in 61 s wall-clock on 8 threads, with about 150 MB of
+memory. The machine was shared, at a load average near 26 on 8 cores, so on an
+idle machine the run should be well within the five-minute limit. The lanes
+are not a scalarset, because only lane 0 takes reads and carries the
+double-bit error. Every field that holds nothing (an empty slot, a free queue
+entry or register, the walk of an idle engine, the in-place writes of a
+landed commit) is undefined, so that equal states compare equal.
