@@ -71,6 +71,12 @@ module ar_frr_live_chk
       assert property (@(posedge clk) disable iff (!rst_n)
         read_up[lane][read] == ref_visible[read_index[lane][read]]);
 
+      // An event accepted in cycle e is seen by every read from e + 2 on
+      a_seen :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cycle - last_event[read_index[lane][read]] >= FO_STAMP_W'(2) |->
+            read_up[lane][read] == ref_bits[read_index[lane][read]]);
+
       // A key accepted 8 or more cycles after the last event to its bit reads
       // that event's state
       a_eight_cycles :
