@@ -1,11 +1,13 @@
 Araucaria-FIB formal proofs
 ===========================
 
-The proofs cover the two places where simulation is weakest: the lane
-controller's ordering and timing under arbitrary traffic and backpressure, and
-the commit wave, whose writes must land in one exact cycle each. Every proof is
-an unbounded k-induction at the sizes that ``ar_pkg`` gives, so no depth limits
-what it says. Each property also exists as a concurrent assertion in a bound
+The proofs cover the places where simulation is weakest: the lane
+controller's ordering and timing under arbitrary traffic and backpressure, the
+commit wave, whose writes must land in one exact cycle each, the failover bound
+and log, and the insert engine's moves. Every proof except the insert engine's
+is an unbounded k-induction at the sizes that ``ar_pkg`` gives, so no depth
+limits what it says. The insert engine proof is bounded, and its depth is
+given with it. Each property also exists as a concurrent assertion in a bound
 checker, which every simulation runs.
 
 A harness (``formal/ar_*_fv.sv``) instantiates one unit, drives its inputs from
@@ -180,6 +182,144 @@ reads (``key_busy``) and check every RAM, and ``a_key_read_stage`` there checks
 the stage-map assumption of the proof: every key read of a RAM at stage ``S``
 comes from a key slot ``S`` cycles earlier.
 
+Failover bound
+--------------
+
+``ar_frr_live_fv`` drives ``ar_live_map`` with free events and free read
+indices on both lanes, at the package sizes (4,096 map bits, 16 reads per
+lane). It watches one map bit, picked by the solver, and keeps its reference
+state after every accepted event, the state as every read must see it (events
+up to two cycles back), and the age of the last event to it. Each read also
+carries a free key age, the number of cycles since its key was accepted, which
+is assumed to be at least ``ST_LIVE`` + 1 (44). That is where the proof meets
+the lane. The resolver reads the map in the cycle its key's member rows
+arrive, which its elaboration check pins to ``ST_LIVE``, and a key is issued
+at least one cycle after it is accepted. Neither is part of this proof.
+
+For example, an event to bit 7 accepted in cycle 1000 is seen by every read of
+bit 7 from cycle 1002 on. A key accepted in cycle 958 reads bit 7 in cycle
+1002 at the earliest, so it sees the event, and so does every later key.
+
+.. list-table:: Failover bound properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_live_window``
+     - A read in cycle ``t`` returns the bit as left by every event accepted
+       up to ``t - 2`` and by none after.
+     - ``a_window``
+   * - ``f_live_seen``
+     - An event accepted in cycle ``e`` is seen by every read from ``e + 2``
+       on, until the next event to its bit.
+     - ``a_seen``
+   * - ``f_live_key``
+     - A key accepted in cycle ``e - 42`` or later reads the state of the last
+       event to its bit accepted in cycle ``e``. This includes every key
+       accepted 8 or more cycles after the event.
+     - ``a_eight_cycles``
+   * - ``f_live_change``, ``f_live_push_event``
+     - The log is pushed for an event exactly when it changes its bit against
+       every earlier event, once, in the cycle after acceptance, and never
+       without an event.
+     - ``a_change``
+   * - ``f_live_entry``
+     - The pushed entry carries the event's index, state and acceptance
+       cycle.
+     - ``a_entry``
+   * - ``f_live_word``
+     - The map word read by the register block holds the watched bit as the
+       lanes see it.
+     - ``a_word``
+
+Failover log
+------------
+
+``ar_frr_log_fv`` drives ``ar_fo_log`` with free pushes, pops and clears in
+every cycle, at the package depth of 64 entries. A reference queue takes a
+push while it has room, drops its head on a pop while it holds an entry, and
+empties on a clear. The log never looks at the data it keeps, so the queue
+holds one bit position of the 45-bit entries, picked by the solver, which
+stands for every position. With the whole entry in the queue the induction
+had not finished after ten minutes. It counts the pushes that found it
+full, saturating like the register. Since the log keeps pushes in order and
+the map pushes each bit-changing event once, the two proofs together show that
+every such event reaches the CPU exactly once and in order, unless it is
+counted as overflow or dropped by a clear.
+
+.. list-table:: Failover log properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_log_valid``, ``f_log_count``
+     - ``valid`` and ``count`` follow the reference queue.
+     - ``a_count``
+   * - ``f_log_head``
+     - The head entry is the oldest entry not yet popped, so entries leave in
+       push order and each leaves once.
+     - ``a_head``
+   * - ``f_log_overflow``
+     - ``overflow`` counts exactly the pushes that found the log full since
+       the last clear.
+     - ``a_overflow``
+
+The log's FIFO is the lane FIFO, and the invariants are those of its own
+proof, read one level down.
+
+Make-before-break moves
+-----------------------
+
+``ar_cuckoo_move_fv`` runs ``ar_cuckoo_insert`` at ``TABLE_SHIFT`` = 10, so
+each exact-match table has 16 slots. It watches one slot, picked by the solver
+with free initial contents, and follows it through the operation stream as the
+lanes perform it, in acceptance order. Quad reads return free entries for
+every other slot and the watched slot's contents as they were when the read
+was accepted, at most four reads outstanding. ``op_ready`` and the stash
+valid bits are free. The messages are inserts of free keys, classes and
+widths in one batch that never ends, so no commit, abort or landing takes
+place, and the stash entries read as zero. The four slot indices of the hash
+unit are cut to free values in every cycle. The moves must be safe whatever
+slots the hashes name, and the CRCs over 296-bit keys had held the run below
+15 cycles after ten minutes.
+
+.. list-table:: Insert engine properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_move_before_break``
+     - A write that replaces a valid entry in the watched slot is accepted only
+       after the same entry was written to another slot that still holds it.
+     - ``a_move_chain``
+   * - ``f_move_one_owner``
+     - A publish of another key into the watched slot is listed only after
+       the slot's valid entry was written elsewhere.
+     - ``a_move_dest_unlocked``
+   * - ``f_move_locked_kept``
+     - Once a publish or clear of the watched slot is listed, no write to the
+       slot is sent.
+     - ``a_move_dest_unlocked``
+   * - ``f_move_locked_unmoved``
+     - Once the watched slot is listed, no move takes its entry from it.
+     - ``a_move_source_unlocked``
+   * - ``c_move_publish``, ``c_move_replace``
+     - Covers: a publish is listed for the watched slot while it holds another
+       valid key, and a move replaces a valid entry in it. They show the
+       depths at which the properties above stop being vacuous.
+     - None
+
+The simulation twins check the engine's own view of the same rules in every
+test (each move writes the slot that the previous move emptied, and no move
+reads from or writes to a slot that has a pending or landing write), so they
+also cover commits, aborts and deletes, which the proof leaves out.
+
 Inductive invariants
 --------------------
 
@@ -232,23 +372,53 @@ Runs
      - Package sizes, any stage up to 63
      - 4
      - 378
+   * - ``ar_frr_live-prove``
+     - Package sizes (4,096 map bits, 16 reads per lane)
+     - 2
+     - 489
+   * - ``ar_frr_log-prove``
+     - Depth 64, one picked bit of the 45-bit entry
+     - 3
+     - 62
+   * - ``ar_cuckoo_move-bmc``
+     - ``TABLE_SHIFT`` = 10 (16 slots per table)
+     - Bounded at 32, not finished
+     - Over 720
+   * - ``ar_cuckoo_move-cover``
+     - ``TABLE_SHIFT`` = 10 (16 slots per table)
+     - Bounded at 32, not finished
+     - Over 780
 
-The runs go in parallel, and the whole target took 383 s of wall-clock time
-on a machine shared with other jobs.
+The lane, FIFO and wave runs go in parallel, and together they took 383 s of
+wall-clock time on a machine shared with other jobs. The failover and insert
+engine runs were timed one at a time, beside other jobs.
 
 All runs use the ``smtbmc`` engine with Bitwuzla, which closed the inductions
 where Yices and ABC's ``pdr`` had not finished after ten minutes. We checked
-each harness against planted faults (a stage-0 write left undelivered, a write
-booked one cycle late, a slack limit one cycle loose, the epoch stepped at the
-first slot, a result ripening a cycle early, a FIFO stage overfilled), and
-every one failed its proof.
+each induction harness against planted faults (a stage-0 write left
+undelivered, a write booked one cycle late, a slack limit one cycle loose, the
+epoch stepped at the first slot, a result ripening a cycle early, a FIFO stage
+overfilled, a failover log that reports full one entry early, a log push for
+every event whether or not it changes its bit), and every one failed its
+proof.
+
+The insert engine runs have not finished. The bounded run found no failure
+in its first 18 cycles, and the cover run reached neither cover in its first
+19, so within the depth checked so far no move or publish has met the watched
+slot, and the bounded run does not yet show make-before-break. Note that the
+insert engine properties therefore count as unproved.
 
 What is left out
 ----------------
 
-The exact-match insert engine and the fast-reroute selector are not built in
-this release, so the make-before-break moves and the failover bound are not
-proved.
+The failover bound is proved on the liveness map. That the resolver reads the
+map at ``ST_LIVE`` after issue is an assumption of the proof, covered by the
+resolver's elaboration check and the FIB unit tests.
+
+The insert engine proof is bounded and covers inserts within one open batch.
+Commits, aborts, deletes, repairs, double-width moves across commits and the
+landing locks are left to the simulation twins and the insert engine unit
+test.
 
 Reset is applied in the first cycle only. A reset in the middle of traffic is
 covered by the reset tests in simulation.

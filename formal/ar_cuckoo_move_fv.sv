@@ -1,0 +1,257 @@
+// Insert engine proof harness: one watched slot, free messages, quad read
+// returns and backpressure
+module ar_cuckoo_move_fv
+  import ar_pkg::*;
+  import ar_upd_pkg::*;
+#(
+    parameter  int unsigned TABLE_SHIFT = 10,
+    localparam int unsigned INDEX_W     = scaled_log2(EM_LOG2, TABLE_SHIFT),
+    localparam int unsigned READS_MAX   = 4,
+    localparam int unsigned READS_W     = $clog2(READS_MAX + 1)
+) (
+    input logic clk,
+
+    input logic                                           req_valid,
+    input logic      [        KEY_W-1:0]                  req_key,
+    input logic                                           req_wide,
+    input logic      [   EM_CLASS_W-1:0]                  req_class,
+    input leaf_res_t                                      req_result,
+    input logic      [   EM_TABLE_W-1:0]                  req_table,
+    input logic      [      EM_LOG2-1:0]                  req_addr,
+    input logic      [   EM_CLASS_W-1:0]                  req_limit_last,
+    input em_limit_t                                      req_limit,
+    input logic      [              7:0]                  kick_bound,
+    input logic                                           op_ready,
+    input logic                                           emq_return,
+    input em_entry_t [NUM_EM_TABLES-1:0]                  emq_entry,
+    input logic      [NUM_EM_TABLES-1:0]                  emq_dbe,
+    input logic      [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
+    input logic      [   EM_TABLE_W-1:0]                  pick_table,
+    input logic      [      INDEX_W-1:0]                  pick_index,
+    input em_entry_t                                      pick_content
+);
+
+  // Reset in the first cycle only
+  logic first = 1'b1;
+  logic checking = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    first <= 1'b0;
+    checking <= first || checking;
+  end
+
+  assign rst_n = !first;
+
+  // Watched slot and what the lanes hold in it
+  logic [EM_TABLE_W-1:0] watched_table;
+  logic [   INDEX_W-1:0] watched_index;
+  em_entry_t content_q;
+
+  // Design under test
+  ar_em_req_if req ();
+  ar_emq_if emq ();
+  ar_stash_if stash ();
+
+  logic op_valid;
+  logic [NUM_LANES-1:0] op_lanes;
+  op_t op;
+
+  logic part_valid;
+  logic [PART_W-1:0] part_index;
+  table_e part_table;
+  logic [ADDR_W-1:0] part_addr;
+  logic [NODE_W-1:0] part_data;
+  logic [STAGE_W-1:0] part_stage;
+  logic [7:0] insert_ok_count;
+  logic [7:0] insert_fail_count;
+  logic [7:0] delete_count;
+  logic dbe_count;
+  logic em_insert_ok;
+  logic em_insert_fail;
+  logic em_delete;
+  logic [STASH_INDEX_W:0] stash_used;
+  logic unused_outputs;
+
+  assign unused_outputs = ^{part_valid, part_index, part_table, part_addr, part_data, part_stage,
+      insert_ok_count, insert_fail_count, delete_count, dbe_count, em_insert_ok, em_insert_fail,
+      em_delete, stash_used, req.idle, req.parts, req.overflow, stash.wr_en, stash.wr_index,
+      stash.wr_entry};
+
+  // Inserts only, in one batch that never ends
+  assign req.valid = req_valid;
+  assign req.kind = EMR_INSERT;
+  assign req.key = req_key;
+  assign req.wide = req_wide;
+  assign req.key_class = req_class;
+  assign req.result = req_result;
+  assign req.table_sel = req_table;
+  assign req.addr = req_addr;
+  assign req.limit_last = req_limit_last;
+  assign req.limit = req_limit;
+  assign req.flush = 1'b0;
+  assign req.batch_end = 1'b0;
+  assign req.aborted = 1'b0;
+
+  assign stash.valid = stash_valid;
+  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
+    assign stash.entry[index] = '0;
+  end
+
+  ar_cuckoo_insert #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req              (req),
+      .kick_bound       (kick_bound),
+      .op_valid         (op_valid),
+      .op_ready         (op_ready),
+      .op_lanes         (op_lanes),
+      .op               (op),
+      .emq              (emq),
+      .stash            (stash),
+      .part_valid       (part_valid),
+      .part_index       (part_index),
+      .part_table       (part_table),
+      .part_addr        (part_addr),
+      .part_data        (part_data),
+      .part_stage       (part_stage),
+      .landed           (1'b0),
+      .insert_ok_count  (insert_ok_count),
+      .insert_fail_count(insert_fail_count),
+      .delete_count     (delete_count),
+      .dbe_count        (dbe_count),
+      .em_insert_ok     (em_insert_ok),
+      .em_insert_fail   (em_insert_fail),
+      .em_delete        (em_delete),
+      .stash_used       (stash_used)
+  );
+
+  // Operations as the lanes perform them, in acceptance order
+  logic op_accept;
+  logic slot_write;
+  logic watched_write;
+  logic quad_read;
+  logic watched_read;
+  em_entry_t write_entry;
+
+  assign op_accept = rst_n && op_valid && op_ready;
+  assign write_entry = em_entry_t'(op.data[EM_ENTRY_W-1:0]);
+  assign slot_write = op_accept && op.kind == OP_WRITE && op.table_id == TBL_EM;
+  assign watched_write = slot_write && op.addr[EM_LOG2+:EM_TABLE_W] == watched_table
+      && op.addr[INDEX_W-1:0] == watched_index;
+  assign quad_read = op_accept && op.kind == OP_EMQUAD;
+  assign watched_read = op.data[HASH_W*watched_table+:INDEX_W] == watched_index;
+
+  // Quad reads answer in order with the watched slot as it was when the read
+  // was accepted, and every other slot free
+  logic [READS_W-1:0] reads_q;
+  logic [READS_MAX-1:0] read_hit_q;
+  em_entry_t [READS_MAX-1:0] read_content_q;
+  logic [READS_W-1:0] reads_kept;
+
+  assign emq.valid  = rst_n && emq_return && reads_q != '0;
+  assign reads_kept = reads_q - READS_W'(emq.valid);
+
+  always_comb begin
+    emq.entry = emq_entry;
+    emq.dbe   = emq_dbe;
+    if (read_hit_q[0]) emq.entry[watched_table] = read_content_q[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_kept + READS_W'(quad_read);
+    end
+    for (int index = 0; index < READS_MAX; index++) begin
+      if (quad_read && READS_W'(index) == reads_kept) begin
+        read_hit_q[index] <= watched_read;
+        read_content_q[index] <= content_q;
+      end else if (emq.valid && index + 1 < READS_MAX) begin
+        read_hit_q[index] <= read_hit_q[index+1];
+        read_content_q[index] <= read_content_q[index+1];
+      end
+    end
+  end
+
+  a_reads_room :
+  assume property (@(posedge clk) !quad_read || reads_q < READS_W'(READS_MAX));
+
+  // Watched slot contents, the one copy of them elsewhere, and its lock
+  logic copied_q;
+  logic [EM_TABLE_W-1:0] copy_table_q;
+  logic [INDEX_W-1:0] copy_index_q;
+  logic copy_write;
+  logic copy_lost;
+  logic copied_now;
+  logic locked_q;
+  logic watched_listing;
+
+  assign copy_write = slot_write && !watched_write && content_q.side.valid
+      && write_entry == content_q;
+  assign copy_lost = slot_write && copied_q && op.addr[EM_LOG2+:EM_TABLE_W] == copy_table_q
+      && op.addr[INDEX_W-1:0] == copy_index_q && write_entry != content_q;
+  assign copied_now = copied_q || copy_write;
+  assign watched_listing = u_dut.pend_write && !u_dut.pend_write_stash
+      && u_dut.pend_write_table == watched_table
+      && u_dut.pend_write_index[INDEX_W-1:0] == watched_index;
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      watched_table <= pick_table;
+      watched_index <= pick_index;
+      content_q <= pick_content;
+      copied_q <= 1'b0;
+      locked_q <= 1'b0;
+    end else begin
+      if (watched_write) begin
+        content_q <= write_entry;
+        if (write_entry != content_q) copied_q <= 1'b0;
+      end else if (copy_write) begin
+        copied_q <= 1'b1;
+        copy_table_q <= op.addr[EM_LOG2+:EM_TABLE_W];
+        copy_index_q <= op.addr[INDEX_W-1:0];
+      end else if (copy_lost) begin
+        copied_q <= 1'b0;
+      end
+      if (watched_listing) locked_q <= 1'b1;
+    end
+  end
+
+  // An entry is written at its new slot before its old slot is overwritten
+  f_move_before_break :
+  assert property (@(posedge clk) !checking || !watched_write || !content_q.side.valid
+      || write_entry == content_q || copied_now);
+
+  // A publish into a slot that holds another key waits for that key's copy
+  f_move_one_owner :
+  assert property (@(posedge clk) !checking || !watched_listing
+      || !u_dut.pend_write_entry.side.valid || !content_q.side.valid
+      || u_dut.pend_write_entry.key == content_q.key || copied_now);
+
+  // A locked slot is neither written nor copied elsewhere
+  f_move_locked_kept :
+  assert property (@(posedge clk) !checking || !locked_q || !watched_write);
+
+  // Without aborts every slot write of an insert is a move, and the path
+  // names the slot it moves from
+  f_move_locked_unmoved :
+  assert property (@(posedge clk) !checking || !locked_q || !slot_write
+      || u_dut.path_table != watched_table || u_dut.path_index[INDEX_W-1:0] != watched_index);
+
+  // Reachability: a valid occupant of the watched slot is replaced
+  c_move_replace :
+  cover property (@(posedge clk) checking && watched_write && content_q.side.valid
+      && write_entry != content_q);
+
+  c_move_publish :
+  cover property (@(posedge clk) checking && watched_listing && u_dut.pend_write_entry.side.valid
+      && content_q.side.valid && u_dut.pend_write_entry.key != content_q.key);
+
+  f_inv_reset :
+  assert property (@(posedge clk) !(checking && first));
+
+endmodule
