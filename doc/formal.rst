@@ -382,12 +382,12 @@ Runs
      - 62
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 32, not finished
-     - Over 720
+     - Bounded at 32, failed at 19
+     - 890
    * - ``ar_cuckoo_move-cover``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
      - Bounded at 32, not finished
-     - Over 780
+     - Over 900
 
 The lane, FIFO and wave runs go in parallel, and together they took 383 s of
 wall-clock time on a machine shared with other jobs. The failover and insert
@@ -402,11 +402,15 @@ overfilled, a failover log that reports full one entry early, a log push for
 every event whether or not it changes its bit), and every one failed its
 proof.
 
-The insert engine runs have not finished. The bounded run found no failure
-in its first 18 cycles, and the cover run reached neither cover in its first
-19, so within the depth checked so far no move or publish has met the watched
-slot, and the bounded run does not yet show make-before-break. Note that the
-insert engine properties therefore count as unproved.
+The bounded insert engine run fails. It found no failure in its first 19
+cycles and then a counterexample to ``f_move_one_owner`` in cycle 19, in which
+a publish is listed for the watched slot while it holds a valid entry of
+another key that was never written elsewhere. The trace has not been analysed
+yet, so it can be a defect of the engine or a case that the harness allows and
+the lanes never produce (free hash indices, stash entries that read as zero,
+free quad read data). The cover run reached ``c_move_publish`` in cycle 19 and
+had not reached ``c_move_replace`` when it was stopped. None of the insert
+engine properties is proved.
 
 What is left out
 ----------------
