@@ -381,12 +381,19 @@ module tb_top;
           u_dut.g_lane[lane].u_table_mem.u_fib.u_path.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipGroup:
           u_dut.g_lane[lane].u_table_mem.u_fib.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
-          FlipMember:
-          u_dut.g_lane[lane].u_table_mem.u_fib.u_member.g_copy[0].u_table.u_ram.u_ram.flip(
-              flip_row, flip_mask);
           FlipAdj: u_dut.g_lane[lane].u_table_mem.u_fib.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
           default: ;
         endcase
+      end
+    end
+
+    // A member row is damaged in every copy, as the model expects of a row
+    for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member
+      always @(negedge clk) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipMember) begin
+          u_dut.g_lane[lane].u_table_mem.u_fib.u_member.g_copy[copy].u_table.u_ram.u_ram.flip(
+              flip_row, flip_mask);
+        end
       end
     end
 
