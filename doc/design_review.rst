@@ -5,8 +5,7 @@ Each row is a case that broke the architecture when worked through step by
 step, with the fix the design now carries and the test or run that covers it.
 Rows R1 to R10 come from the first review of the architecture, rows S1 to
 S5 from the second, and rows F1 to F8 from the review of the fast-reroute
-plan. Where a unit is not built yet, the test named is the one
-planned for it.
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -42,10 +41,11 @@ planned for it.
        lands. An entry with a pending delete is never moved, and a delete
        clears every live copy. On abort, ordinary writes clear the stale
        copies that executed moves left behind.
-     - Not built yet (exact match, cuckoo insert). Planned: delete then insert
-       and insert then delete in one batch at 85 to 95% fill with both lanes
-       looking up the keys, an aborted batch after moves, and the case in the
-       cuckoo move model.
+     - ``top_em_batch`` (delete then insert and insert then delete of one
+       key in one batch at 85 to 95% fill with both lanes looking up the
+       keys, an aborted batch after moves), ``cuckoo`` (the same cases with
+       every settled key looked up in both lanes in every cycle), and
+       ``make model`` (``model/cuckoo.m``).
    * - R3
      - A double-width entry had two placements (tables 0 and 1, or 2 and 3, at
        one index) and could not displace singles. Random IPv6 5-tuples stop
@@ -55,10 +55,11 @@ planned for it.
        table's hash index, which gives six placements with one read per
        table. Each half names its partner's table and index. A double may
        displace singles, and each displaced entry counts against the bound.
-     - Not built yet (exact match, cuckoo insert). Planned: fill runs with
-       single, double and mixed random keys at the default bound, the single
-       run against the 90% target, and a directed test of two double keys
-       that share one half.
+     - ``make em-fill`` (single, double and mixed random keys at the
+       default bound, the single run against the 90% target) and
+       ``top_em_batch`` (two double keys that share one half). Double-width
+       entries are placed in any two tables but are never moved by a walk
+       (see the README's known issues).
    * - R4
      - LPM capacity is set by tree depth. At 70% node fill, six IPv4 levels
        hold about 30K to 42K intervals and eight IPv6 levels about 4K to 8K,
@@ -79,10 +80,11 @@ planned for it.
      - Data flagged uncorrectable is never written back or moved. The word
        stays flagged and logged until software rewrites it, and the walk
        treats its slot as occupied.
-     - Not built yet (scrubber, cuckoo insert). Planned: a double-bit error
-       injected in a node, then a full scrub pass, after which keys that read
-       the node must still be punted, and the same for an exact-match slot on
-       a walk path.
+     - ``table_mem`` (a double-bit error that two scrub passes report and
+       never write back, and the write-back race), ``top_em_ecc`` (an
+       uncorrectable exact-match slot punts its keys until the repair
+       message), ``cuckoo`` (an uncorrectable slot on the walk path is never
+       moved).
    * - R6
      - One operation slot served any bank, so two banks written together got
        0.15 writes per cycle each, and cuckoo, scrub and indirect reads shared
@@ -124,9 +126,10 @@ planned for it.
      - medium
      - The counter RAM is 1R1W, and the read-modify-write pipeline forwards
        from every write still in flight.
-     - Not built yet (ACL). Planned unit test: the same rule hit in every
-       cycle of a 256-key burst, and hits one to five cycles apart, against
-       the model's counts.
+     - ``acl`` (the same rule hit in every cycle of a 256-key burst, hits
+       one to five cycles apart, reads and read-and-clears racing hits) and
+       ``top_acl_count`` (the same at the top level on both lanes, against
+       the model's counts).
    * - R10
      - A single-width walk that follows one victim at a time fails with a
        probability near 0.9\ :sup:`34` at 90% fill, which means about 47
@@ -134,8 +137,9 @@ planned for it.
      - medium
      - Each walk step reads the alternative slots of every occupant found in
        the step before, so a step fails only when about nine slots are full.
-     - Not built yet (cuckoo insert). Planned: the single-only fill run
-       against the 90% target, reporting stash use at the first failure.
+     - ``make em-fill`` (the single-width run against the 90% target,
+       reporting stash use at the first failure) and ``cuckoo`` (fill to the
+       first failure at a reduced depth).
    * - S1
      - A 64-member ECMP group spans 16 rows. With the four members of the
        hashed row all dead, the selector sees only that row and applies the
@@ -147,9 +151,9 @@ planned for it.
        only when all eight are dead. Eight dead candidates across two rows
        still fall to the policy, so software spreads the members of one line
        card over rows.
-     - Not built yet (fast-reroute selector). The rule is in the
-       specification. Planned directed test: row 0's four members dead and 60
-       alive, every flow of row 0 must move to a live member.
+     - ``top_frr_spread`` and ``fib_frr`` (row 0's four members dead and 60
+       alive, every flow of row 0 moves to a live member and the flows
+       spread). The partner row is now chosen per flow (F1).
    * - S2
      - A 296-bit key does not fit in two 160-bit entries once each half also
        carries its partner link.
@@ -157,7 +161,8 @@ planned for it.
      - The 160-bit entries hold key data only. The partner link, key class,
        valid bits and result sit in a side RAM at the same index, protected by
        SECDED and read and written in the same quad operation.
-     - Not built yet (exact match). The format is in the specification.
+     - ``em`` (doubles in all six table pairs, a half without its partner, a
+       wrong partner index) and ``top_em``.
    * - S3
      - Adding or removing a covering prefix in a full IPv4 table changes
        nearly every leaf, so it needs a second full tree in shadow, which the
@@ -174,8 +179,9 @@ planned for it.
        new key.
      - high
      - A delete never queues a clear for a slot with a pending publish.
-     - Not built yet (cuckoo insert). The rule is in the specification and
-       the case in the test plan.
+     - ``top_em_batch`` and ``cuckoo`` (delete and insert of one key in one
+       batch), and ``make model``, whose third counterexample narrowed the
+       rule to the open batch (``doc/cuckoo_model.rst``).
    * - S5
      - An exact-match slot with a double-bit error stays locked and cannot be
        repaired without a reset.
@@ -183,7 +189,8 @@ planned for it.
      - A repair update message names a table and a slot. The insert engine
        clears the slot, and its partner half, in both lanes through the
        commit.
-     - Not built yet (cuckoo insert). The rule is in the specification.
+     - ``top_em_ecc`` (a double-bit error in a slot, then its repair and a
+       re-insert) and ``cuckoo``.
    * - F1
      - The partner row was the hashed row XOR half the row count. With one
        row dead, all of its flows landed on one partner row and overloaded
