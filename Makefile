@@ -246,7 +246,7 @@ mutants-draw:
 
 # Every command the checks call must be on PATH
 tools-check:
-	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys rumur cc g++; do \
+	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys eqy rumur cc g++; do \
 	  command -v $$command > /dev/null || { echo "tools-check: $$command is not on PATH"; exit 1; }; \
 	done
 

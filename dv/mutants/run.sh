@@ -2,7 +2,9 @@
 # Usage: run.sh MUTANT_ID [OUTCOME_FILE]
 # Applies one fault from mutants.tsv to a copy of the tree under
 # build/mutants/ID and runs its catching test there. Outcomes: killed,
-# survived, no-build, line-gone, timeout, error. Only killed counts as a kill.
+# survived, equivalent, no-build, line-gone, timeout, error. Only killed counts
+# as a kill. A survivor with a proof in proofs/ID.eqy is equivalent when the
+# proof passes.
 set -euo pipefail
 
 id=$1
@@ -92,6 +94,19 @@ elif [[ -n $no_build ]]; then
   report no-build "the copy did not build, see $copy/mutant.log"
 elif [[ -n $timed_out ]]; then
   report timeout "$test seed$timed_out ran past $MUTANT_TIMEOUT s"
+elif [[ -f $here/proofs/$id.eqy ]]; then
+  # A survivor with an equivalence proof: the original file is gold, the mutant gate
+  proof=$copy/proof
+  mkdir -p "$proof"
+  cp "$root/$file" "$proof/gold.sv"
+  cp "$copy/$file" "$proof/gate.sv"
+  cp "$here/proofs/$id.eqy" "$proof/$id.eqy"
+  if (cd "$proof" && timeout "$MUTANT_TIMEOUT" eqy -f "$id.eqy" > eqy.log 2>&1) &&
+    grep -q 'Successfully proved designs equivalent' "$proof/eqy.log"; then
+    report equivalent "$test passed $passed run(s), proved equivalent by $id.eqy"
+  else
+    report survived "$test passed $passed run(s), equivalence not proved, see $proof/eqy.log"
+  fi
 else
   report survived "$test passed $passed run(s)"
 fi

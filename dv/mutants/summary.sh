@@ -8,6 +8,7 @@ table=$1
 shift
 
 killed=0
+equivalent=0
 survived=0
 waived=0
 other=0
@@ -18,6 +19,10 @@ for outcome_file in "$@"; do
   waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    equivalent)
+      equivalent=$((equivalent + 1))
+      echo "mutants: $id survived, $detail"
+      ;;
     survived)
       if [[ -n $waiver ]]; then
         waived=$((waived + 1))
@@ -34,7 +39,7 @@ for outcome_file in "$@"; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $other without a verdict"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other without a verdict"
 if [[ $waived -gt 2 ]]; then
   echo "mutants: at most two survivors may be waived"
   exit 1
