@@ -43,6 +43,7 @@ rtl/mem/ar_table_mem.sv
 rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv
 rtl/lane/ar_live_map.sv
+rtl/lane/ar_fo_log.sv
 rtl/search/ar_byte_select.sv
 rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
@@ -59,6 +60,7 @@ rtl/acl/ar_acl_pipe.sv
 rtl/acl/ar_acl_increment.sv
 rtl/acl/ar_acl_count.sv
 rtl/result/ar_result_builder.sv
+rtl/result/ar_frr_selector.sv
 rtl/result/ar_fib_resolver.sv
 rtl/em/ar_cuckoo_hash.sv
 rtl/em/ar_cuckoo_home.sv

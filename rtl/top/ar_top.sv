@@ -73,7 +73,8 @@ module ar_top
   logic [NUM_LANES-1:0] lane_init_done;
   logic [NUM_LANES-1:0] count_init_done;
   logic                 init_done;
-  logic [ NUM_LIVE-1:0] live_bits;
+  logic [NUM_LANES-1:0][LIVE_READS-1:0][LIVE_W-1:0] live_read_index;
+  logic [NUM_LANES-1:0][LIVE_READS-1:0]             live_read_up;
 
   ar_stat_if stat ();
   ar_op_if op[NUM_LANES] ();
@@ -154,7 +155,9 @@ module ar_top
       .live_ready(live_ready),
       .live_index(live_index),
       .live_state(live_state),
-      .live_bits (live_bits)
+      .read_index(live_read_index),
+      .read_up   (live_read_up),
+      .fo        (fo)
   );
 
   // Exact-match stash
@@ -165,18 +168,14 @@ module ar_top
       .stash_op(stash_op)
   );
 
-  // Quad reads go to lane 0 only, and the failover log is not in this build yet
+  // Quad reads go to lane 0 only
   logic emq_unused;
   assign emq_unused = emq[1].valid ^ (^emq[1].entry) ^ (^emq[1].dbe);
 
-  assign fo.valid    = 1'b0;
-  assign fo.entry    = '0;
-  assign fo.count    = '0;
-  assign fo.overflow = '0;
-  assign fo.pop      = 1'b0;
-  assign fo.clear    = 1'b0;
+  // The register block does not drive the failover log yet
+  assign fo.pop             = 1'b0;
+  assign fo.clear           = 1'b0;
   assign fo.live_word_index = '0;
-  assign fo.live_word       = '0;
 
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -337,13 +336,8 @@ module ar_top
     );
 
 
-    // Second member copy waits for the fast-reroute selector
-    assign member_rd[1].en   = 1'b0;
-    assign member_rd[1].addr = '0;
-
     assign stat.result_status[lane] = res_data.status;
     assign stat.result_reason[lane] = res_data.reason;
-    assign stat.failover[lane]      = 1'b0;
 
     ar_result_builder #(
         .LANE(lane)
@@ -363,10 +357,13 @@ module ar_top
         .cfg      (cfg),
         .path_rd  (path_rd),
         .group_rd (group_rd),
-        .member_rd(member_rd[0]),
-        .pair_rd  (pair_rd),
-        .adj_rd   (adj_rd),
-        .res      (res)
+        .member_rd (member_rd),
+        .pair_rd   (pair_rd),
+        .adj_rd    (adj_rd),
+        .live_index(live_read_index[lane]),
+        .live_up   (live_read_up[lane]),
+        .res       (res),
+        .failover  (stat.failover[lane])
     );
   end
 
