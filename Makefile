@@ -211,7 +211,8 @@ $(BUILD)/murphi/%.result: model/%.m FORCE
 # Synthesis with each unit kept as a module, reported unit by unit
 SYNTH_UNITS_DIR := $(BUILD)/synth-units
 SYNTH_UNITS := ar_lane_ctrl ar_key_builder ar_lpm_pipe ar_result_builder ar_fib_resolver \
-  ar_table_mem ar_update_engine ar_csr ar_live_map
+  ar_table_mem ar_update_engine ar_csr ar_live_map ar_em_engine ar_em_stash ar_cuckoo_insert \
+  ar_acl_pipe ar_acl_count ar_frr_selector ar_tmem_quad ar_tmem_scrub
 SYNTH_UNIT_PATHS := g_lane[0].u_table_mem=g_lane[0].u_lpm g_lane[0].u_lpm=g_lane[0].u_table_mem
 
 synth-units: $(RTL_LIST) $(SYNTH_SDC)
