@@ -1792,3 +1792,4 @@ protected pairs reads copy 0. A read of the port binding, profile, carve map,
 result configuration or fast-reroute configuration returns the register
 without error flags, and profile word 3 reads as zero. A request written while
 the previous one is busy is ignored.
+

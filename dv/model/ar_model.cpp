@@ -124,6 +124,9 @@ bool RouteSet::lookup(u128 addr, uint32_t& result) const {
 
 Model::Model(int shift) {
   geometry_.shift = shift;
+  if (frr_score(0x1234, 0x0056) != 0x0C) {
+    throw std::runtime_error("model: fast-reroute score disagrees with the specification example");
+  }
   reset();
 }
 
@@ -135,7 +138,7 @@ void Model::reset() {
   pending_.carve.assign(8, 0);
   pending_.path.assign(geometry_.depth(kTabPath), 0);
   pending_.group.assign(geometry_.depth(kTabGroup), 0);
-  pending_.member.assign(geometry_.depth(kTabMember), 0);
+  pending_.member.assign(geometry_.depth(kTabMember), MemberRow());
   pending_.pair.assign(geometry_.depth(kTabPair), 0);
   pending_.adj.assign(geometry_.depth(kTabAdj), 0);
   owned_.clear();
@@ -145,6 +148,8 @@ void Model::reset() {
   round_robin_.fill(0);
   default_answers_.fill(0);
   punts_.fill(0);
+  for (auto& hits : acl_hits_) hits.clear();
+  live_.reset();
 }
 
 void Model::check_open(uint64_t epoch) const {
@@ -194,8 +199,8 @@ void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
     case kTabFrr: pending_.frr = word.get(0, 2); break;
     case kTabPath: pending_.path[addr] = word.get(0, 15); break;
     case kTabGroup: pending_.group[addr] = word.get(0, 18); break;
-    case kTabMember: pending_.member[addr] = word.get(0, 60); break;
-    case kTabPair: pending_.pair[addr] = word.get(0, 53); break;
+    case kTabMember: pending_.member[addr] = MemberRow::of(word); break;
+    case kTabPair: pending_.pair[addr] = word.get(0, 28); break;
     case kTabAdj: pending_.adj[addr] = word.get(0, 64); break;
     default:
       throw std::runtime_error("model: table " + std::to_string(table) + " is not set by word");
@@ -222,6 +227,16 @@ void Model::release_below(uint64_t epoch) {
   }
 }
 
+void Model::set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules) {
+  check_open(epoch);
+  pending_.acl_sets.at(set) = std::make_shared<const AclRuleList>(rules);
+}
+
+uint64_t Model::acl_hits(int lane, int rule) const {
+  auto found = acl_hits_[lane].find(rule);
+  return found == acl_hits_[lane].end() ? 0 : found->second;
+}
+
 std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
   const auto& state = *snapshots_.rbegin()->second;
   auto found = state.routes.find(std::make_pair(vrf, v6 ? 1 : 0));
@@ -231,93 +246,75 @@ std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
 
 // Lookup
 
-Answer Model::fib_walk(const TableState& state, int path, uint16_t hash, int source,
-                       Reads& reads) const {
-  Answer answer;
-  answer.source = source;
-  answer.path = path;
-  answer.status = kStDrop;
-  if (path >= static_cast<int>(state.path.size())) {
-    throw std::runtime_error("model: path-list index " + std::to_string(path) + " past the table");
-  }
-
-  uint32_t entry = state.path[path];
-  reads.fib.push_back({kTabPath, path});
-  if (!((entry >> 14) & 1)) {
-    answer.reason = kRsBadPath;
-    return answer;
-  }
-
-  uint32_t group = state.group[entry & 0x3FFF];
-  reads.fib.push_back({kTabGroup, static_cast<int>(entry & 0x3FFF)});
-  if (!((group >> 17) & 1)) {
-    answer.reason = kRsBadGroup;
-    return answer;
-  }
-
-  int base_row = (group >> 3) & 0x3FFF;
-  int rows_log2 = group & 7;
-  int row_mask = (1 << rows_log2) - 1;
-  int offset = hash & 0x7F & row_mask;
-  int row = base_row | offset;
-  if (row >= static_cast<int>(state.member.size())) {
-    throw std::runtime_error("model: member row " + std::to_string(row) + " past the table");
-  }
-  uint64_t slots = state.member[row];
-  reads.fib.push_back({kTabMember, row});
-  int first = (hash >> 7) & 3;
-  int chosen = -1;
-  for (int k = 0; k < 4; k++) {
-    int slot = (first + k) & 3;
-    if (!((slots >> (15 * slot + 14)) & 1)) continue;
-    if (chosen < 0) {
-      chosen = slot;
-    } else {
-      reads.other_pairs.push_back(static_cast<int>((slots >> (15 * slot)) & 0x3FFF));
-    }
-  }
-  if (chosen < 0) {
-    answer.reason = kRsBadMember;
-    return answer;
-  }
-
-  int pair = (slots >> (15 * chosen)) & 0x3FFF;
-  int primary = (state.pair[pair] >> 12) & 0x3FFF;
-  reads.fib.push_back({kTabPair, pair});
-  reads.fib.push_back({kTabAdj, primary});
-  answer.status = kStForward;
-  answer.reason = kRsNone;
-  answer.adj_index = primary;
-  answer.adj_data = state.adj[primary];
-  answer.member = (offset << 2) | chosen;
-  return answer;
-}
-
-Answer Model::lookup(int lane, const Key& key, uint64_t epoch) {
+Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted,
+                     const Answer& seen) {
   auto found = snapshots_.find(epoch);
   if (found == snapshots_.end()) {
     throw std::runtime_error("model: no table state for epoch " + std::to_string(epoch));
   }
   const TableState& state = *found->second;
-  Reads reads;
+
+  // The earliest map the key may read, then one answer per later change of a
+  // bit it reads inside its window
+  struct View {
+    Answer answer;
+    Reads reads;
+  };
+  std::vector<View> views(1);
   bool round_robin = false;
-  Answer answer = answer_of(state, key, epoch, lane, reads, round_robin);
+  LiveView live{&live_, accepted + kLiveReadFirst};
+  views[0].answer = answer_of(state, key, epoch, lane, views[0].reads, round_robin, live);
+  for (uint64_t cycle : live_.changes(accepted + kLiveReadFirst, accepted + kLiveReadLast,
+                                      views[0].reads.live_bits)) {
+    View view;
+    bool ignored = false;
+    view.answer = answer_of(state, key, epoch, lane, view.reads, ignored, {&live_, cycle});
+    bool known = false;
+    for (const auto& other : views) known = known || other.answer == view.answer;
+    if (!known) views.push_back(view);
+  }
+  alternatives_ = static_cast<int>(views.size());
+  detail_.clear();
+  for (size_t i = 0; i < views[0].reads.live_bits.size(); i += 2) {
+    int primary = views[0].reads.live_bits[i];
+    int backup = views[0].reads.live_bits[i + 1];
+    detail_ += " " + std::to_string(primary) + "/" + std::to_string(backup) + "=" +
+               std::to_string(live.bit(primary)) + std::to_string(live.bit(backup));
+  }
+  size_t pick = 0;
+  for (size_t i = 0; i < views.size(); i++) {
+    if (views[i].answer == seen) {
+      pick = i;
+      break;
+    }
+  }
+  const View& view = views[pick];
+  failover_ = view.answer.status == kStForward && view.reads.failover;
+
+  // A punt for another table still counts the ACL hit. No test damages the
+  // ACL's own words, whose errors would stop the count.
+  if (answer.acl_hit) acl_hits_[lane][answer.acl_rule]++;
 
   // An uncorrectable read overrides everything and leaves the default unit alone
-  if (hooks_.punt && hooks_.punt(lane, key, reads, state, epoch)) {
+  if (hooks_.punt && hooks_.punt(lane, key, view.reads, state, epoch)) {
     punts_[lane]++;
+    failover_ = false;
     Answer punt;
     punt.status = kStPunt;
     punt.reason = kRsEccError;
     return punt;
   }
-  if (answer.source == kSrcDefault) default_answers_[lane]++;
+  if (view.answer.source == kSrcDefault) default_answers_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
-  return answer;
+  return view.answer;
+}
+
+void Model::live_release_before(uint64_t accepted) {
+  live_.fold_through(accepted + kLiveReadFirst);
 }
 
 Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
-                        Reads& reads, bool& round_robin) const {
+                        Reads& reads, bool& round_robin, const LiveView& live) const {
   // Profile choice
   int profile = key.profile & 0xF;
   uint32_t vrf_binding = state.vrf_bind[key.vrf];
@@ -364,26 +361,52 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
     if (hooks_.lpm_miss && hooks_.lpm_miss(key, reads, state, epoch)) lpm_result = 0;
   }
 
-  // Merge, where only the LPM can decide in this release
-  bool lpm_listed = false;
+  // ACL, whose match is reported whichever source decides
+  int acl_rule = acl_lookup(state, key, profile, epoch);
+  const AclRule* acl = nullptr;
+  if (acl_rule >= 0) acl = &state.acl_sets[word0.get(457, 4)]->at(acl_rule);
+  auto with_acl = [acl, acl_rule](Answer answer) {
+    if (acl) {
+      answer.acl_hit = 1;
+      answer.acl_rule = acl_rule;
+      answer.acl_action = acl->action;
+    }
+    return answer;
+  };
+
+  // Merge: the first listed source that decides
   for (int i = 0; i < 3; i++) {
-    if (word0.get(461 + 2 * i, 2) == kSrcLpm) lpm_listed = true;
-  }
-  if (lpm_listed && result_kind(lpm_result) != kKindMiss) {
+    int source = static_cast<int>(word0.get(461 + 2 * i, 2));
     Answer answer;
-    answer.source = kSrcLpm;
-    uint32_t value = result_value(lpm_result);
-    switch (result_kind(lpm_result)) {
-      case kKindPath: return fib_walk(state, value, ecmp_hash, kSrcLpm, reads);
-      case kKindDrop:
-        answer.status = kStDrop;
-        answer.reason = kRsRouteDrop;
-        return answer;
-      default:
-        answer.status = kStCpu;
-        answer.reason = kRsReceive;
-        answer.queue = value & 0xF;
-        return answer;
+    answer.source = source;
+    if (source == kSrcLpm && result_kind(lpm_result) != kKindMiss) {
+      uint32_t value = result_value(lpm_result);
+      switch (result_kind(lpm_result)) {
+        case kKindPath: return with_acl(fib_walk(state, value, ecmp_hash, kSrcLpm, reads, live));
+        case kKindDrop:
+          answer.status = kStDrop;
+          answer.reason = kRsRouteDrop;
+          return with_acl(answer);
+        default:
+          answer.status = kStCpu;
+          answer.reason = kRsReceive;
+          answer.queue = value & 0xF;
+          return with_acl(answer);
+      }
+    }
+    if (source == kSrcAcl && acl && acl->action != kAclPermit) {
+      switch (acl->action) {
+        case kAclRedirect: return with_acl(fib_walk(state, acl->value, ecmp_hash, kSrcAcl, reads, live));
+        case kAclDeny:
+          answer.status = kStDrop;
+          answer.reason = kRsAclDeny;
+          return with_acl(answer);
+        default:
+          answer.status = kStCpu;
+          answer.reason = kRsAclCpu;
+          answer.queue = acl->value & 0xF;
+          return with_acl(answer);
+      }
     }
   }
 
@@ -410,7 +433,8 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
       break;
     case 2:
       switch (result_kind(action)) {
-        case kKindPath: return fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads);
+        case kKindPath:
+          return with_acl(fib_walk(state, result_value(action), ecmp_hash, kSrcDefault, reads, live));
         case kKindReceive:
           answer.status = kStCpu;
           answer.queue = result_value(action) & 0xF;
@@ -420,7 +444,18 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
       break;
     default: answer.status = kStDrop; break;
   }
-  return answer;
+  return with_acl(answer);
+}
+
+// Lowest-numbered matching rule of the profile's set, or -1
+int Model::acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const {
+  const Word& word0 = state.profile[profile * 4];
+  if (!word0.get(456, 1)) return -1;
+  int set = static_cast<int>(word0.get(457, 4));
+  AclKey acl_key = acl_key_of(key.header, word0, state.profile[profile * 4 + 2]);
+  int rule = state.acl_sets[set] ? acl_first_match(*state.acl_sets[set], acl_key) : -1;
+  if (acl_hook_ && acl_hook_(set, acl_key, rule, state, epoch)) return -1;
+  return rule;
 }
 
 }  // namespace ar

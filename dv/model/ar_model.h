@@ -12,6 +12,8 @@
 #include <utility>
 #include <vector>
 
+#include "ar_model_acl.h"
+#include "ar_model_frr.h"
 #include "ar_spec.h"
 #include "ar_word.h"
 
@@ -85,10 +87,11 @@ struct TableState {
   uint32_t frr = 0;
   std::vector<uint32_t> path;
   std::vector<uint32_t> group;
-  std::vector<uint64_t> member;
+  std::vector<MemberRow> member;
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+  std::array<std::shared_ptr<const AclRuleList>, kRuleSets> acl_sets;
 };
 
 // Table words a key reads, apart from its VRF binding and both root words,
@@ -98,7 +101,9 @@ struct Reads {
   bool v6 = false;
   u128 addr = 0;
   std::vector<std::pair<int, int>> fib;  // table and address, in walk order
-  std::vector<int> other_pairs;          // pairs of the other valid candidate slots
+  int partner_row = -1;                  // member copy 1, read with the hashed row
+  std::vector<int> live_bits;            // liveness bits of the valid candidates
+  bool failover = false;
 };
 
 // Answers from outside the model, which never sees node images: whether the
@@ -107,6 +112,10 @@ struct Hooks {
   std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
   std::function<bool(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
 };
+
+// Whether the ACL walk ends early, in a bank not carved to the ACL. It gets
+// the rule set, the ACL key and the first match the model found.
+using AclHook = std::function<bool(int, const AclKey&, int, const TableState&, uint64_t)>;
 
 class Model {
  public:
@@ -128,10 +137,29 @@ class Model {
   uint64_t sealed_epochs() const { return next_epoch_ - 1; }
   size_t live_snapshots() const { return snapshots_.size(); }
 
-  Answer lookup(int lane, const Key& key, uint64_t epoch);
+  // The answer for a key accepted in cycle `accepted`. When liveness events
+  // inside the key's read window change the answer, the one equal to `seen`
+  // is returned if there is one, and `alternatives()` tells how many exist.
+  Answer lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted, const Answer& seen);
+  int alternatives() const { return alternatives_; }
+  // Liveness bits of the last key's valid candidates, primary/backup=states
+  const std::string& live_detail() const { return detail_; }
+  bool failover() const { return failover_; }
+
+  // Liveness events, in acceptance order, and the oldest acceptance cycle a
+  // key still to be checked can have
+  void live_event(uint64_t cycle, int index, int state) { live_.event(cycle, index, state); }
+  void live_release_before(uint64_t accepted);
+  const LiveMap& live() const { return live_; }
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
+
+  // ACL rule sets and per-lane hit counts of every rule
+  void set_acl_rules(uint64_t epoch, int set, const AclRuleList& rules);
+  void set_acl_hook(AclHook hook) { acl_hook_ = std::move(hook); }
+  uint64_t acl_hits(int lane, int rule) const;
+  void clear_acl_hits(int lane, int rule) { acl_hits_[lane].erase(rule); }
 
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
@@ -141,9 +169,10 @@ class Model {
   void check_open(uint64_t epoch) const;
   RouteSet& own_routes(int vrf, bool v6);
   Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
-                   bool& round_robin) const;
-  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source,
-                  Reads& reads) const;
+                   bool& round_robin, const LiveView& live) const;
+  Answer fib_walk(const TableState& state, int path, uint16_t hash, int source, Reads& reads,
+                  const LiveView& live) const;
+  int acl_lookup(const TableState& state, const Key& key, int profile, uint64_t epoch) const;
 
   Geometry geometry_;
   TableState pending_;
@@ -154,6 +183,12 @@ class Model {
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
   Hooks hooks_;
+  AclHook acl_hook_;
+  std::array<std::map<int, uint64_t>, kLanes> acl_hits_;
+  LiveMap live_;
+  int alternatives_ = 1;
+  std::string detail_;
+  bool failover_ = false;
 };
 
 }  // namespace ar
