@@ -172,14 +172,26 @@ module ar_upd_parser
   end
 
   // Header decode
-  ar_upd_header_check #(
-      .TABLE_SHIFT(TABLE_SHIFT)
-  ) u_header_check (
-      .hdr    (msg_hdr_t'(skid_data[skid_rd_ptr])),
-      .error  (head_error),
-      .part_ok(head_part_ok),
-      .stage  (head_stage)
-  );
+  // Each skid entry gets its own check, and the read pointer picks among the results. Checking
+  // the entry picked by the pointer put the wide data mux in front of the whole check.
+  upd_error_e entry_error[SKID_DEPTH];
+  logic [SKID_DEPTH-1:0] entry_part_ok;
+  logic [SKID_DEPTH-1:0][STAGE_W-1:0] entry_stage;
+
+  for (genvar entry = 0; entry < SKID_DEPTH; entry++) begin : g_header_check
+    ar_upd_header_check #(
+        .TABLE_SHIFT(TABLE_SHIFT)
+    ) u_header_check (
+        .hdr    (msg_hdr_t'(skid_data[entry])),
+        .error  (entry_error[entry]),
+        .part_ok(entry_part_ok[entry]),
+        .stage  (entry_stage[entry])
+    );
+  end
+
+  assign head_error   = entry_error[skid_rd_ptr];
+  assign head_part_ok = entry_part_ok[skid_rd_ptr];
+  assign head_stage   = entry_stage[skid_rd_ptr];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
