@@ -146,11 +146,12 @@ module ar_tmem_scrub
   logic                    sbe_q;
   logic                    dbe_q;
 
+  // The table of the word is registered with it, so the decoder's format select starts at a
+  // register instead of behind the RAM-to-table map.
   always_ff @(posedge clk) begin
     raw_q <= rdata_padded[step_target_q[1]];
+    raw_table <= ram_table(32'(step_target_q[1]));
   end
-
-  assign raw_table = ram_table(32'(step_target_q[2]));
 
   ar_tmem_decode u_decode (
       .table_id(raw_table),
