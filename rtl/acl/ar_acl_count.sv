@@ -162,16 +162,38 @@ module ar_acl_count
   end
 
   // Add stage, youngest update first
-  ar_acl_increment u_increment (
-      .value      (current),
-      .incremented(incremented)
-  );
+  // Each source has its own incrementer and the forward select follows them. With the select in
+  // front, its fan-out to 48 bits sat in the one-cycle loop through update 0.
+  logic [IN_FLIGHT:0][HIT_COUNT_W-1:0] source_value;
+  logic [IN_FLIGHT:0][HIT_COUNT_W-1:0] source_incremented;
+
+  for (genvar source = 0; source <= IN_FLIGHT; source++) begin : g_increment
+    if (source < IN_FLIGHT) begin : g_update
+      assign source_value[source] = update_q[source].value;
+    end else begin : g_ram
+      assign source_value[source] = ram_data_q;
+    end
+
+    ar_acl_increment u_increment (
+        .value      (source_value[source]),
+        .incremented(source_incremented[source])
+    );
+  end
 
   always_comb begin
-    if (forward_q[0]) current = update_q[0].value;
-    else if (forward_q[1]) current = update_q[1].value;
-    else if (forward_q[2]) current = update_q[2].value;
-    else current = ram_data_q;
+    if (forward_q[0]) begin
+      current     = update_q[0].value;
+      incremented = source_incremented[0];
+    end else if (forward_q[1]) begin
+      current     = update_q[1].value;
+      incremented = source_incremented[1];
+    end else if (forward_q[2]) begin
+      current     = update_q[2].value;
+      incremented = source_incremented[2];
+    end else begin
+      current     = ram_data_q;
+      incremented = source_incremented[IN_FLIGHT];
+    end
 
     case (add_q.op)
       COUNT_HIT: next_value = incremented;
