@@ -90,16 +90,33 @@ module ar_cuckoo_stash
     end
   end
 
+  // The lowest hit is isolated as a one-hot word and the index and listed bit are OR trees
+  // over it. A priority loop here became a 64-deep chain behind the pending list.
+  logic [  STASH_DEPTH-1:0] hit;
+  logic [  STASH_DEPTH-1:0] first_hit;
+  logic [STASH_INDEX_W-1:0] first_index;
+
+  assign hit = key_equal & present;
+
+  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_first_hit
+    if (index == 0) begin : g_lowest
+      assign first_hit[index] = hit[index];
+    end else begin : g_upper
+      assign first_hit[index] = hit[index] && !(|hit[index-1:0]);
+    end
+  end
+
+  always_comb begin
+    first_index = '0;
+    for (int unsigned index = 0; index < STASH_DEPTH; index++) begin
+      if (first_hit[index]) first_index |= STASH_INDEX_W'(index);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lookup) begin
-      match_index  <= '0;
-      match_listed <= 1'b0;
-      for (int index = STASH_DEPTH - 1; index >= 0; index--) begin
-        if (key_equal[index] && present[index]) begin
-          match_index  <= STASH_INDEX_W'(index);
-          match_listed <= listed[index];
-        end
-      end
+      match_index  <= first_index;
+      match_listed <= |(first_hit & listed);
     end
   end
 
