@@ -44,13 +44,14 @@ times the netlist unit by unit with ideal clocks and wires by fan-out. Buffer
 trees to four or more register or macro pins are built into this netlist, so
 that the address and data nets of the tiled RAMs are timed as placement will
 buffer them. No logic moves across a unit border here, so paths that cross one come
-out a little longer than in the flat build. Both builds take about two minutes on eight
-cores.
+out a little longer than in the flat build. With every unit built, each run
+takes between five and twenty minutes with four threads, depending on the load
+of the machine, and ``synth-units`` peaks at 3.4 GB of memory.
 
 Results
 -------
 
-The whole design, from ``make synth``:
+The whole design, from ``make synth``, before the repairs below:
 
 .. list-table::
    :header-rows: 1
@@ -59,23 +60,27 @@ The whole design, from ``make synth``:
    * - Figure
      - Value
    * - Cells
-     - 841,562, of which 4,004 are macros
+     - 1,671,253, of which 4,500 are macros
    * - Registers
-     - 202,444
+     - 316,769
    * - Area
-     - 9,619,823 um2, of which the macros take 9,493,276 um2 and the
-       standard cells 126,547 um2
+     - 12,366,877 um2, of which the macros take 12,127,654 um2 and the
+       standard cells 239,223 um2
    * - Macros
-     - 2,544 fakeram7_2048x39, 1,376 fakeram_256x64, 32 fakeram_512x8,
-       24 fakeregfile_128x64, 28 fakeregfile_32x46
+     - 3,424 fakeram7_2048x39, 864 fakeram_256x64, 32 fakeram_512x8,
+       152 fakeregfile_128x64, 28 fakeregfile_32x46
    * - Setup slack
-     - +134 ps by the layout estimate, so the clock is met
+     - +110 ps by the layout estimate, so the clock is met
    * - Latest path
-     - search column 2 of lane 1, from the segment select of the LPM read
-       port to the next column address
+     - search column 1 of lane 1, from the segment select of the LPM read
+       port to ``addr_stage``
 
-Each unit, from ``make synth-units``. The slack is that of the worst path
-ending in the unit. Cells include the unit's macros.
+Each unit, from ``make synth-units`` with the repairs below in place. The
+slack is that of the worst path ending in the unit, by ideal clocks. Cells
+include the unit's macros. The insert engine and the update parser sit inside
+``u_update``, and the fast-reroute selector inside ``u_fib``, so their paths
+are reported there. The same run puts the whole design at +26 ps by the
+layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -87,92 +92,122 @@ ending in the unit. Cells include the unit's macros.
      - Slack (ps)
      - Worst path (start to end)
    * - ``g_lane[0].u_lane_ctrl``
-     - 17,969
+     - 17,994
      - 5,016
-     - +194
+     - +332
      - ``stamp_now`` to the context FIFO write
    * - ``g_lane[0].u_key_builder``
-     - 6,316
-     - 1,635
-     - +980
+     - 35,968
+     - 3,936
+     - +856
      - VRF binding read data to ``stage3``
    * - ``g_lane[0].u_lpm``
-     - 21,647
+     - 21,758
      - 7,220
-     - +244
-     - column 5 segment select to ``addr_stage[5]``
+     - +223
+     - column 5 segment select to ``addr_stage``
+   * - ``g_lane[0].u_em``
+     - 35,675
+     - 2,576
+     - +227
+     - ``stash_match_q`` to ``stash_result_q``
+   * - ``g_lane[0].u_acl``
+     - 57,705
+     - 14,450
+     - +174
+     - column 1 segment select of the ACL read port to ``addr_stage``
+   * - ``g_lane[0].u_acl_count``
+     - 3,438
+     - 387
+     - +29
+     - ``ram_data_q`` through the increment to ``update_q[0]``
    * - ``g_lane[0].u_result_builder``
-     - 1,380
-     - 650
-     - +1,753
-     - ``carry_q`` to ``round_count_q``
+     - 1,994
+     - 879
+     - +1,379
+     - ACL check result to ``dec``
    * - ``g_lane[0].u_fib``
-     - 2,031
-     - 894
-     - +692
-     - adjacency read data to ``res``
+     - 4,571
+     - 1,386
+     - +46
+     - member copy 1 read data to the selector's ``candidate_q``
    * - ``g_lane[0].u_table_mem``
-     - 388,169
-     - 82,806
-     - +109
-     - ``head_q`` to the fill count of a column bank's pending operation
+     - 519,173
+     - 100,399
+     - -191
+     - ``u_dispatch.split_q`` through the scrubber to the adjacency's
+       pending address
    * - ``g_lane[1].u_lane_ctrl``
-     - 18,194
+     - 18,039
      - 5,016
-     - +567
-     - ``stamp_now`` to the context FIFO count
+     - +259
+     - slip FIFO stage 0 to stage 1
    * - ``g_lane[1].u_key_builder``
-     - 6,464
-     - 1,635
-     - +960
-     - ``stage3`` to ``keys_q``
+     - 35,968
+     - 3,936
+     - +856
+     - VRF binding read data to ``stage3``
    * - ``g_lane[1].u_lpm``
-     - 21,670
+     - 21,530
      - 7,220
-     - +278
-     - column 2 segment select to ``addr_stage[2]``
+     - +245
+     - column 1 segment select to ``addr_stage``
+   * - ``g_lane[1].u_em``
+     - 35,592
+     - 2,576
+     - +287
+     - ``stash_match_q`` to ``stash_result_q``
+   * - ``g_lane[1].u_acl``
+     - 57,705
+     - 14,450
+     - +174
+     - column 1 segment select of the ACL read port to ``addr_stage``
+   * - ``g_lane[1].u_acl_count``
+     - 3,459
+     - 387
+     - +33
+     - ``ram_data_q`` through the increment to ``update_q[0]``
    * - ``g_lane[1].u_result_builder``
-     - 1,380
-     - 650
-     - +1,743
-     - ``carry_q`` to ``round_count_q``
+     - 1,986
+     - 879
+     - +1,481
+     - ACL check result to ``dec``
    * - ``g_lane[1].u_fib``
-     - 2,029
-     - 894
-     - +703
-     - adjacency read data to ``res``
+     - 4,589
+     - 1,386
+     - +89
+     - member copy 1 read data to the selector's ``candidate_q``
    * - ``g_lane[1].u_table_mem``
-     - 388,169
-     - 82,806
-     - +109
-     - ``head_q`` to the fill count of a column bank's pending operation
+     - 519,173
+     - 100,399
+     - -191
+     - as in lane 0
    * - ``u_update``
-     - 18,085
-     - 4,582
-     - +30
-     - ``u_parser.skid_rd_ptr`` to ``u_parser.d_part_ok``
+     - 135,191
+     - 19,935
+     - +56
+     - insert engine ``state_q`` to ``eff_q``
    * - ``u_csr``
-     - 7,179
+     - 7,364
      - 1,848
-     - +158
-     - ``u_update`` error flag to ``upd_err_count``
+     - +475
+     - table-memory error report to ``dbe_count``
    * - ``u_live``
-     - 3
-     - 1
-     - +2,047
-     - ``init_active_q`` to ``ready_q``
-
-Taken as a whole, this build meets the clock by 115 ps by the layout estimate.
-Note that the liveness map shrinks to three cells, because nothing reads the
-bitmap until the fast-reroute selector is built.
+     - 105,513
+     - 4,111
+     - +1,412
+     - ``event_index`` to ``live_bits``
+   * - ``u_stash``
+     - 61,912
+     - 20,416
+     - +1,095
+     - lane controller ``slot_kind_q`` to the stash valid bits
 
 Synthesis trades spare time for area once the clock is met, so a unit slack
-close to zero does not mean that the logic is deep. In one of our builds, with
-the repairs below in place, it traded the update parser down to -20 ps and the
-fill split in table memory (``split_q`` to the pending fill counts) down to
--46 ps, although neither had changed and both had more than 120 ps before. We
-shortened the fill split in the RTL (see below). The update parser path is
-still the one with the least margin.
+close to zero does not mean that the logic is deep. The fill split of table
+memory shows this well. It came out above +4 ps in the run before the repairs
+and at -191 ps in the run after them, although neither its own logic nor the
+scrubber's request logic that it passes through had changed.
 
 Search column
 -------------
@@ -181,9 +216,9 @@ A search column spends three cycles per key: the RAM takes the address, the
 wrapper registers the macro output, and the third cycle corrects the word,
 compares the key with the node's bounds and forms the next address. That third
 cycle is the column's worst path, and in the flat build it is the latest path
-of the whole design (+134 ps by the layout estimate). In ``make synth-units``
-it reaches 2,076 ps against 2,321 ps required for lane 0, column 5. The time
-is spent as follows.
+of the whole design (+110 ps by the layout estimate). In an earlier
+``make synth-units`` run it reached 2,076 ps against 2,321 ps required for
+lane 0, column 5, and the time was spent as follows.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +260,10 @@ In lane 0, every path from the LPM pipeline into table memory has at least
 Repaired paths
 --------------
 
-These are the paths that ``make synth-units`` reported late before this
-round. Each was fixed in the RTL, and the clock stays at 425 MHz. The latency,
+These are the paths that ``make synth-units`` reported late or close to late.
+The figures of the last four come from the runs before and after their repair
+in this round, and a figure of "+56 or more" means that the path left the
+unit's worst and the unit's worst is now +56 ps. Each was fixed in the RTL, and the clock stays at 425 MHz. The latency,
 the stage constants and the specification are unchanged.
 
 .. list-table::
@@ -278,6 +315,33 @@ the stage constants and the specification are unchanged.
        the first part, the fill runs past its bank when ``count_m1`` plus the
        row reaches the bank size. Both tests now read registers only, which
        takes the split mux and one compare off the path.
+   * - ``ar_cuckoo_stash``
+     - ``u_pending.entry_q`` to ``u_stash.match_listed``
+     - -484
+     - +56 or more
+     - The stash lookup isolated the lowest hit with a priority loop over 64
+       entries, which synthesis built as a chain behind the pending list. The
+       lowest hit is now a one-hot word, and the index and the listed bit are
+       OR trees over it.
+   * - ``ar_tmem_scrub``
+     - ``step_target_q`` to ``corrected_q``
+     - +5
+     - off the list
+     - The table of a scrubbed word is registered beside the word, so the
+       decoder's format select starts at a register.
+   * - ``ar_upd_parser``
+     - ``skid_rd_ptr`` to ``d_part_ok``
+     - +30
+     - +56 or more
+     - Each of the two skid entries has its own header check, and the read
+       pointer picks among the results instead of steering the beat into a
+       single check.
+   * - ``ar_acl_count``
+     - ``forward_q`` to ``update_q[0]``
+     - -87
+     - +29
+     - Each forwarding source has its own incrementer, and the forward select
+       follows them. The loop still holds one 48-bit increment.
 
 None of these repairs is visible at the ports or registers. For example, an
 event still shows in the snapshot of a ``CTRL`` write exactly as before, and
@@ -286,13 +350,48 @@ runs a second copy of the block with a 3-bit low half, so that the carry is
 taken over a thousand times, and the bound checker compares every snapshot
 with a plain 48-bit count.
 
+Paths below the margin
+----------------------
+
+Layout adds wire delay, so every path should keep 150 ps by ideal clocks.
+These do not yet, from the last ``make synth-units``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Path
+     - Slack (ps)
+     - Notes
+   * - ``u_dispatch.split_q`` through the scrubber's request to the pending
+       addresses of the adjacency and column RAMs
+     - -191
+     - Shown up by area trading in the run after the repairs, not yet worked
+       on.
+   * - ACL hit counter, ``ram_data_q`` or ``update_q[0]`` through the
+       increment to ``update_q[0]``
+     - +29
+     - Synthesis builds the 48-bit increment as a chain. A split counter with
+       a delayed carry, as in the register block, would take it out of the
+       loop.
+   * - Fast-reroute selector, member read data through the scores to
+       ``candidate_q``
+     - +46
+     - The score adds run as a ripple after the corrector.
+   * - Insert engine, ``state_q`` to ``eff_q`` (``home_q`` to ``pair_q`` in
+       the run before)
+     - +56
+     - The pending-list query and the home compare share one cycle.
+   * - Search columns of the LPM and ACL read ports
+     - +174 to +245
+     - These are above the margin by ideal clocks, and the flat build
+       rates the LPM column at +110 ps by the layout estimate.
+
 Not run
 -------
 
 - Layout, so there is no post-route timing, no hold check (synthesis does not
   time hold) and no fast corner.
 - Equivalence of the netlist with the RTL, and simulation of the netlist.
-- The exact-match engine, the cuckoo insert engine, the ACL pipeline, the
-  fast-reroute selector and the scrubber are not built, so they are absent
-  from every figure here.
-- Reduced table depths, which are not needed now that the macros are mapped.
+- ``make synth`` after the repairs of this round. Its figures above are from
+  the build before them.
