@@ -41,10 +41,8 @@ module ar_tmem_scrub
   localparam int unsigned TARGETS = 1 << TARGET_W;
 
   logic [TARGETS-1:0][CODE_MAX_W-1:0] rdata_padded;
-  logic [TARGETS-1:0]                 busy_padded;
 
   assign rdata_padded = (TARGETS * CODE_MAX_W)'(ram_rdata);
-  assign busy_padded  = TARGETS'(load) | TARGETS'(wave_deliver) | TARGETS'(wave_hold) | TARGETS'(pending);
 
   // Walk position and interval
   target_t              target_q;
@@ -199,10 +197,13 @@ module ar_tmem_scrub
       .code    (write_back_code)
   );
 
-  // An uncorrectable word is never written back, its check bits must stay wrong
-  always_comb begin
-    write_back = '0;
-    write_back[done_target] = sbe_q && !step_stale_q[STEPS-1] && !busy_padded[done_target];
+  // An uncorrectable word is never written back, its check bits must stay wrong. Each RAM's
+  // busy bit gates only its own write-back, to keep the busy mux by target off the path from the
+  // operation load into the pending registers.
+  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_write_back
+    assign write_back[target] = sbe_q && !step_stale_q[STEPS-1] &&
+        done_target == target_t'(target) &&
+        !(load[target] || wave_deliver[target] || wave_hold[target] || pending[target]);
   end
 
   assign write_back_addr = step_word_q[STEPS-1];
