@@ -75,7 +75,12 @@ The whole design, from ``make synth``, before the repairs below:
      - search column 1 of lane 1, from the segment select of the LPM read
        port to ``addr_stage``
 
-Each unit, from ``make synth-units`` with the repairs below in place. The
+With the first four repairs of this round in place (all but the scrubber's
+write-back gate), ``make synth`` gives 1,665,814 cells, 316,779 registers and
++76 ps by the layout estimate, and the latest path is again the LPM search
+column of lane 1.
+
+Each unit, from ``make synth-units`` with those four repairs in place. The
 slack is that of the worst path ending in the unit, by ideal clocks. Cells
 include the unit's macros. The insert engine and the update parser sit inside
 ``u_update``, and the fast-reroute selector inside ``u_fib``, so their paths
@@ -204,10 +209,38 @@ layout estimate.
      - lane controller ``slot_kind_q`` to the stash valid bits
 
 Synthesis trades spare time for area once the clock is met, so a unit slack
-close to zero does not mean that the logic is deep. The fill split of table
-memory shows this well. It came out above +4 ps in the run before the repairs
-and at -191 ps in the run after them, although neither its own logic nor the
-scrubber's request logic that it passes through had changed.
+close to zero does not mean that the logic is deep, and the same path can move
+by 200 ps from one run to the next. The fill split of table memory shows this
+well. It came out above +4 ps in the run before the repairs and at -191 ps in
+the run after them, although its own logic had not changed.
+
+The last ``make synth-units`` run, with every repair below in place, differs
+from the table in these units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Instance
+     - Slack (ps)
+     - Worst path (start to end)
+   * - ``u_update``
+     - -231
+     - parser ``in_commit_q`` to the insert engine's pending count
+   * - ``g_lane[0].u_table_mem``
+     - -106
+     - ``u_dispatch.split_q`` to the pending address of member copy 0
+   * - ``g_lane[1].u_fib``
+     - +13
+     - member copy 0 read data to the selector's ``candidate_q``
+   * - ``g_lane[1].u_acl_count``
+     - +27
+     - ``update_q`` through the increment to ``update_q[0]``
+   * - ``u_csr``
+     - +213
+     - parser ``upd_error`` to ``upd_err_count``
+
+The whole design comes out at +16 ps by the layout estimate in that run.
 
 Search column
 -------------
@@ -342,6 +375,12 @@ the stage constants and the specification are unchanged.
      - +29
      - Each forwarding source has its own incrementer, and the forward select
        follows them. The loop still holds one 48-bit increment.
+   * - ``ar_tmem_scrub``
+     - ``u_dispatch.split_q`` through the scrubber to the pending addresses
+     - -191
+     - -106
+     - Each RAM's write-back is gated by that RAM's own busy bit, instead of
+       a busy bit picked by the target number. The path is still late.
 
 None of these repairs is visible at the ports or registers. For example, an
 event still shows in the snapshot of a ``CTRL`` write exactly as before, and
@@ -363,29 +402,33 @@ These do not yet, from the last ``make synth-units``:
    * - Path
      - Slack (ps)
      - Notes
-   * - ``u_dispatch.split_q`` through the scrubber's request to the pending
-       addresses of the adjacency and column RAMs
-     - -191
-     - Shown up by area trading in the run after the repairs, not yet worked
-       on.
+   * - Update parser ``in_commit_q`` to the insert engine's pending count
+     - -231
+     - Seen only in the last run. It crosses from the parser into the insert
+       engine and is not yet worked on.
+   * - ``u_dispatch.split_q`` to the pending addresses of the table RAMs
+     - -106
+     - The operation load decision fans out to every RAM's pending register.
+       Registering the load per RAM is the next step.
    * - ACL hit counter, ``ram_data_q`` or ``update_q[0]`` through the
        increment to ``update_q[0]``
-     - +29
+     - +27
      - Synthesis builds the 48-bit increment as a chain. A split counter with
        a delayed carry, as in the register block, would take it out of the
        loop.
    * - Fast-reroute selector, member read data through the scores to
        ``candidate_q``
-     - +46
+     - +13
      - The score adds run as a ripple after the corrector.
    * - Insert engine, ``state_q`` to ``eff_q`` (``home_q`` to ``pair_q`` in
-       the run before)
+       the run before the repairs)
      - +56
-     - The pending-list query and the home compare share one cycle.
+     - From the run before the last, where it was the worst of ``u_update``.
+       The pending-list query and the home compare share one cycle.
    * - Search columns of the LPM and ACL read ports
-     - +174 to +245
+     - +169 to +245
      - These are above the margin by ideal clocks, and the flat build
-       rates the LPM column at +110 ps by the layout estimate.
+       rates the LPM column at +76 ps by the layout estimate.
 
 Not run
 -------
@@ -393,5 +436,4 @@ Not run
 - Layout, so there is no post-route timing, no hold check (synthesis does not
   time hold) and no fast corner.
 - Equivalence of the netlist with the RTL, and simulation of the netlist.
-- ``make synth`` after the repairs of this round. Its figures above are from
-  the build before them.
+- ``make synth`` with the scrubber's write-back gate, the last repair.
