@@ -6,6 +6,7 @@ module ar_acl_tb;
   localparam int unsigned HISTORY = 64;
   localparam int unsigned RESULT_AGE = ST_SRC_RES;
   localparam int unsigned RANDOM_CYCLES = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned BURST_KEYS = 256;
   localparam int unsigned SPACED_KEYS = 300;
   localparam int unsigned DRAIN_CYCLES = RESULT_AGE + 20;
@@ -87,19 +88,6 @@ module ar_acl_tb;
   // Clock and units under test
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  // Cycle watchdog, far above a normal run of about 25,000 cycles
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  int unsigned watchdog_cycles = 0;
-
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles == WATCHDOG_CYCLES) begin
-      $display("TEST FAILED");
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $finish;
-    end
-  end
 
   ar_acl_tb_dut u_dut (
       .clk        (clk),
@@ -457,6 +445,11 @@ module ar_acl_tb;
     record_t root_entry;
     record_t key_entry;
     @(negedge clk);
+    // Cycle watchdog, far above a normal run of about 25,000 cycles
+    if (now > WATCHDOG_CYCLES) begin
+      fail($sformatf("watchdog: no end after %0d cycles", WATCHDOG_CYCLES));
+      $finish;
+    end
     check_result();
     check_ret();
     count_step(request, rule, clear);
