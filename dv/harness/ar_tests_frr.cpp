@@ -20,11 +20,8 @@ void live_all_up(Bench& bench) {
 
 namespace {
 
-// The failover log, liveness word and failover counter registers are not
-// mapped on this branch yet. Switch this on once the register block with
-// FO_COUNT, FO_LO, FO_HI, FO_OVERFLOW, LIVE_WORD and the lane counters B is
-// merged.
-constexpr bool kCheckLogRegisters = false;
+// Failover log, liveness word and failover counter registers are checked
+constexpr bool kCheckLogRegisters = true;
 constexpr uint32_t kRegLaneCountersB = 0x200;
 constexpr uint32_t kLaneFailovers = 0x50;
 constexpr uint32_t kRegFoCount = 0x0C0;

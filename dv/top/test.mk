@@ -5,8 +5,6 @@ TOP_TESTS := smoke random reset upd_commit16 upd_adjacent upd_b2b upd_behind_wav
   frr_bound frr_spread frr_policy frr_shrink frr_events
 TOP_TESTS += acl acl_batch acl_count acl_carve
 
-# A read and clear of a hit counter returns the count but leaves it set
-KNOWN_FAIL += top_acl_count
 TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
