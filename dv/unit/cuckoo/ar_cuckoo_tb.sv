@@ -10,6 +10,9 @@ module ar_cuckoo_tb;
   localparam int unsigned MAX_BATCHES = 8192;
   localparam int unsigned SAMPLES_PER_CYCLE = 2;
   localparam int unsigned CHURN_BATCHES = 150;
+  localparam int unsigned EPOCHS = 64;
+  localparam int unsigned EPOCH_KEYS = 32;
+  localparam int unsigned HOLD_CYCLES = 5000;
 
   typedef struct {
     bit          wave;
@@ -146,6 +149,14 @@ module ar_cuckoo_tb;
   int unsigned pop_percent[NUM_LANES];
   logic [KEY_W-1:0] dbe_keys[$];
 
+  // Directed cases: lane holds and the key set of every epoch
+  string case_name;
+  int unsigned hold_until[NUM_LANES];
+  int unsigned quad_extra;
+  int unsigned quad_returned;
+  bit epoch_present[EPOCHS][EPOCH_KEYS];
+  leaf_res_t epoch_result[EPOCHS][EPOCH_KEYS];
+
   // Some simulators stop at the first $error, so the verdict comes first
   function automatic void fail(string message);
     failures++;
@@ -230,6 +241,36 @@ module ar_cuckoo_tb;
     end
   endfunction
 
+  // A lane that has just applied a wave must hold the key set of that epoch,
+  // also for keys that later batches change
+  function automatic void check_epoch(int unsigned lane, int unsigned number);
+    for (int unsigned id = 0; id < pool_size && id < EPOCH_KEYS; id++) begin
+      bit hit;
+      bit in_stash;
+      leaf_res_t result;
+      int unsigned copies;
+      lookup(lane, id, hit, result, copies, in_stash);
+      check(hit == epoch_present[number][id], $sformatf(
+            "lane %0d at epoch %0d: key %0d hit %0b, expected %0b",
+            lane,
+            number + 1,
+            id,
+            hit,
+            epoch_present[number][id]
+            ));
+      if (hit && epoch_present[number][id]) begin
+        check(result == epoch_result[number][id], $sformatf(
+              "lane %0d at epoch %0d: key %0d result %h, expected %h",
+              lane,
+              number + 1,
+              id,
+              result,
+              epoch_result[number][id]
+              ));
+      end
+    end
+  endfunction
+
   // Copies of an entry's key in one lane, to check that a write loses no key
   function automatic int unsigned table_copies(int unsigned lane, em_entry_t entry);
     int unsigned count = 0;
@@ -253,6 +294,7 @@ module ar_cuckoo_tb;
     end
     lane_applied[lane]++;
     for (int unsigned id = 0; id < pool_size; id++) check_key(lane, id);
+    if (case_name != "" && number < EPOCHS) check_epoch(lane, number);
   endfunction
 
   // One operation leaves a lane queue
@@ -267,7 +309,7 @@ module ar_cuckoo_tb;
     if (operation.kind == OP_EMQUAD) begin
       quad_return_t ret;
       check(lane == 0, "quad read sent to lane 1");
-      ret.due = cycle + random.range(2, 8);
+      ret.due = cycle + random.range(2, 8) + quad_extra;
       if (returns.size() != 0 && ret.due <= returns[$].due) ret.due = returns[$].due + 1;
       for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
         int unsigned index = operation.data[HASH_W*t+:HASH_W];
@@ -332,7 +374,9 @@ module ar_cuckoo_tb;
 
       // Lanes
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_queue[lane].size() != 0 && random.chance(pop_percent[lane])) begin
+        if (lane_queue[lane].size() != 0 && cycle >= hold_until[lane] && random.chance(
+                pop_percent[lane]
+            )) begin
           perform(lane, lane_queue[lane].pop_front());
         end
       end
@@ -342,6 +386,7 @@ module ar_cuckoo_tb;
       if (returns.size() != 0 && returns[0].due <= cycle) begin
         quad_return_t ret;
         ret = returns.pop_front();
+        quad_returned++;
         emq.valid <= 1'b1;
         emq.entry <= ret.entry;
         emq.dbe   <= ret.dbe;
@@ -559,6 +604,12 @@ module ar_cuckoo_tb;
     for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
       if (!aborted) done_class[c] = batch_class[c];
       else batch_class[c] = done_class[c];
+    end
+    if (batch < EPOCHS) begin
+      for (int unsigned id = 0; id < EPOCH_KEYS; id++) begin
+        epoch_present[batch][id] = id < pool_size && done_present[id];
+        epoch_result[batch][id]  = done_result[id];
+      end
     end
     batch++;
     batch_inserts = 0;
@@ -810,8 +861,256 @@ module ar_cuckoo_tb;
     settle("abort after moves");
   endtask
 
+
+  // Directed cases of the cuckoo move model
+
+  // A new single-width key of class 0 whose slot in one table is the given row
+  function automatic int unsigned key_in_slot(int unsigned table_id, int unsigned row);
+    int unsigned id;
+    logic [KEY_W-1:0] key;
+    forever begin
+      key = random.key();
+      key[EM_SINGLE_LSB-1:0] = '0;
+      if (slot_of(key, table_id) == row) break;
+    end
+    id = new_key(1'b0, 0);
+    pool_key[id] = key;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) pool_slot[id][t] = slot_of(key, t);
+    return id;
+  endfunction
+
+  function automatic bit slot_free(int unsigned table_id, int unsigned row);
+    return !mem[0][table_id][row].side.valid && !mem[1][table_id][row].side.valid;
+  endfunction
+
+  // A key that is already committed in both lanes, written straight into the
+  // lane memories before any batch
+  function automatic void preload(int unsigned id, int unsigned table_id);
+    em_entry_t   entry = '0;
+    int unsigned row = pool_slot[id][table_id];
+    check(slot_free(table_id, row), $sformatf("preload of key %0d into a taken slot", id));
+    entry.key = pool_key[id][KEY_W-1-:EM_HALF_W];
+    entry.side.valid = 1'b1;
+    entry.side.key_class = pool_class[id];
+    entry.side.result = new_result();
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) mem[lane][table_id][row] = entry;
+    done_present[id]  = 1'b1;
+    done_result[id]   = entry.side.result;
+    batch_present[id] = 1'b1;
+    batch_result[id]  = entry.side.result;
+    done_class[pool_class[id]]++;
+    batch_class[pool_class[id]]++;
+  endfunction
+
+  // A new key whose four slots hold preloaded keys, returned in occupant
+  task automatic crowded_key(output int unsigned id, output int unsigned occupant[NUM_EM_TABLES]);
+    bit free;
+    do begin
+      id   = new_key(1'b0, 0);
+      free = 1'b1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[id][t]);
+    end while (!free);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      occupant[t] = key_in_slot(t, pool_slot[id][t]);
+      preload(occupant[t], t);
+    end
+  endtask
+
+  task automatic wait_applied(int unsigned lane, int unsigned count);
+    int unsigned start = cycle;
+    while (lane_applied[lane] < count && cycle < start + HOLD_CYCLES) @(negedge clk);
+    check(lane_applied[lane] >= count, $sformatf("lane %0d never applied batch %0d", lane, count));
+  endtask
+
+  // Insert X walks and moves an occupant out of a slot that X's publish will
+  // take, then a rewrite, a delete or a second insert of the same batch
+  task automatic case_batch_view();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned walks;
+    bit ok;
+
+    crowded_key(x, occupant);
+    walks = walk_count;
+    insert(x, new_result(), ok);
+    check(ok && walk_count == walks + 1, "insert into four taken slots did not walk");
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) insert(occupant[t], new_result(), ok);
+    commit(0, 1'b0);
+    settle("rewrite of a moved key");
+
+    crowded_key(x, occupant);
+    insert(x, new_result(), ok);
+    delete(x);
+    commit(0, 1'b0);
+    settle("insert then delete of a walking key");
+
+    crowded_key(x, occupant);
+    insert(x, new_result(), ok);
+    insert(x, new_result(), ok);
+    commit(0, 1'b0);
+    settle("insert twice of a walking key");
+  endtask
+
+  // A walk that reaches its own path once a lock has gone. The new key X has
+  // one movable occupant P, whose alternatives are Q (which can only move back
+  // into P's slot), a slot locked by a clear of the last batch, and a flagged
+  // slot. The lock goes while the walk reads Q's slots, so a walk that expands
+  // P a second time finds the unlocked slot and plans P's old slot twice.
+  task automatic case_walk_path();
+    int unsigned x;
+    int unsigned p;
+    int unsigned q;
+    int unsigned cleared;
+    int unsigned reads_start;
+    int unsigned landed_start;
+    bit lock_gone;
+    bit ok;
+    logic [KEY_W-1:0] key;
+
+    x = new_key(1'b0, 0);
+    do
+      p = key_in_slot(3, pool_slot[x][3]);
+    while (pool_slot[p][0] == pool_slot[x][0] || pool_slot[p][1] == pool_slot[x][1] ||
+           pool_slot[p][2] == pool_slot[x][2]);
+    q = new_key(1'b0, 0);
+    forever begin
+      key = random.key();
+      key[EM_SINGLE_LSB-1:0] = '0;
+      if (slot_of(
+              key, 3
+          ) == pool_slot[x][3] && slot_of(
+              key, 0
+          ) == pool_slot[p][0] && slot_of(
+              key, 1
+          ) != pool_slot[p][1]) begin
+        break;
+      end
+    end
+    pool_key[q] = key;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) pool_slot[q][t] = slot_of(key, t);
+    cleared = key_in_slot(1, pool_slot[p][1]);
+    preload(p, 3);
+    preload(q, 0);
+    preload(cleared, 1);
+
+    // Lane 0 reads every other slot of X, P and Q as uncorrectable
+    for (int unsigned t = 0; t < 3; t++) dbe_flag[t][pool_slot[x][t]] = 1'b1;
+    dbe_flag[2][pool_slot[p][2]] = 1'b1;
+    dbe_flag[1][pool_slot[q][1]] = 1'b1;
+    dbe_flag[2][pool_slot[q][2]] = 1'b1;
+
+    hold_until[1] = cycle + HOLD_CYCLES;
+    delete(cleared);
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+
+    // Release lane 1 once P's slots are back, and slow the reads so that the
+    // commit lands before the next step is evaluated
+    quad_extra   = 40;
+    reads_start  = quad_returned;
+    landed_start = landed_count;
+    fork
+      begin
+        while (quad_returned < reads_start + 2) @(negedge clk);
+        hold_until[1] = cycle;
+      end
+    join_none
+    insert(x, new_result(), ok);
+    lock_gone = landed_count > landed_start;
+    check(quad_returned - reads_start >= 3, $sformatf(
+          "the walk read %0d times, the case needs P and Q expanded", quad_returned - reads_start));
+    check(lock_gone, "the lock was still held when the walk ended");
+    check(ok, "insert with free stash entries failed");
+    commit(0, 1'b0);
+    quad_extra = 0;
+    settle("walk back onto its own path");
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned index = 0; index < TB_DEPTH; index++) dbe_flag[t][index] = 1'b0;
+    end
+  endtask
+
+  // A delete of a key published by the previous batch, which one lane has
+  // not applied yet
+  task automatic case_s4_batch();
+    int unsigned key;
+    bit ok;
+    bit reached;
+
+    do
+      key = new_key(1'b0, 0);
+    while (!slot_free(
+        0, pool_slot[key][0]
+    ) || !slot_free(
+        1, pool_slot[key][1]
+    ));
+    preload(key, 1);
+
+    hold_until[1] = cycle + HOLD_CYCLES;
+    delete(key);
+    insert(key, new_result(), ok);
+    check(ok, "reinsert after a delete failed");
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    delete(key);
+    reached = lane_applied[1] < batch;
+    commit(0, 1'b0);
+    settle("delete across batches");
+    if (!reached) $display("note: lane 1 applied the first batch before the delete");
+  endtask
+
+  // A stash result changed while one lane is still at the epoch before the
+  // entry was set
+  task automatic case_stash_rewrite();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+
+    kick_bound <= 8'd0;
+    crowded_key(x, occupant);
+    hold_until[1] = cycle + HOLD_CYCLES;
+    insert(x, new_result(), ok);
+    check(ok && stash_used != 0, "insert with the kick-out bound at 0 did not go to the stash");
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    insert(x, new_result(), ok);
+    check(ok, "stash rewrite failed with free stash entries");
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    hold_until[1] = cycle;
+    settle("stash rewrite across epochs");
+    kick_bound <= 8'd10;
+  endtask
+
+  // Moves of a walk queued behind a wave that lane 1 holds
+  task automatic case_em_hold();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned walks;
+    bit ok;
+
+    crowded_key(x, occupant);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+        int unsigned row = pool_slot[occupant[t]][u];
+        if (u != t && slot_free(u, row)) preload(key_in_slot(u, row), u);
+      end
+    end
+
+    hold_until[1] = cycle + HOLD_CYCLES;
+    insert(occupant[1], new_result(), ok);
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    walks = walk_count;
+    insert(x, new_result(), ok);
+    check(ok && walk_count == walks + 1, "insert into a crowded neighbourhood did not walk");
+    commit(0, 1'b0);
+    settle("moves behind a held wave");
+  endtask
+
   initial begin
-    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    $display("seed %0d", seed);
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
     random = new(seed);
     ready_percent = 80;
     pop_percent[0] = 70;
@@ -836,6 +1135,9 @@ module ar_cuckoo_tb;
     req.limit_last = '0;
     req.limit = '0;
     stash_valid = '0;
+    hold_until = '{default: 0};
+    quad_extra = 0;
+    quad_returned = 0;
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
         for (int unsigned index = 0; index < TB_DEPTH; index++) mem[lane][t][index] = '0;
@@ -854,6 +1156,22 @@ module ar_cuckoo_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    if (case_name != "") begin
+      case (case_name)
+        "batch_view": case_batch_view();
+        "walk_path": case_walk_path();
+        "s4_batch": case_s4_batch();
+        "stash_rewrite": case_stash_rewrite();
+        "em_hold": case_em_hold();
+        default: fail($sformatf("unknown case %s", case_name));
+      endcase
+      $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
+               failures);
+      if (failures == 0 && checks > 100) $display("TEST PASSED");
+      else if (failures == 0) $display("TEST FAILED");
+      $finish;
+    end
 
     fill_to_failure();
     // Back to about 90% of the slots and the stash, then churn between 85 and 95%

@@ -5,4 +5,16 @@ cuckoo_FILES := dv/unit/cuckoo/files.f
 cuckoo_TOP := ar_cuckoo_tb
 cuckoo_DUT := ar_cuckoo_insert
 cuckoo_SEEDS := $(shell cat dv/tests/cases/cuckoo/unit.seeds)
+cuckoo_PLUSARGS = +seed=$(2)
 cuckoo_TIMEOUT := 900
+
+# Directed cases from the counterexamples of the cuckoo move model
+CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold
+TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
+$(foreach case,$(CUCKOO_CASES), \
+  $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
+  $(eval cuckoo_$(case)_TOP := $(cuckoo_TOP)) \
+  $(eval cuckoo_$(case)_DUT := $(cuckoo_DUT)) \
+  $(eval cuckoo_$(case)_SEEDS := $(shell cat dv/tests/cases/cuckoo/directed.seeds)) \
+  $(eval cuckoo_$(case)_PLUSARGS = +case=$(case) +seed=$$(2)) \
+  $(eval cuckoo_$(case)_TIMEOUT := 300))
