@@ -343,7 +343,22 @@ Make-before-break only holds in a lane if the lane performs the four
 exact-match tables' ordinary writes in queue order. We rely on the table
 memory giving the four tables and their side RAMs one pending-operation
 register, which is natural because every key reads all four in the same
-cycle.
+cycle. The same goes for a commit write that is waiting for its slot: it
+holds ordinary operations on all four tables (``SHARED_FREE`` in
+``ar_tmem_copies``). If it held only its own table, a move into a held table
+could be overtaken by a later move that overwrites the moved entry's old
+slot, and the key would miss in that lane until the commit landed.
+
+The walk treats a slot that is on its path, among the key's own slots or in
+the step being expanded as neither free nor movable (``ar_cuckoo_walk``).
+Locks are sampled as each quad read returns, and a lock that goes mid-walk
+would otherwise let the walk re-expand an entry already on the path and plan
+two entries into one slot. Presence, rewrites and deletes look at the slots
+through the pending list (``ar_cuckoo_home``), so a slot with a pending
+publish shows the new key and not the copy a move left there. Only the open
+batch is in the pending list, so a delete still clears a slot published by an
+earlier batch whose commit has not completed. A stash rewrite takes a fresh
+entry unless the old one was set in the open batch.
 
 The pending list holds at most 16 slot writes and doubles as the lock table
 for the batch being parsed. At the commit each entry is tagged with the

@@ -950,15 +950,23 @@ its four slots: it takes the two lowest free ones, or, when exactly one is
 free, it frees a second with one path of moves as a single does. When fewer
 than two slots can be had, it goes to the stash.
 
+The walk never takes a slot that is already on its path, among the key's own
+four slots or in the step it is expanding, neither as the free end nor as an
+entry to move. Locks are checked as each read returns, so a lock can go in
+the middle of a walk, but the walk never goes back to a slot it has passed.
+Without this rule a walk that comes back to its own path could plan two
+entries into one slot.
+
 Only valid single-width entries are moved. A double-width half, a slot whose
 read had an uncorrectable error, and a slot that is locked (see below) are
 never moved and are not free. A slot with an uncorrectable read error met by
 any exact-match message sets bit 29 of the batch's completion record, and
 software clears it with a repair message.
 
-An insert fails only when its key is new and either the stash has no free
-entry or the key's class has reached its limit. A failed insert changes
-nothing. A stash entry is free when it is valid in neither lane and not
+An insert of a new key fails when the stash has no free entry or the key's
+class has reached its limit. A rewrite of a key held in the stash needs a
+free stash entry as well (see Commit writes and locks) and fails without one.
+A failed insert changes nothing, so the key keeps its old result. A stash entry is free when it is valid in neither lane and not
 reserved by a message whose commit has not completed.
 
 Class limits
@@ -1006,14 +1014,38 @@ the batch's exact-match writes ``e`` and the commit's ``n`` exceed 16 in all,
 the commit is malformed with code 7 and the batch is aborted. The record's
 in-place write count is ``n + e`` for an applied commit.
 
+The same holds for the key that was just deleted: a delete and an insert of
+one key in a batch can publish the key again in the slot it was cleared from.
+The cuckoo move model (Decisions) keeps that slot locked instead. Both are
+safe, because the commit writes the slot once, with the key and its new
+result.
+
 A slot with a pending in-place write is locked from the message that queued
 the write until the completion record of its commit is pushed. A locked slot
-is never moved and never chosen as a free slot. A delete never queues a clear
-for a slot that has a pending publish of another key, and an entry with a
-pending delete is locked, so it is never moved.
+is never moved and never chosen as a free slot.
+
+Presence, rewrites and deletes use the batch view. It is lane 0's data as the
+quad read returns it, with the pending in-place writes of the open batch
+applied on top in message order. A delete clears every slot where the batch
+view shows its key, and an insert of a present key rewrites those slots. For
+example, insert ``X`` moves ``A`` out of a slot and will publish ``X`` there.
+Lane 0 then holds ``A`` in both slots, but the batch view shows ``X`` in the
+old one, so a later insert of ``A`` in the batch rewrites only ``A``'s new
+slot, a delete of ``X`` turns the publish into a clear (which also removes
+the copy of ``A`` left there), and a second insert of ``X`` rewrites the
+pending publish. Only the open batch counts here. A publish of an earlier
+batch whose commit has not completed is ahead of the delete in every lane's
+queue, so the delete clears that slot although it is still locked.
 
 A stash entry is written in the stash register array while it is invalid in
-both lanes, and its valid bit is set in each lane by the commit. A cleared
+both lanes, and its valid bit is set in each lane by the commit. A stash
+result is never rewritten in place once the entry can be valid in a lane,
+because a lane still at the older epoch would see the new result. The engine
+writes the key with its new result into a free entry, and the commit sets the
+new entry and clears the old one. An entry set by the open batch is still
+invalid in both lanes, and its data are changed at once. A stash entry stays
+in use from the moment it is taken until its clear has completed in both
+lanes, or until an abort drops the commit that would have set it. A cleared
 stash entry is reused only after the completion record of the clearing
 commit.
 
@@ -1023,7 +1055,10 @@ Ordering
 The commit message of a batch waits (``upd_tready`` may stay low) until the
 engine has finished every exact-match message before it, and an exact-match
 message waits while the engine works on the previous one. Moves of a batch
-are performed in each lane before its commit. An insert reads the tables
+are performed in each lane before its commit, and in each lane every
+exact-match operation is performed in queue order. A commit write to any of
+the four tables that is waiting for its slot therefore holds the ordinary
+operations and quad reads of all four, not only those of its own table. An insert reads the tables
 only in cycles that no key uses, so keys are never delayed by it, but a long
 key burst delays the insert.
 
