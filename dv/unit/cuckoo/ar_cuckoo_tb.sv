@@ -900,6 +900,12 @@ module ar_cuckoo_tb;
     batch_result[id]  = entry.side.result;
     done_class[pool_class[id]]++;
     batch_class[pool_class[id]]++;
+    for (int unsigned number = 0; number < batch && number < EPOCHS; number++) begin
+      if (id < EPOCH_KEYS) begin
+        epoch_present[number][id] = 1'b1;
+        epoch_result[number][id]  = entry.side.result;
+      end
+    end
   endfunction
 
   // A new key whose four slots hold preloaded keys, returned in occupant
@@ -1107,6 +1113,37 @@ module ar_cuckoo_tb;
     settle("moves behind a held wave");
   endtask
 
+  // Inserts of a class whose limit was just lifted go to the stash while it
+  // has free entries
+  task automatic case_limit_lift();
+    em_limit_t limit;
+    bit ok;
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+
+    limit.enable = 1'b1;
+    limit.limit  = EM_LIMIT_W'(batch_class[3] + 1);
+    set_limit(3, limit);
+    for (int unsigned message = 0; message < 3; message++) begin
+      insert(new_key(1'b0, 3), new_result(), ok);
+      check(ok == (message == 0), $sformatf("insert %0d against the limit: ok %0b", message, ok));
+    end
+    commit(0, 1'b0);
+    set_limit(3, '0);
+
+    kick_bound <= 8'd0;
+    for (int unsigned message = 0; message < 4; message++) begin
+      crowded_key(x, occupant);
+      pool_class[x] = 3;
+      insert(x, new_result(), ok);
+      check(ok, $sformatf(
+            "stash insert %0d after the lift failed with %0d entries used", message, stash_used));
+      commit(0, 1'b0);
+    end
+    settle("inserts after a lifted class limit");
+    kick_bound <= 8'd10;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -1164,6 +1201,7 @@ module ar_cuckoo_tb;
         "s4_batch": case_s4_batch();
         "stash_rewrite": case_stash_rewrite();
         "em_hold": case_em_hold();
+        "limit_lift": case_limit_lift();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,

@@ -8,8 +8,9 @@ cuckoo_SEEDS := $(shell cat dv/tests/cases/cuckoo/unit.seeds)
 cuckoo_PLUSARGS = +seed=$(2)
 cuckoo_TIMEOUT := 900
 
-# Directed cases from the counterexamples of the cuckoo move model
-CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold
+# Directed cases: the counterexamples of the cuckoo move model, and a stash
+# insert after a class limit is lifted
+CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
