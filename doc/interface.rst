@@ -950,8 +950,8 @@ its four slots: it takes the two lowest free ones, or, when exactly one is
 free, it frees a second with one path of moves as a single does. When fewer
 than two slots can be had, it goes to the stash.
 
-The walk never takes a slot that is already on its path, among the key's own
-four slots or in the step it is expanding, neither as the free end nor as an
+A walk does not take a slot that is already on its path, among the key's own
+four slots or in the step it is expanding, either as the free end or as an
 entry to move. Locks are checked as each read returns, so a lock can go in
 the middle of a walk, but the walk never goes back to a slot it has passed.
 Without this rule a walk that comes back to its own path could plan two
@@ -966,8 +966,9 @@ software clears it with a repair message.
 An insert of a new key fails when the stash has no free entry or the key's
 class has reached its limit. A rewrite of a key held in the stash needs a
 free stash entry as well (see Commit writes and locks) and fails without one.
-A failed insert changes nothing, so the key keeps its old result. A stash entry is free when it is valid in neither lane and not
-reserved by a message whose commit has not completed.
+A failed insert changes nothing, so the key keeps its old result. A stash
+entry is free when it is valid in neither lane and not reserved by a message
+whose commit has not completed.
 
 Class limits
 ^^^^^^^^^^^^
@@ -1058,9 +1059,9 @@ message waits while the engine works on the previous one. Moves of a batch
 are performed in each lane before its commit, and in each lane every
 exact-match operation is performed in queue order. A commit write to any of
 the four tables that is waiting for its slot therefore holds the ordinary
-operations and quad reads of all four, not only those of its own table. An insert reads the tables
-only in cycles that no key uses, so keys are never delayed by it, but a long
-key burst delays the insert.
+operations and quad reads of all four, not only those of its own table. An
+insert reads the tables only in cycles that no key uses, so keys are never
+delayed by it, but a long key burst delays the insert.
 
 When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
