@@ -147,6 +147,45 @@ Top-level tests
        column-8 bank handed from the ACL to the LPM once the programs have
        moved out, and another from the LPM to the ACL once the trees have
        been rebuilt elsewhere, each under traffic and checked by walk counts
+   * - ``top_em``
+     - Random exact-match inserts, rewrites, deletes of present and absent
+       keys beside in-place writes, both lanes with backpressure, and the
+       completion record's counts and write range
+   * - ``top_em_moves``
+     - Fill to 88 to 92% at ``TABLE_SHIFT`` 6, then inserts at kick-out
+       bounds 10, 2, 1 and 0 with both lanes aimed at the keys a walk can
+       move, checking where keys sit before and after
+   * - ``top_em_batch``
+     - Delete then insert and insert then delete of one key in one batch at
+       85 to 95% fill, an aborted batch after moves, two double-width keys
+       sharing a half, a class limit set and lifted, the stash filled to the
+       first failed insert, re-inserts after deletes (R2, R3, S4)
+   * - ``top_em_ecc``
+     - A double-bit error in an exact-match slot (single and double keys, each
+       lane): keys that read it punt, ``ECC_LOG`` and the interrupt, then the
+       repair message and a re-insert (R5, S5)
+   * - ``top_reset_busy``
+     - Reset three times while the insert engine walks at 85 to 90% fill,
+       then the tables rebuilt from zero
+   * - ``top_frr_bound``
+     - 2,048 prefixes behind one pair and its primary link cleared four
+       times: every key accepted from 42 cycles before each event uses the
+       backup, checked apart from the model, with the keys accepted 7 and 8
+       cycles after the event counted
+   * - ``top_frr_spread``
+     - A 64-member group with the four members of row 0 dead: every flow of
+       row 0 moves to a live member, and the distribution is printed and
+       bounded (S1, F1 to F3)
+   * - ``top_frr_policy``
+     - Both links down under each both-down policy, and down, up and down
+       flaps queued beside in-place commits
+   * - ``top_frr_shrink``
+     - An ECMP group shrinking from 64 members to 1 in one commit and by
+       halves, back to 64, with random link events
+   * - ``top_frr_events``
+     - A liveness event in every cycle and in the first ready cycle after
+       each reset, the failover log overflowed and read through the
+       registers, the liveness words and the failover counters
    * - ``capacity``
      - Full size: 128K random IPv4 prefixes in one VRF, then 0.0.0.0/0
        added in one commit and removed in another (second-review case S3),
@@ -194,6 +233,35 @@ Unit tests
        queues and completion FIFO, reset in mid-batch and mid-commit
    * - ``csr``
      - Every register, W1C, snapshots, the completion FIFO read path, reset
+   * - ``em``, ``em_small``
+     - Exact-match engines of both lanes and the stash, at full depth and at
+       64 slots, against a reference lookup: single hits in each table,
+       copies, doubles in all six table pairs, near misses, stash hits per
+       lane, uncorrectable reads, reset in mid-traffic
+   * - ``cuckoo``
+     - Insert engine with behavioural lanes and queues against a key-set
+       model: fill to the first failure, delete and insert in one batch,
+       aborts after moves, doubles sharing a half, uncorrectable slots on the
+       walk and their repair, class limits, bounds 0 and 1, stash full
+   * - ``cuckoo_batch_view``, ``cuckoo_walk_path``, ``cuckoo_s4_batch``,
+       ``cuckoo_stash_rewrite``, ``cuckoo_em_hold``
+     - The five counterexamples of the cuckoo move model, one directed case
+       each (``doc/cuckoo_model.rst``)
+   * - ``cuckoo_limit_lift``
+     - A class limit reached, two failed inserts, the limit lifted, then
+       stash inserts of that class
+   * - ``update_em``
+     - The update engine with the insert engine on: records, aborts and the
+       key set in both lanes
+   * - ``acl``
+     - ACL pipeline and counters with behavioural banks and rule copies:
+       compares of both widths, hashes, skips, leaves at every column, empty
+       and carved-away words, uncorrectable reads, against a first-match
+       reference and a program walk, and the counters under bursts, spaced
+       hits and racing reads and clears (R9)
+   * - ``ram_map_macros``, ``table_mem_macros``
+     - The same as ``ram_map`` and ``table_mem`` on the macro models that
+       synthesis uses
 
 Cover points
 ------------

@@ -617,9 +617,13 @@ void test_em_batch(Bench& bench) {
 
   // The stash: with no moves allowed, new keys go to the stash once their
   // four slots are taken, until it is full and an insert fails
+  // The hook is set when the phase starts, so that the class limit's expected
+  // failures above are not counted
   auto stash_fails = std::make_shared<int>(0);
-  plane->on_failure([stash_fails](const ExactItem&) { (*stash_fails)++; });
-  bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 0); });
+  bench.then_do([&bench, plane, stash_fails]() {
+    plane->on_failure([stash_fails](const ExactItem&) { (*stash_fails)++; });
+    bench.axi_write(kRegKickBound, 0);
+  });
   bench.then([&bench, plane, setup, focus, stash_fails]() {
     if (*stash_fails > 0) return true;
     if (plane->any_open() || bench.stream_backlog() > 0) return false;

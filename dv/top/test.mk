@@ -72,13 +72,6 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
 
-# Without the insert engine no key is ever inserted, so they fail
-ifeq ($(filter +exact_engine,$(EXACT_ENGINE)),)
-KNOWN_FAIL += $(addprefix top_,$(EM_TESTS))
-else
-# An insert fails with stash entries free after a class limit was lifted
-KNOWN_FAIL += top_em_batch
-endif
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.
