@@ -37,7 +37,8 @@ module ar_cuckoo_insert_chk
     input logic       part_valid,
     input logic [4:0] parts,
     input logic       req_valid,
-    input logic       req_ready
+    input logic       req_ready,
+    input logic       end_found
 );
 
   localparam int unsigned SHADOW_DEPTH = 64;
@@ -210,6 +211,10 @@ module ar_cuckoo_insert_chk
   a_move_dest_unlocked :
   assert property (op_load && moving && move_data != '0 |-> !dest_locked);
 
+  // Reset leaves no walk end behind, so the first walk starts clean
+  a_reset_end_found :
+  assert property (disable iff (1'b0) !rst_n |=> !end_found);
+
 endmodule
 
 bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
@@ -242,5 +247,6 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .part_valid       (part_valid),
     .parts            (req.parts),
     .req_valid        (req.valid),
-    .req_ready        (req.ready)
+    .req_ready        (req.ready),
+    .end_found        (end_found_q)
 );
