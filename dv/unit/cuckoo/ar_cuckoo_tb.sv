@@ -162,6 +162,8 @@ module ar_cuckoo_tb;
     failures++;
     if (failures == 1) $display("TEST FAILED");
     if (failures <= MAX_REPORTS) $error("cycle %0d: %s", cycle, message);
+    // A failed run has nothing more to show, so it ends here
+    if (failures == MAX_REPORTS) $finish;
   endfunction
 
   function automatic void check(bit condition, string message);
