@@ -361,7 +361,10 @@ earlier batch whose commit has not completed. A stash rewrite takes a fresh
 entry unless the old one was set in the open batch.
 
 The pending list holds at most 16 slot writes and doubles as the lock table
-for the batch being parsed. At the commit each entry is tagged with the
+for the batch being parsed. Its registers are cleared in the cycle after a
+commit is published, and in that cycle the engine already reports the list
+as empty to the parser, so the parser's commit decision does not reach the
+list registers. At the commit each entry is tagged with the
 commit, and it stays in the lock table until that commit's completion record
 is pushed. Up to 32 landing entries are held, and the engine stops taking
 messages while the next batch could not fit. A stash reservation is released

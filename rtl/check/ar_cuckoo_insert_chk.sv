@@ -31,6 +31,7 @@ module ar_cuckoo_insert_chk
     input logic [EM_TABLE_W-1:0] list_write_table,
     input logic [   EM_LOG2-1:0] list_write_index,
     input logic                  list_clear,
+    input logic                  list_clear_late,
     input logic                  flush,
     input logic                  landed,
 
@@ -204,6 +205,10 @@ module ar_cuckoo_insert_chk
   a_shadow_room :
   assert property (list_write && !list_write_stash && !already_listed |-> free_entry >= 0);
 
+  // The late clear after a publish must find the engine idle
+  a_list_clear_late_idle :
+  assert property (list_clear_late |-> idle && !list_write);
+
   a_move_source_unlocked :
   assert property (op_load && moving && move_source_valid |-> !source_locked);
 
@@ -237,6 +242,7 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .list_write_table (pend_write_table),
     .list_write_index (pend_write_index),
     .list_clear       (pend_clear),
+    .list_clear_late  (publish_clear_q),
     .flush            (state_q == S_FLUSH),
     .landed           (landed),
     .part_valid       (part_valid),

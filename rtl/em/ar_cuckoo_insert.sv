@@ -210,6 +210,10 @@ module ar_cuckoo_insert
   logic read_abort_clear;
   logic [PEND_COUNT_W-1:0] pend_count;
   logic pend_overflow;
+  logic publish_clear_q;
+  logic [PEND_COUNT_W-1:0] list_count;
+  logic list_overflow;
+  logic [STASH_DEPTH-1:0] list_stash;
 
   // Locks and commits
   logic lock_push;
@@ -242,14 +246,14 @@ module ar_cuckoo_insert
   logic dbe_now;
 
   // Message intake
-  assign room = LOCK_COUNT_W'(lock_count) + LOCK_COUNT_W'(pend_count) +
+  assign room = LOCK_COUNT_W'(lock_count) + LOCK_COUNT_W'(list_count) +
       LOCK_COUNT_W'(MESSAGE_WRITES_MAX) <= LOCK_COUNT_W'(LOCK_DEPTH);
   // A batch end or flush never meets a message, because both come from a commit
   assign req.ready = state_q == S_IDLE && room;
   assign req_take = req.valid && req.ready;
   assign req.idle = state_q == S_IDLE && !op_valid_q;
-  assign req.parts = WAVE_CNT_W'(pend_count);
-  assign req.overflow = pend_overflow;
+  assign req.parts = WAVE_CNT_W'(list_count);
+  assign req.overflow = list_overflow;
 
   always_ff @(posedge clk) begin
     if (req_take) begin
@@ -498,7 +502,7 @@ module ar_cuckoo_insert
       .rst_n       (rst_n),
       .lane_valid  (stash.valid),
       .entry       (stash.entry),
-      .listed      (stash_listed),
+      .listed      (list_stash),
       .listed_bit  (stash_listed_bit),
       .publish     (batch_publish),
       .publish_seq (commit_seq_q),
@@ -541,6 +545,22 @@ module ar_cuckoo_insert
   end
 
   assign batch_publish = state_q == S_IDLE && req.batch_end && !req.aborted;
+
+  // The list is cleared in the cycle after a publish, to keep the parser's
+  // consume decision off the list registers. Until then its count, overflow
+  // and stash bits read as empty. Nothing queries the list in that cycle,
+  // because the engine stays idle after a batch end.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      publish_clear_q <= 1'b0;
+    end else begin
+      publish_clear_q <= batch_publish;
+    end
+  end
+
+  assign list_count = publish_clear_q ? '0 : pend_count;
+  assign list_overflow = pend_overflow && !publish_clear_q;
+  assign list_stash = publish_clear_q ? '0 : stash_listed;
 
   // Commit parts
   assign part_valid = state_q == S_FLUSH;
@@ -658,7 +678,7 @@ module ar_cuckoo_insert
             (PEND_COUNT_W'(list_ptr_q) == pend_count - 1'b1 && (op_free || read_stash ||
             !read_abort_clear));
       end
-      S_IDLE:   pend_clear = req.batch_end && !req.aborted;
+      S_IDLE:   pend_clear = publish_clear_q;
       default:  ;
     endcase
   end
