@@ -241,6 +241,10 @@ from the table in these units:
      - parser ``upd_error`` to ``upd_err_count``
 
 The whole design comes out at +16 ps by the layout estimate in that run.
+A later run, with the pending-list clear moved a cycle later, puts
+``u_update`` at -289 ps (136,353 cells, 19,939 registers) on the insert
+engine's ``state_q`` to ``eff_q``, and the whole design 1 ps short of the
+clock by the layout estimate.
 
 Search column
 -------------
@@ -402,10 +406,17 @@ These do not yet, from the last ``make synth-units``:
    * - Path
      - Slack (ps)
      - Notes
-   * - Update parser ``in_commit_q`` to the insert engine's pending count
-     - -231
-     - Seen only in the last run. It crosses from the parser into the insert
-       engine and is not yet worked on.
+   * - Update parser ``in_commit_q`` to the insert engine's pending list
+     - +663
+     - It was -231 ps to the list's count, because a publish cleared the
+       list in the cycle of the commit, so the parser's consume decision
+       reached every list register. The clear now lands a cycle later from
+       ``publish_clear_q``, and the list reads as empty to the parser in that
+       cycle. The count is no longer reached from ``in_commit_q``. The worst
+       path to the count is now +841 ps, and from ``in_commit_q`` +412 ps (to
+       ``class_live_q``). These figures come from timing the unit run's
+       netlist as written, which gives the worst ``u_update`` path within
+       3 ps of the run's own report.
    * - ``u_dispatch.split_q`` to the pending addresses of the table RAMs
      - -106
      - The operation load decision fans out to every RAM's pending register.
@@ -422,9 +433,10 @@ These do not yet, from the last ``make synth-units``:
      - The score adds run as a ripple after the corrector.
    * - Insert engine, ``state_q`` to ``eff_q`` (``home_q`` to ``pair_q`` in
        the run before the repairs)
-     - +56
-     - From the run before the last, where it was the worst of ``u_update``.
-       The pending-list query and the home compare share one cycle.
+     - -289
+     - The worst of ``u_update`` in the run after the pending-list change,
+       which did not change its logic (+56 ps two runs before). The pending-list
+       query and the home compare share one cycle.
    * - Search columns of the LPM and ACL read ports
      - +169 to +245
      - These are above the margin by ideal clocks, and the flat build
