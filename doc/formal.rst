@@ -275,17 +275,28 @@ Make-before-break moves
 -----------------------
 
 ``ar_cuckoo_move_fv`` runs ``ar_cuckoo_insert`` at ``TABLE_SHIFT`` = 10, so
-each exact-match table has 16 slots. It watches one slot, picked by the solver
-with free initial contents, and follows it through the operation stream as the
-lanes perform it, in acceptance order. Quad reads return free entries for
-every other slot and the watched slot's contents as they were when the read
-was accepted, at most four reads outstanding. ``op_ready`` and the stash
-valid bits are free. The messages are inserts of free keys, classes and
-widths in one batch that never ends, so no commit, abort or landing takes
-place, and the stash entries read as zero. The four slot indices of the hash
-unit are cut to free values in every cycle. The moves must be safe whatever
-slots the hashes name, and the CRCs over 296-bit keys had held the run below
-15 cycles after ten minutes.
+each exact-match table has 16 slots. It keeps a shadow of two slots, both
+picked by the solver with free initial contents: the watched slot and the slot
+that its entry is copied to. The shadow follows the operation stream as the
+lanes perform it, in acceptance order, and a quad read returns each shadowed
+slot as it was when the read was accepted. Every other slot reads as a free
+entry, with at most four reads outstanding. The first copy of the watched
+entry is assumed to land in the second shadowed slot. This loses no trace,
+because a copy to any other slot is the same trace with the other pick, and it
+keeps the engine from being told that its own copy has gone.
+
+``op_ready``, the ECC flags of quad reads and the stash valid bits are free.
+The messages are inserts of free keys, classes and widths in one batch that
+never ends, so no commit, abort or landing takes place, and the stash entries
+read as zero. The four slot indices of the hash unit are cut to free values in
+every cycle. The moves must be safe whatever slots the hashes name, and the
+CRCs over 296-bit keys had held the run below 15 cycles after ten minutes.
+
+A publish is only listed by the engine. It reaches the lanes in the commit
+wave, and the update parser starts a commit only while the engine reports
+``req.idle``, which needs the operation register to be empty. A publish may
+therefore be listed while the move that copies the old entry away still waits
+in that register, and ``f_move_one_owner`` accepts that case.
 
 .. list-table:: Insert engine properties
    :header-rows: 1
@@ -300,14 +311,20 @@ slots the hashes name, and the CRCs over 296-bit keys had held the run below
      - ``a_move_chain``
    * - ``f_move_one_owner``
      - A publish of another key into the watched slot is listed only after
-       the slot's valid entry was written elsewhere.
+       the slot's valid entry was written elsewhere, or while that write
+       waits in the operation register.
      - ``a_move_dest_unlocked``
+   * - ``f_idle_drained``
+     - ``req.idle`` is never reported while an operation waits to be
+       accepted.
+     - None, because ``req.idle`` is built from the same register
    * - ``f_move_locked_kept``
      - Once a publish or clear of the watched slot is listed, no write to the
        slot is sent.
      - ``a_move_dest_unlocked``
    * - ``f_move_locked_unmoved``
-     - Once the watched slot is listed, no move takes its entry from it.
+     - Once the watched slot is listed, no move that takes its entry from it
+       is loaded into the operation register.
      - ``a_move_source_unlocked``
    * - ``c_move_publish``, ``c_move_replace``
      - Covers: a publish is listed for the watched slot while it holds another
@@ -402,15 +419,21 @@ overfilled, a failover log that reports full one entry early, a log push for
 every event whether or not it changes its bit), and every one failed its
 proof.
 
-The bounded insert engine run fails. It found no failure in its first 19
-cycles and then a counterexample to ``f_move_one_owner`` in cycle 19, in which
-a publish is listed for the watched slot while it holds a valid entry of
-another key that was never written elsewhere. The trace has not been analysed
-yet, so it can be a defect of the engine or a case that the harness allows and
-the lanes never produce (free hash indices, stash entries that read as zero,
-free quad read data). The cover run reached ``c_move_publish`` in cycle 19 and
-had not reached ``c_move_replace`` when it was stopped. None of the insert
-engine properties is proved.
+The earlier harness failed ``f_move_one_owner`` in cycle 19, and the trace
+showed a harness case, not an engine fault. A single-width insert found its
+four slots full, with only the entry in table 0 movable (all four home indices
+were 0). The walk read that entry's slots in cycle 11 and found slot 1 of
+table 1 free in cycle 15. In cycle 17 (``S_MOVE``) the engine loaded the move
+of the table 0 entry to table 1, slot 1 into its operation register, and in
+cycle 18 (``S_APPLY``) it listed the new key for table 0, slot 0. ``op_ready``
+was low from cycle 17 on, so the move had not been accepted when the publish
+was listed, and the old property counted only accepted copies. The listing
+writes nothing to the lanes, and the commit that sends it waits for
+``req.idle``, so the copy is always sent first. The property now accepts a
+copy that waits in the operation register, and ``f_idle_drained`` covers the
+wait. The same trace, one cycle on, failed ``f_move_locked_unmoved`` when the
+waiting move was accepted after the listing, so that property is now checked
+where a move is loaded, as its twin ``a_move_source_unlocked`` is.
 
 What is left out
 ----------------
@@ -422,7 +445,11 @@ resolver's elaboration check and the FIB unit tests.
 The insert engine proof is bounded and covers inserts within one open batch.
 Commits, aborts, deletes, repairs, double-width moves across commits and the
 landing locks are left to the simulation twins and the insert engine unit
-test.
+test. Two facts that the proof leans on are outside it: the update parser
+starts a commit only on ``req.idle``, and a lane performs the commit wave
+after the ordinary operations queued before it. Slots outside the two-slot
+shadow read as free values. That only adds behaviour, so a pass still covers
+every trace in which the lanes answer consistently.
 
 Reset is applied in the first cycle only. A reset in the middle of traffic is
 covered by the reset tests in simulation.

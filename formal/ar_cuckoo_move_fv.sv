@@ -7,7 +7,8 @@ module ar_cuckoo_move_fv
     parameter  int unsigned TABLE_SHIFT = 10,
     localparam int unsigned INDEX_W     = scaled_log2(EM_LOG2, TABLE_SHIFT),
     localparam int unsigned READS_MAX   = 4,
-    localparam int unsigned READS_W     = $clog2(READS_MAX + 1)
+    localparam int unsigned READS_W     = $clog2(READS_MAX + 1),
+    localparam int unsigned SHADOWS     = 2
 ) (
     input logic clk,
 
@@ -28,7 +29,10 @@ module ar_cuckoo_move_fv
     input logic      [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
     input logic      [   EM_TABLE_W-1:0]                  pick_table,
     input logic      [      INDEX_W-1:0]                  pick_index,
-    input em_entry_t                                      pick_content
+    input em_entry_t                                      pick_content,
+    input logic      [   EM_TABLE_W-1:0]                  pick_other_table,
+    input logic      [      INDEX_W-1:0]                  pick_other_index,
+    input em_entry_t                                      pick_other_content
 );
 
   // Reset in the first cycle only
@@ -43,10 +47,18 @@ module ar_cuckoo_move_fv
 
   assign rst_n = !first;
 
-  // Watched slot and what the lanes hold in it
+  // Shadowed slots and what the lanes hold in them. Slot 0 is the watched
+  // slot and slot 1 is where its entry is copied to.
+  logic [SHADOWS-1:0][EM_TABLE_W-1:0] shadow_table_q;
+  logic [SHADOWS-1:0][INDEX_W-1:0] shadow_index_q;
+  em_entry_t [SHADOWS-1:0] shadow_q;
   logic [EM_TABLE_W-1:0] watched_table;
-  logic [   INDEX_W-1:0] watched_index;
+  logic [INDEX_W-1:0] watched_index;
   em_entry_t content_q;
+
+  assign watched_table = shadow_table_q[0];
+  assign watched_index = shadow_index_q[0];
+  assign content_q = shadow_q[0];
 
   // Design under test
   ar_em_req_if req ();
@@ -131,24 +143,47 @@ module ar_cuckoo_move_fv
   // Operations as the lanes perform them, in acceptance order
   logic op_accept;
   logic slot_write;
+  logic [SHADOWS-1:0] shadow_write;
   logic watched_write;
   logic quad_read;
-  logic watched_read;
+  logic [SHADOWS-1:0] shadow_read;
   em_entry_t write_entry;
 
-  assign op_accept = rst_n && op_valid && op_ready;
+  assign op_accept   = rst_n && op_valid && op_ready;
   assign write_entry = em_entry_t'(op.data[EM_ENTRY_W-1:0]);
-  assign slot_write = op_accept && op.kind == OP_WRITE && op.table_id == TBL_EM;
-  assign watched_write = slot_write && op.addr[EM_LOG2+:EM_TABLE_W] == watched_table
-      && op.addr[INDEX_W-1:0] == watched_index;
-  assign quad_read = op_accept && op.kind == OP_EMQUAD;
-  assign watched_read = op.data[HASH_W*watched_table+:INDEX_W] == watched_index;
+  assign slot_write  = op_accept && op.kind == OP_WRITE && op.table_id == TBL_EM;
+  assign quad_read   = op_accept && op.kind == OP_EMQUAD;
 
-  // Quad reads answer in order with the watched slot as it was when the read
-  // was accepted, and every other slot free
+  for (genvar slot = 0; slot < SHADOWS; slot++) begin : g_shadow_op
+    assign shadow_write[slot] = slot_write && op.addr[EM_LOG2+:EM_TABLE_W] == shadow_table_q[slot]
+        && op.addr[INDEX_W-1:0] == shadow_index_q[slot];
+    assign shadow_read[slot] = op.data[HASH_W*shadow_table_q[slot]+:HASH_W]
+        == HASH_W'(shadow_index_q[slot]);
+  end
+
+  assign watched_write = shadow_write[0];
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      shadow_table_q <= {pick_other_table, pick_table};
+      shadow_index_q <= {pick_other_index, pick_index};
+      shadow_q <= {pick_other_content, pick_content};
+    end else begin
+      for (int slot = 0; slot < SHADOWS; slot++) begin
+        if (shadow_write[slot]) shadow_q[slot] <= write_entry;
+      end
+    end
+  end
+
+  a_shadow_distinct :
+  assume property (@(posedge clk) shadow_table_q[0] != shadow_table_q[1]
+      || shadow_index_q[0] != shadow_index_q[1]);
+
+  // Quad reads answer in order with each shadowed slot as it was when the
+  // read was accepted, and every other slot free
   logic [READS_W-1:0] reads_q;
-  logic [READS_MAX-1:0] read_hit_q;
-  em_entry_t [READS_MAX-1:0] read_content_q;
+  logic [READS_MAX-1:0][SHADOWS-1:0] read_hit_q;
+  em_entry_t [READS_MAX-1:0][SHADOWS-1:0] read_content_q;
   logic [READS_W-1:0] reads_kept;
 
   assign emq.valid  = rst_n && emq_return && reads_q != '0;
@@ -157,7 +192,9 @@ module ar_cuckoo_move_fv
   always_comb begin
     emq.entry = emq_entry;
     emq.dbe   = emq_dbe;
-    if (read_hit_q[0]) emq.entry[watched_table] = read_content_q[0];
+    for (int slot = 0; slot < SHADOWS; slot++) begin
+      if (read_hit_q[0][slot]) emq.entry[shadow_table_q[slot]] = read_content_q[0][slot];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -168,8 +205,8 @@ module ar_cuckoo_move_fv
     end
     for (int index = 0; index < READS_MAX; index++) begin
       if (quad_read && READS_W'(index) == reads_kept) begin
-        read_hit_q[index] <= watched_read;
-        read_content_q[index] <= content_q;
+        read_hit_q[index] <= shadow_read;
+        read_content_q[index] <= shadow_q;
       end else if (emq.valid && index + 1 < READS_MAX) begin
         read_hit_q[index] <= read_hit_q[index+1];
         read_content_q[index] <= read_content_q[index+1];
@@ -180,43 +217,44 @@ module ar_cuckoo_move_fv
   a_reads_room :
   assume property (@(posedge clk) !quad_read || reads_q < READS_W'(READS_MAX));
 
-  // Watched slot contents, the one copy of them elsewhere, and its lock
-  logic copied_q;
-  logic [EM_TABLE_W-1:0] copy_table_q;
-  logic [INDEX_W-1:0] copy_index_q;
+  // Copy of the watched entry and the watched slot's lock. The solver picks
+  // the second shadowed slot, so we let the first copy land only there; a
+  // copy to any other slot is the same trace with the other pick.
   logic copy_write;
-  logic copy_lost;
+  logic copy_elsewhere;
+  logic copied_q;
   logic copied_now;
+  logic copy_waiting;
   logic locked_q;
   logic watched_listing;
 
-  assign copy_write = slot_write && !watched_write && content_q.side.valid
+  assign copy_elsewhere = slot_write && !watched_write && content_q.side.valid
       && write_entry == content_q;
-  assign copy_lost = slot_write && copied_q && op.addr[EM_LOG2+:EM_TABLE_W] == copy_table_q
-      && op.addr[INDEX_W-1:0] == copy_index_q && write_entry != content_q;
+  assign copy_write = copy_elsewhere && shadow_write[1];
   assign copied_now = copied_q || copy_write;
+
+  a_copy_at_pick :
+  assume property (@(posedge clk) !copy_elsewhere || copied_q || shadow_write[1]);
+
+  // The copy can still wait in the operation register while the publish is
+  // listed. The commit that sends the publish starts only on req.idle, which
+  // needs that register empty (f_idle_drained).
+  assign copy_waiting = op_valid && op.kind == OP_WRITE && op.table_id == TBL_EM
+      && (op.addr[EM_LOG2+:EM_TABLE_W] != watched_table || op.addr[INDEX_W-1:0] != watched_index)
+      && write_entry == content_q;
+
   assign watched_listing = u_dut.pend_write && !u_dut.pend_write_stash
       && u_dut.pend_write_table == watched_table
-      && u_dut.pend_write_index[INDEX_W-1:0] == watched_index;
+      && u_dut.pend_write_index == EM_LOG2'(watched_index);
 
   always_ff @(posedge clk) begin
     if (first) begin
-      watched_table <= pick_table;
-      watched_index <= pick_index;
-      content_q <= pick_content;
       copied_q <= 1'b0;
       locked_q <= 1'b0;
     end else begin
-      if (watched_write) begin
-        content_q <= write_entry;
-        if (write_entry != content_q) copied_q <= 1'b0;
-      end else if (copy_write) begin
-        copied_q <= 1'b1;
-        copy_table_q <= op.addr[EM_LOG2+:EM_TABLE_W];
-        copy_index_q <= op.addr[INDEX_W-1:0];
-      end else if (copy_lost) begin
-        copied_q <= 1'b0;
-      end
+      if (watched_write && write_entry != content_q) copied_q <= 1'b0;
+      else if (copy_write) copied_q <= 1'b1;
+      else if (shadow_write[1] && write_entry != content_q) copied_q <= 1'b0;
       if (watched_listing) locked_q <= 1'b1;
     end
   end
@@ -230,17 +268,22 @@ module ar_cuckoo_move_fv
   f_move_one_owner :
   assert property (@(posedge clk) !checking || !watched_listing
       || !u_dut.pend_write_entry.side.valid || !content_q.side.valid
-      || u_dut.pend_write_entry.key == content_q.key || copied_now);
+      || u_dut.pend_write_entry.key == content_q.key || copied_now || copy_waiting);
+
+  f_idle_drained :
+  assert property (@(posedge clk) !checking || !req.idle || !op_valid);
 
   // A locked slot is neither written nor copied elsewhere
   f_move_locked_kept :
   assert property (@(posedge clk) !checking || !locked_q || !watched_write);
 
   // Without aborts every slot write of an insert is a move, and the path
-  // names the slot it moves from
+  // names the slot it moves from. Checked where the move is loaded, because
+  // the move that empties a slot may still wait when its publish is listed.
   f_move_locked_unmoved :
-  assert property (@(posedge clk) !checking || !locked_q || !slot_write
-      || u_dut.path_table != watched_table || u_dut.path_index[INDEX_W-1:0] != watched_index);
+  assert property (@(posedge clk) !checking || !locked_q || !u_dut.op_load
+      || u_dut.op_d.kind != OP_WRITE || u_dut.path_table != watched_table
+      || u_dut.path_index != EM_LOG2'(watched_index));
 
   // Reachability: a valid occupant of the watched slot is replaced
   c_move_replace :
