@@ -399,11 +399,11 @@ Runs
      - 62
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 32, failed at 19
-     - 890
+     - Bounded at 20, passed
+     - 1086
    * - ``ar_cuckoo_move-cover``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 32, not finished
+     - Bounded at 32, not finished with the earlier harness, not rerun
      - Over 900
 
 The lane, FIFO and wave runs go in parallel, and together they took 383 s of
@@ -434,6 +434,13 @@ copy that waits in the operation register, and ``f_idle_drained`` covers the
 wait. The same trace, one cycle on, failed ``f_move_locked_unmoved`` when the
 waiting move was accepted after the listing, so that property is now checked
 where a move is loaded, as its twin ``a_move_source_unlocked`` is.
+
+The bounded run now passes at depth 20, which covers every trace of 19
+cycles after reset. That is one insert whose walk moves one entry, up to and
+including the listing of its publish. It says nothing about longer walks or
+later messages, and ``c_move_replace`` has not been reached, so
+``f_move_before_break`` is still vacuous at this depth. The cover task was not
+rerun with the new harness, so ``make formal`` still fails on it.
 
 What is left out
 ----------------

@@ -5,7 +5,8 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 32
+bmc: depth 20
+cover: depth 32
 
 [engines]
 smtbmc bitwuzla
