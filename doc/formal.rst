@@ -400,7 +400,7 @@ Runs
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
      - Bounded at 20, passed
-     - 1086
+     - 1090
    * - ``ar_cuckoo_move-cover``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
      - Bounded at 32, not finished with the earlier harness, not rerun
