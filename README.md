@@ -126,13 +126,13 @@ with the target named beside it.
 | Flows of a dead row spread over the live members of a 64-member group | `make test` (`top_frr_spread`) | 4,485 flows of row 0 over all 60 live members, 37 to 139 flows each |
 | ACL rules in one rule set, every result checked by first match | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then 15 more sets of up to 32 rules |
 | Hit counters under a 256-key burst on one rule, both lanes, and reads and read-and-clears racing hits | `make test` (`top_acl_count`) | every count equal to the model's |
-| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | FILL_SINGLE |
+| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
 | Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
 | LPM capacity at full size, one VRF | `make capacity`, on the tree before exact match, ACL and fast reroute were added | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, about 1.51M results checked. Not run again on this tree |
-| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers (with four of the five timing repairs; the fifth was not synthesized flat) |
-| The same with every unit kept as a module | `make synth-units` | two units late: the update engine (-231 ps, parser to insert engine) and the table memory (-106 ps, operation load to pending addresses) |
-| Mutants | `make mutants` | MUTANTS |
-| Formal proofs | `make formal` | FORMAL |
+| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers, with four of the six timing repairs (the last two were not synthesized flat) |
+| The same with every unit kept as a module | `make synth-units` | 1 ps short of the clock by the layout estimate; by ideal clocks the update engine at -289 ps, lane 0's FIB resolver at -107 ps and the ACL hit counters at -87 ps (see Known issues) |
+| Mutants | `make mutants` | 50 rows: 47 killed, 1 proved equivalent by its equivalence proof (m052), 2 waived as equivalent (m001, m020) |
+| Formal proofs | `make formal` | lane controller, its FIFOs and the commit wave (k-induction, 9 of 9), the failover bound and the failover log (k-induction), all passed; the insert engine's moves bounded at depth 20, passed; the insert engine's cover task not finished |
 | Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
 
 Details are in `doc/timing.rst`, `doc/verification.rst`, `doc/formal.rst` and
@@ -144,11 +144,11 @@ Details are in `doc/timing.rst`, `doc/verification.rst`, `doc/formal.rst` and
 | --- | --- |
 | Cuckoo move model coverage | The model leaves out double-width keys, repair messages and double-bit errors in lane 1 or arising mid-run. Its fifth counterexample (the commit hold over all four exact-match tables) is tested on the insert engine's side only, not in the table memory. |
 | Double-width exact-match fill | A walk never moves a double-width entry and a double takes at most one walk, so random double-width keys fail at 26.1% fill and a mixed table at 35.8% (`make em-fill`), against the near-50% and above that the design review case R3 asks for. |
-| Insert engine formal proof | FORMAL_CUCKOO |
+| Insert engine formal proof | The bounded run passes at depth 20 only, which covers one insert whose walk moves one entry. The make-before-break property is not reached at that depth, so it proves nothing yet, and the cover task did not finish, so `make formal` fails on it. The proof assumes that the update parser starts a commit only when the engine is idle and that each lane performs a wave after the operations queued before it. |
 | Insert waits without bound | Quad reads take lane 0's free exact-match cycles, so a key stream with an exact-match profile at one key per cycle on lane 0 stops the insert engine until the stream pauses. Damage in lane 1 never reaches the walk, because quad reads go to lane 0 only. |
 | 8K ACL rules in one rule set | The harness's rule compiler fits 512 rules in one set at `TABLE_SHIFT` 4 and about one draw in three of 2K rules at full size, and no draw of 8K rules of the test shapes, so neither `top_acl` nor `make capacity` loads 8K rules. Whether the instruction format (one shared child field per block, four candidates per leaf) can hold every 8K-rule set is not shown. |
 | ACL hit counters | The counter RAM has no check bits. A counter read waits while hits enter the counter pipeline in every cycle, so an unbroken stream of hitting keys delays it without bound. |
-| Timing margin below 150 ps | `make synth-units` reports the update engine at -231 ps (parser commit state to the insert engine's pending count) and the table memory at -106 ps (operation load to the pending addresses), and the ACL counter increment (+27 ps), the fast-reroute score path (+13 to +89 ps) and the insert engine (+56 ps) below the 150 ps margin. Slack moved by up to about 250 ps between runs with no RTL change. The flat `make synth` meets the clock by +76 ps. |
+| Timing margin below 150 ps | The last `make synth-units` run has the update engine at -289 ps (the insert engine's pending-list query and home compare in one cycle), lane 0's FIB resolver at -107 ps, the ACL hit counters at -87 ps and the table memory near 0 ps (operation load to the pending addresses, -106 ps in the run before), and the whole design 1 ps short of the clock by the layout estimate. The flat `make synth` met the clock by +76 ps before the last two repairs. The fast-reroute score path (+13 to +89 ps) is also below the 150 ps margin. Slack moved by up to about 250 ps between runs with no RTL change. Five paths were repaired in RTL (`doc/timing.rst`), two attempts were made at the table memory path, one at the parser path (now +412 ps), and none yet at the others. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Error counting | Each lane reports one table error per cycle, so errors found together (for example two tables of one quad read) beyond the first are neither counted nor logged. |
 | Scrub write-back | A corrected word whose RAM has a busy pending register is not written back in that pass, so it can take several passes. |
