@@ -132,7 +132,7 @@ with the target named beside it.
 | Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers, with four of the six timing repairs (the last two were not synthesized flat) |
 | The same with every unit kept as a module | `make synth-units` | 1 ps short of the clock by the layout estimate; by ideal clocks the update engine at -289 ps, lane 0's FIB resolver at -107 ps and the ACL hit counters at -87 ps (see Known issues) |
 | Mutants | `make mutants` | 50 rows: 47 killed, 1 proved equivalent by its equivalence proof (m052), 2 waived as equivalent (m001, m020) |
-| Formal proofs | `make formal` | lane controller, its FIFOs and the commit wave (k-induction, 9 of 9), the failover bound and the failover log (k-induction), all passed; the insert engine's moves bounded at depth 20, passed; the insert engine's cover task not finished |
+| Formal proofs | `make formal` | the commit wave, the failover bound and the failover log by k-induction, passed on this tree; the lane controller and its FIFOs passed on the tree before this release and were not run again (the lane controller is unchanged); the insert engine's moves bounded at depth 20, passed; the insert engine's cover task not finished |
 | Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
 
 Details are in `doc/timing.rst`, `doc/verification.rst`, `doc/formal.rst` and
