@@ -38,10 +38,18 @@ report() {
   printf 'mutant %s %s (%s:%s, %s, %s)\n' "$id" "$1" "$file" "$line" "$kind" "$2"
 }
 
-# Fresh copy of the tree without build output
+# Fresh copy of the project's files only: tracked and untracked sources, no
+# build output and no scratch files that running tools drop into the tree
 rm -rf "$copy"
 mkdir -p "$copy"
-tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+if git -C "$root" rev-parse --is-inside-work-tree > /dev/null 2>&1; then
+  git -C "$root" ls-files -z --cached --others --exclude-standard \
+    | (cd "$root" && xargs -0 -r sh -c 'for f; do [ -f "$f" ] && printf "%s\0" "$f"; done' sh) \
+    | tar -C "$root" --null -T - -cf - | tar -C "$copy" -xf -
+else
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude='./.*.d' \
+    --exclude='./cc*' -cf - . | tar -C "$copy" -xf -
+fi
 
 # The line must still read exactly as drawn
 if ! OLD=${fields[3]} NEW=${fields[4]} awk -v number="$line" '
