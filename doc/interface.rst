@@ -1523,9 +1523,12 @@ exactly one counter request is open at once.
 Error reports
 ~~~~~~~~~~~~~
 
-Each lane reports at most one table error per cycle on ``ecc_*``. When several
-reads of a lane find errors in the same cycle, an uncorrectable one is
-reported before a corrected one, and otherwise the first in this order:
+Every read with check bits that finds an error is counted, however many are
+found in one cycle. Each lane reports per cycle on ``ecc_*`` the number of its
+reads that found a corrected error (``ecc_sbe``) and the number that found an
+uncorrectable one (``ecc_dbe``), both 0 to 39, together with the table and
+address of one of them. That one is the first uncorrectable error in the
+order below, or the first corrected error when none is uncorrectable:
 
 #. VRF binding, IPv4 root, IPv6 root
 #. Search columns 1 to 8, the LPM read before the ACL read
@@ -1533,10 +1536,13 @@ reported before a corrected one, and otherwise the first in this order:
 #. Path list, ECMP group, member copies, pair copies, adjacency
 #. Indirect read, quad read (tables 0 to 3), scrub read
 
-The others are neither counted nor logged. The logged address is the
-address an indirect read would use: ``{bank, row}`` for a search column,
-``{table, index}`` for table 14, and the index alone for a table kept in
-copies.
+A word read by two ports in one cycle counts once per read. For example, a
+key whose reads of column 3 and of rule copy 1 are both uncorrectable, in a
+cycle in which a quad read finds a corrected error in table 2, gives
+``ecc_dbe`` = 2 and ``ecc_sbe`` = 1 and names the column 3 word. The
+reported address is the address an indirect read would use: ``{bank, row}``
+for a search column, ``{table, index}`` for table 14, and the index alone for
+a table kept in copies.
 
 Scrubbing
 ~~~~~~~~~
@@ -1550,24 +1556,30 @@ of the last RAM, ``scrub_pass`` is high for one cycle and the walk starts
 again from the first. Configuration registers are not scrubbed.
 
 A scrub read becomes due ``SCRUB_INTERVAL`` cycles after the previous one was
-made (or after reset). It is made in the first cycle from then on in which its
-RAM has no key read, no operation waiting or in progress, and no wave write
-waiting, so it never delays a key, an operation or a wave. The four
-exact-match tables count as one RAM here, as they do for quad reads. While
-``SCRUB_INTERVAL`` is 0 no scrub read is made, and the walk resumes where it
-stopped when the interval is set again. The register is 256 after reset,
-so a lane scrubs one word every 256 cycles unless software changes it.
+made (or after reset), and not before the previous word is finished, that is
+checked and, when it needs one, its write-back taken or cancelled. The read
+is made in the first cycle from then on in which its RAM has no key read, no
+operation waiting or in progress, and no wave write waiting, so it never
+delays a key, an operation or a wave. The four exact-match tables count as
+one RAM here, as they do for quad reads. While ``SCRUB_INTERVAL`` is 0 no
+scrub read is made, and the walk resumes where it stopped when the interval
+is set again. The register is 256 after reset, so a lane scrubs one word
+every 256 cycles unless software changes it.
 
 A scrub read that finds a corrected error is counted and logged as a
 corrected error, and the corrected word is written back with fresh check
-bits as an ordinary operation of its RAM. The write-back is dropped, and the
-word is left for the next pass, when any operation or wave write on that RAM
-was taken or performed between the scrub read and the write-back, when a
-wave write for that RAM is waiting, or when the RAM's operation register is
-busy (for example with the write-back of the word read just before). A write-back can therefore never
-overwrite a newer write. A scrub read that finds an uncorrectable error is
-counted and logged as one and never written back, so the word keeps failing
-every key that reads it until software rewrites it.
+bits through the RAM's operation register. The write-back waits until that
+register is empty, no wave is loaded or waiting at the head of the operation
+queue, and no wave write is waiting. It is then taken in that cycle, ahead of
+an operation for the same RAM, which is taken a cycle later. The write-back
+is cancelled when an operation or a wave write has written that word between
+the scrub read and the cycle it would be taken, because the word then holds
+newer data with fresh check bits. A write-back can therefore never overwrite
+a newer write, and every word read with a corrected error is either written
+back or overwritten before the walk moves on. Writes to other words of the
+RAM only make the write-back wait. A scrub read that finds an uncorrectable
+error is counted and logged as one and never written back, so the word keeps
+failing every key that reads it until software rewrites it.
 
 Liveness
 --------
@@ -1770,7 +1782,12 @@ map.
      - RW
      - First uncorrectable error since cleared: bit 31 valid, bit 30 lane,
        bits 29:25 table, bits 19:0 word address. Writing 1 to bit 31 clears
-       it.
+       it and ``ECC_LOST``.
+   * - 0x04C
+     - ``ECC_LOST``
+     - RO
+     - Uncorrectable errors not logged in ``ECC_LOG`` since its last clear,
+       bits 15:0, saturating
    * - 0x050
      - ``KICK_BOUND``
      - RW
@@ -1966,16 +1983,26 @@ The table error counters count the same reports as ``ECC_SBE_COUNT`` and
 Table errors
 ~~~~~~~~~~~~
 
-When both lanes report an uncorrectable error in one cycle, lane 0 is logged
-in ``ECC_LOG``, and an error in the cycle of a clear is logged. The ECC
-counters add one for each lane that flags an error.
+``ECC_SBE_COUNT`` and ``ECC_DBE_COUNT`` add the ``ecc_sbe`` and ``ecc_dbe``
+numbers of both lanes in every cycle and hold at 2^32 - 1. The lane counters
+at +0x28 and +0x30 of block B add the same numbers of their own lane, so the
+corrected counters of the two lanes add up to ``ECC_SBE_COUNT`` until it
+saturates or either is cleared.
 
-Each lane reports at most one table error per cycle, in the order given
-under Table memory and scrubbing, and the other errors of that cycle are
-neither counted nor logged, so the counters then undercount. A table word
-is protected in segments of at most 64 data bits. A read is uncorrectable when
-any segment is, and corrected when no segment is uncorrectable and at least
-one was corrected.
+``ECC_LOG`` holds one uncorrectable error, the first since it was cleared. In
+a cycle with several, lane 0 goes before lane 1, and within a lane the error
+named on ``ecc_*`` is logged (the first in the order under Table memory and
+scrubbing). Every other uncorrectable error found while the log is valid, or
+in the cycle it is filled, adds one to ``ECC_LOST``. Writing 1 to bit 31 of
+``ECC_LOG`` empties the log and zeroes ``ECC_LOST``, and errors of that cycle
+are logged and counted after the clear. For example, with the log empty, a
+cycle in which lane 0 finds two uncorrectable errors and lane 1 one logs the
+first of lane 0 and sets ``ECC_LOST`` to 2. ``CTRL`` bit 1 does not touch
+``ECC_LOG`` or ``ECC_LOST``.
+
+A table word is protected in segments of at most 64 data bits. A read is
+uncorrectable when any segment is, and corrected when no segment is
+uncorrectable and at least one was corrected.
 
 Indirect reads
 ~~~~~~~~~~~~~~

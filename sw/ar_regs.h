@@ -19,6 +19,7 @@
 #define AR_REG_ECC_SBE_COUNT   0x040u
 #define AR_REG_ECC_DBE_COUNT   0x044u
 #define AR_REG_ECC_LOG         0x048u
+#define AR_REG_ECC_LOST        0x04Cu
 #define AR_REG_KICK_BOUND      0x050u
 #define AR_REG_SCRUB_INTERVAL  0x054u
 #define AR_REG_STASH_USED      0x058u
@@ -140,6 +141,9 @@
 #define AR_ECC_LOG_TABLE_MASK   0x3E000000u
 #define AR_ECC_LOG_TABLE_SHIFT  25
 #define AR_ECC_LOG_ADDR_MASK    0x000FFFFFu
+
+/* ECC_LOST, cleared with ECC_LOG */
+#define AR_ECC_LOST_MASK        0x0000FFFFu
 
 #define AR_IND_CTRL_START       (1u << 31)
 #define AR_IND_CTRL_BUSY        (1u << 31)
