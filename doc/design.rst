@@ -400,10 +400,23 @@ order, while banks written together each get all of their own free cycles
 (design review finding R6). A fill holds its run length in the pending
 register and writes one word per free cycle.
 
+An empty pending register copies whatever the dispatcher offers in every
+cycle, and the dispatch decision only sets its valid bit. We do it this way
+because the decision depends on every target's busy bit, and as an enable of
+the whole register it fanned out to thousands of flip-flops, which made it
+the slowest path of the table memory. For the same reason the length of a
+fill's first run (cut at its bank's last row) is worked out when the
+operation becomes the head, and that of the rest when a fill is split, so
+the pending registers take it from a register.
+
 Words are stored with SECDED check bits over segments of at most 64 data
 bits. The check bits are generated on every write and checked on every read,
 so no other unit sees them. A corrected error is counted, and an
 uncorrectable one turns the key's result into an error punt and is logged.
+The error report of a lane counts the flags of all of its read ports in one
+cycle (39 sources), so several errors found together are all counted. The
+table and address of the first are picked with a one-hot word over the
+sources, uncorrectable ones first, and the register block logs that one.
 
 The carve map gives each bank of a search column to the LPM or the ACL. A read
 by the other owner returns a zero word, which is an empty node.
@@ -470,14 +483,24 @@ decoders. A corrected word is re-encoded and offered to the RAM's pending
 register as an ordinary write.
 
 The write-back is the one place where we could overwrite newer data, so it
-carries a guard. Between the scrub read and the write-back the scrubber
-watches its RAM, and any operation loaded into the RAM's pending register
-or any wave write delivered to it marks the write-back stale. A stale
-write-back is dropped, and so is one that finds the pending register busy.
-The word is then repaired on the next pass, which is cheap because single
-errors are rare. An uncorrectable word is never written back, so its check
-bits stay wrong and every key that reads it is punted until software
-rewrites it.
+carries a guard. The walk stays on a word from its scrub read until the word
+is finished, so the scrub address doubles as the watched address. Each RAM
+sets a stale bit when its own pending register or a wave writes that
+address after the scrub read, and clears it on its next scrub read. A
+corrected word reserves its RAM from the cycle after the check. The
+dispatcher treats a reserved RAM as busy, so no operation is loaded for it
+and no wave passes the barrier, and the write-back is offered once the
+pending register is empty and the wave buffer is idle. The reserve is a
+register, because an offer worked out from the pending bits in the same cycle
+put the scrubber on the dispatch path. The RAM loads the write-back
+unless the stale bit is set, and the walk moves on either way, because a
+stale word was rewritten with fresh check bits. Writes to other words of the
+RAM only delay the write-back, so a pass repairs every correctable word it
+reads. An uncorrectable word is never written back, so its check bits stay
+wrong and every key that reads it is punted until software rewrites it.
+
+Holding the walk costs little. A word takes at least five cycles from its
+read to the next read, which only matters for ``SCRUB_INTERVAL`` below five.
 
 For example, a full-size lane holds about 475,000 words with check bits (with
 four pair copies), so with ``SCRUB_INTERVAL`` at 256 a pass takes about 120
@@ -498,7 +521,15 @@ registered once before they reach the counters, so the lanes see no load from
 the incrementers, and the carry out of the low half reaches the high half a
 cycle later. A snapshot adds a carry that is still on its way, so it always
 equals the whole-width count. Snapshot and clear commands are delayed by the
-same cycle as the events to stay in step with them.
+same cycle as the events to stay in step with them. A counter steps by up to
+39 in one cycle (the table error counters), so the carry is as wide as the
+step, and a unit test with a 3-bit low half sees carries of several units.
+
+The update and table error registers sit in their own module,
+``ar_csr_errors``. It adds the error numbers of both lanes, logs the first
+uncorrectable error of lane 0, else of lane 1, and counts every other
+uncorrectable error of the cycle and every later one in ``ECC_LOST`` until
+the log is cleared.
 
 Reads of ``COMP_HI`` and ``FO_HI`` pop their FIFO in the cycle after the data
 is registered, once the answer can no longer change. A pop of the failover log

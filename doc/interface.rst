@@ -1557,7 +1557,9 @@ again from the first. Configuration registers are not scrubbed.
 
 A scrub read becomes due ``SCRUB_INTERVAL`` cycles after the previous one was
 made (or after reset), and not before the previous word is finished, that is
-checked and, when it needs one, its write-back taken or cancelled. The read
+checked and, when it needs one, its write-back taken or cancelled. A word is
+checked four cycles after its read, so reads are at least five cycles apart
+whatever the interval. The read
 is made in the first cycle from then on in which its RAM has no key read, no
 operation waiting or in progress, and no wave write waiting, so it never
 delays a key, an operation or a wave. The four exact-match tables count as
@@ -1568,11 +1570,11 @@ every 256 cycles unless software changes it.
 
 A scrub read that finds a corrected error is counted and logged as a
 corrected error, and the corrected word is written back with fresh check
-bits through the RAM's operation register. The write-back waits until that
-register is empty, no wave is loaded or waiting at the head of the operation
-queue, and no wave write is waiting. It is then taken in that cycle, ahead of
-an operation for the same RAM, which is taken a cycle later. The write-back
-is cancelled when an operation or a wave write has written that word between
+bits through the RAM's operation register. From the cycle after the word is
+checked until the write-back is taken, no operation for that RAM is moved into
+its register and no wave begins, so these wait behind it. The write-back is
+taken once the register is empty and the wave buffer holds no write. It is
+cancelled when an operation or a wave write has written that word between
 the scrub read and the cycle it would be taken, because the word then holds
 newer data with fresh check bits. A write-back can therefore never overwrite
 a newer write, and every word read with a corrected error is either written

@@ -78,5 +78,6 @@ rtl/update/ar_op_queue.sv
 rtl/update/ar_completion.sv
 rtl/update/ar_update_engine.sv
 rtl/csr/ar_csr_counters.sv
+rtl/csr/ar_csr_errors.sv
 rtl/csr/ar_csr.sv
 rtl/top/ar_top.sv

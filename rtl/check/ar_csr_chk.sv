@@ -5,40 +5,40 @@ module ar_csr_chk
     parameter int unsigned NUM_COUNTERS = 1,
     parameter int unsigned COUNTER_W = 48
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     awvalid,
-    input logic                                     awready,
-    input logic   [            11:0]                awaddr,
-    input logic                                     wvalid,
-    input logic                                     wready,
-    input logic   [            31:0]                wdata,
-    input logic   [             3:0]                wstrb,
-    input logic                                     bvalid,
-    input logic                                     bready,
-    input logic   [             1:0]                bresp,
-    input logic                                     arvalid,
-    input logic                                     arready,
-    input logic   [            11:0]                araddr,
-    input logic                                     rvalid,
-    input logic                                     rready,
-    input logic   [            31:0]                rdata,
-    input logic   [             1:0]                rresp,
-    input logic                                     comp_valid,
-    input logic                                     comp_pop,
-    input logic                                     ind_valid,
-    input logic                                     ind_ready,
-    input logic                                     ind_lane,
-    input table_e                                   ind_table,
-    input logic   [      ADDR_W-1:0]                ind_addr,
-    input logic                                     ind_clear,
-    input logic                                     fo_valid,
-    input logic                                     fo_pop,
-    input logic                                     fo_clear,
-    input logic                                     snapshot_go,
-    input logic                                     clear_go,
-    input logic   [NUM_COUNTERS-1:0]                count_events,
-    input logic   [NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       awvalid,
+    input logic                                       awready,
+    input logic   [            11:0]                  awaddr,
+    input logic                                       wvalid,
+    input logic                                       wready,
+    input logic   [            31:0]                  wdata,
+    input logic   [             3:0]                  wstrb,
+    input logic                                       bvalid,
+    input logic                                       bready,
+    input logic   [             1:0]                  bresp,
+    input logic                                       arvalid,
+    input logic                                       arready,
+    input logic   [            11:0]                  araddr,
+    input logic                                       rvalid,
+    input logic                                       rready,
+    input logic   [            31:0]                  rdata,
+    input logic   [             1:0]                  rresp,
+    input logic                                       comp_valid,
+    input logic                                       comp_pop,
+    input logic                                       ind_valid,
+    input logic                                       ind_ready,
+    input logic                                       ind_lane,
+    input table_e                                     ind_table,
+    input logic   [      ADDR_W-1:0]                  ind_addr,
+    input logic                                       ind_clear,
+    input logic                                       fo_valid,
+    input logic                                       fo_pop,
+    input logic                                       fo_clear,
+    input logic                                       snapshot_go,
+    input logic                                       clear_go,
+    input logic   [NUM_COUNTERS-1:0][ECC_COUNT_W-1:0] count_steps,
+    input logic   [NUM_COUNTERS-1:0][  COUNTER_W-1:0] snapshot
 );
 
   // Checks also pause in the first cycle after reset, because disable iff
@@ -186,7 +186,7 @@ module ar_csr_chk
   assert property (@(posedge clk) disable iff (!live) fo_clear |=> !fo_pop)
   else $error("csr: failover log pop right after a clear");
 
-  // Counters against whole-width counters that see each event, snapshot
+  // Counters against whole-width counters that see each step, snapshot
   // and clear in its own cycle. The block takes all three a cycle late, so its
   // snapshot must equal the reference snapshot of the cycle before.
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] reference_count;
@@ -201,9 +201,9 @@ module ar_csr_chk
     end else begin
       for (int index = 0; index < NUM_COUNTERS; index++) begin
         if (clear_go) begin
-          reference_count[index] <= COUNTER_W'(count_events[index]);
+          reference_count[index] <= COUNTER_W'(count_steps[index]);
         end else begin
-          reference_count[index] <= reference_count[index] + COUNTER_W'(count_events[index]);
+          reference_count[index] <= reference_count[index] + COUNTER_W'(count_steps[index]);
         end
       end
       if (snapshot_go) reference_snapshot <= reference_count;
@@ -221,38 +221,38 @@ bind ar_csr ar_csr_chk #(
     .NUM_COUNTERS(NUM_COUNTERS),
     .COUNTER_W   (COUNTER_W)
 ) u_csr_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .awvalid     (s_axil_awvalid),
-    .awready     (s_axil_awready),
-    .awaddr      (s_axil_awaddr),
-    .wvalid      (s_axil_wvalid),
-    .wready      (s_axil_wready),
-    .wdata       (s_axil_wdata),
-    .wstrb       (s_axil_wstrb),
-    .bvalid      (s_axil_bvalid),
-    .bready      (s_axil_bready),
-    .bresp       (s_axil_bresp),
-    .arvalid     (s_axil_arvalid),
-    .arready     (s_axil_arready),
-    .araddr      (s_axil_araddr),
-    .rvalid      (s_axil_rvalid),
-    .rready      (s_axil_rready),
-    .rdata       (s_axil_rdata),
-    .rresp       (s_axil_rresp),
-    .comp_valid  (stat.comp_valid),
-    .comp_pop    (comp_pop_q),
-    .ind_valid   (ind_valid_q),
-    .ind_ready   (stat.ind_ready),
-    .ind_lane    (stat.ind_lane),
-    .ind_table   (stat.ind_table),
-    .ind_addr    (stat.ind_addr),
-    .ind_clear   (stat.ind_clear),
-    .fo_valid    (fo.valid),
-    .fo_pop      (fo_pop_q),
-    .fo_clear    (fo_clear_q),
-    .snapshot_go (snapshot_go),
-    .clear_go    (clear_go),
-    .count_events(count_events),
-    .snapshot    (snapshot)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .awvalid    (s_axil_awvalid),
+    .awready    (s_axil_awready),
+    .awaddr     (s_axil_awaddr),
+    .wvalid     (s_axil_wvalid),
+    .wready     (s_axil_wready),
+    .wdata      (s_axil_wdata),
+    .wstrb      (s_axil_wstrb),
+    .bvalid     (s_axil_bvalid),
+    .bready     (s_axil_bready),
+    .bresp      (s_axil_bresp),
+    .arvalid    (s_axil_arvalid),
+    .arready    (s_axil_arready),
+    .araddr     (s_axil_araddr),
+    .rvalid     (s_axil_rvalid),
+    .rready     (s_axil_rready),
+    .rdata      (s_axil_rdata),
+    .rresp      (s_axil_rresp),
+    .comp_valid (stat.comp_valid),
+    .comp_pop   (comp_pop_q),
+    .ind_valid  (ind_valid_q),
+    .ind_ready  (stat.ind_ready),
+    .ind_lane   (stat.ind_lane),
+    .ind_table  (stat.ind_table),
+    .ind_addr   (stat.ind_addr),
+    .ind_clear  (stat.ind_clear),
+    .fo_valid   (fo.valid),
+    .fo_pop     (fo_pop_q),
+    .fo_clear   (fo_clear_q),
+    .snapshot_go(snapshot_go),
+    .clear_go   (clear_go),
+    .count_steps(count_steps),
+    .snapshot   (snapshot)
 );

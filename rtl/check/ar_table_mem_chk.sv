@@ -32,7 +32,8 @@ module ar_table_mem_chk
     input logic                      count_req,
     input logic                      count_ret,
     input logic     [  NUM_RAMS-1:0] scrub_go,
-    input logic     [  NUM_RAMS-1:0] scrub_load
+    input logic     [  NUM_RAMS-1:0] scrub_load,
+    input logic     [    ADDR_W-1:0] scrub_addr
 );
 
   // Where a write to a table lands, worked out again from the package
@@ -254,6 +255,16 @@ module ar_table_mem_chk
       | wave_deliver[NUM_RAMS-1:0])) == '0)
   else $error("lane %0d: scrub write-back beside an operation or a wave write", LANE);
 
+  // Each RAM's write-back guard compares its writes with scrub_addr, so the walk must stay on
+  // the word from its read until the check is done
+  a_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_go != '0 |=> $stable(scrub_addr) [* 4])
+  else $error("lane %0d: scrub address moved while its word was checked", LANE);
+
+  a_scrub_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_load))
+  else $error("lane %0d: scrub write-back to several RAMs", LANE);
+
   a_scrub_read_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (scrub_go & (key_busy[NUM_RAMS-1:0] | pending[NUM_RAMS-1:0] | wave_deliver[NUM_RAMS-1:0]))
@@ -348,5 +359,6 @@ bind ar_table_mem ar_table_mem_chk #(
     .count_req    (count.req),
     .count_ret    (count.ret),
     .scrub_go     (scrub_go),
-    .scrub_load   (scrub_load)
+    .scrub_load   (scrub_load),
+    .scrub_addr   (ADDR_W'(scrub_addr))
 );

@@ -60,6 +60,7 @@ module ar_csr
   localparam logic [11:0] REG_ECC_SBE_COUNT = 12'h040;
   localparam logic [11:0] REG_ECC_DBE_COUNT = 12'h044;
   localparam logic [11:0] REG_ECC_LOG = 12'h048;
+  localparam logic [11:0] REG_ECC_LOST = 12'h04C;
   localparam logic [11:0] REG_KICK_BOUND = 12'h050;
   localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h054;
   localparam logic [11:0] REG_STASH_USED = 12'h058;
@@ -169,18 +170,13 @@ module ar_csr
   logic [63:0] upd_err_hdr;
   logic [31:0] sbe_count;
   logic [31:0] dbe_count;
-  logic [1:0] sbe_events;
-  logic [1:0] dbe_events;
-  logic log_valid;
-  logic [LANE_W-1:0] log_lane;
-  logic [TABLE_W-1:0] log_table;
-  logic [ADDR_W-1:0] log_addr;
-  logic [LANE_W-1:0] dbe_lane;
+  logic [31:0] ecc_log_value;
+  logic [15:0] ecc_lost;
   logic [7:0] kick_bound;
   logic [15:0] scrub_interval;
   logic [STASH_INDEX_W:0] stash_used_q;
 
-  logic [NUM_COUNTERS-1:0] count_events;
+  logic [NUM_COUNTERS-1:0][ECC_COUNT_W-1:0] count_steps;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] snapshot;
   logic snapshot_go;
   logic clear_go;
@@ -288,12 +284,10 @@ module ar_csr
   // comp_pop cycle, so we add the pop back before comparing counts. Otherwise
   // a push that meets a pop leaves the count unchanged and goes unseen.
   assign comp_pushed = ({1'b0, stat.comp_count} + 6'(comp_pop_before)) > {1'b0, comp_count_before};
-  assign sbe_events = 2'($countones(stat.ecc_sbe));
-  assign dbe_events = 2'($countones(stat.ecc_dbe));
   assign irq_events[IRQ_COMPLETION] = comp_pushed;
   assign irq_events[IRQ_UPDATE_ERROR] = stat.upd_error;
-  assign irq_events[IRQ_ECC_DBE] = |stat.ecc_dbe;
-  assign irq_events[IRQ_ECC_SBE] = |stat.ecc_sbe;
+  assign irq_events[IRQ_ECC_DBE] = stat.ecc_dbe != '0;
+  assign irq_events[IRQ_ECC_SBE] = stat.ecc_sbe != '0;
   assign irq_events[IRQ_FO_NOT_EMPTY] = fo_valid_q;
   assign irq_events[IRQ_FO_OVERFLOW] = fo.overflow > fo_overflow_before;
   assign irq_events[IRQ_INSERT_FAIL] = stat.em_insert_fail;
@@ -354,60 +348,27 @@ module ar_csr
   assign snapshot_go = write_ctrl && write_bits[0];
   assign clear_go = write_ctrl && write_bits[1];
 
-  // Update error log and table error counters
-  function automatic logic [31:0] saturating_add(input logic [31:0] value, input logic [1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, value} + 33'(step);
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
-  always_comb begin
-    dbe_lane = '0;
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (stat.ecc_dbe[lane]) dbe_lane = LANE_W'(lane);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      upd_err_count <= '0;
-      upd_err_code <= '0;
-      upd_err_hdr <= '0;
-      sbe_count <= '0;
-      dbe_count <= '0;
-      log_valid <= 1'b0;
-      log_lane <= '0;
-      log_table <= '0;
-      log_addr <= '0;
-    end else begin
-      if (clear_go) begin
-        upd_err_count <= 32'(stat.upd_error);
-        sbe_count <= 32'(sbe_events);
-        dbe_count <= 32'(dbe_events);
-      end else begin
-        upd_err_count <= saturating_add(upd_err_count, 2'(stat.upd_error));
-        sbe_count <= saturating_add(sbe_count, sbe_events);
-        dbe_count <= saturating_add(dbe_count, dbe_events);
-      end
-      if (stat.upd_error) begin
-        upd_err_code <= stat.upd_error_code;
-        upd_err_hdr  <= stat.upd_error_hdr;
-      end
-
-      // A clear and a new error in one cycle keep the new error
-      if ((!log_valid || (write_ecc_log && write_bits[31])) && |stat.ecc_dbe) begin
-        log_valid <= 1'b1;
-        log_lane  <= dbe_lane;
-        log_table <= stat.ecc_table[dbe_lane];
-        log_addr  <= stat.ecc_addr[dbe_lane];
-      end else if (write_ecc_log && write_bits[31]) begin
-        log_valid <= 1'b0;
-        log_lane  <= '0;
-        log_table <= '0;
-        log_addr  <= '0;
-      end
-    end
-  end
+  // Update error log and table errors
+  ar_csr_errors u_errors (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_go      (clear_go),
+      .log_clear     (write_ecc_log && write_bits[31]),
+      .upd_error     (stat.upd_error),
+      .upd_error_code(stat.upd_error_code),
+      .upd_error_hdr (stat.upd_error_hdr),
+      .ecc_sbe       (stat.ecc_sbe),
+      .ecc_dbe       (stat.ecc_dbe),
+      .ecc_table     (stat.ecc_table),
+      .ecc_addr      (stat.ecc_addr),
+      .upd_err_count (upd_err_count),
+      .upd_err_code  (upd_err_code),
+      .upd_err_hdr   (upd_err_hdr),
+      .sbe_count     (sbe_count),
+      .dbe_count     (dbe_count),
+      .log_value     (ecc_log_value),
+      .lost_count    (ecc_lost)
+  );
 
   // Controls
   always_ff @(posedge clk) begin
@@ -443,39 +404,41 @@ module ar_csr
     assign cpu_both_down = result_cpu && (stat.result_reason[lane] == RSN_BOTH_DOWN);
     assign cpu_default = result_cpu && (stat.result_reason[lane] == RSN_DEFAULT);
 
-    assign count_events[lane*LANE_COUNTERS+:LANE_COUNTERS] = {
-      stat.scrub_pass[lane],
-      stat.failover[lane],
-      stat.acl_hit[lane],
-      stat.stash_hit[lane],
-      stat.em_hit[lane],
+    // The table error counters step by the number found in the cycle, the others by one
+    assign count_steps[lane*LANE_COUNTERS+:LANE_COUNTERS] = {
+      ECC_COUNT_W'(stat.scrub_pass[lane]),
+      ECC_COUNT_W'(stat.failover[lane]),
+      ECC_COUNT_W'(stat.acl_hit[lane]),
+      ECC_COUNT_W'(stat.stash_hit[lane]),
+      ECC_COUNT_W'(stat.em_hit[lane]),
       stat.ecc_dbe[lane],
       stat.ecc_sbe[lane],
-      result_cpu && !cpu_receive && !cpu_acl && !cpu_both_down && !cpu_default,
-      cpu_default,
-      cpu_both_down,
-      cpu_acl,
-      cpu_receive,
-      stat.error_punt[lane],
-      stat.default_answer[lane],
-      stat.wave_slot[lane],
-      stat.result_sent[lane],
-      stat.key_accepted[lane]
+      ECC_COUNT_W'(result_cpu && !cpu_receive && !cpu_acl && !cpu_both_down && !cpu_default),
+      ECC_COUNT_W'(cpu_default),
+      ECC_COUNT_W'(cpu_both_down),
+      ECC_COUNT_W'(cpu_acl),
+      ECC_COUNT_W'(cpu_receive),
+      ECC_COUNT_W'(stat.error_punt[lane]),
+      ECC_COUNT_W'(stat.default_answer[lane]),
+      ECC_COUNT_W'(stat.wave_slot[lane]),
+      ECC_COUNT_W'(stat.result_sent[lane]),
+      ECC_COUNT_W'(stat.key_accepted[lane])
     };
   end
 
-  assign count_events[SHARED_BASE+:SHARED_COUNTERS] = {
-    stat.em_delete, stat.em_insert_fail, stat.em_insert_ok
+  assign count_steps[SHARED_BASE+:SHARED_COUNTERS] = {
+    ECC_COUNT_W'(stat.em_delete), ECC_COUNT_W'(stat.em_insert_fail), ECC_COUNT_W'(stat.em_insert_ok)
   };
 
   ar_csr_counters #(
       .NUM_COUNTERS (NUM_COUNTERS),
       .COUNTER_W    (COUNTER_W),
-      .COUNTER_LOW_W(COUNTER_LOW_W)
+      .COUNTER_LOW_W(COUNTER_LOW_W),
+      .STEP_W       (ECC_COUNT_W)
   ) u_counters (
       .clk        (clk),
       .rst_n      (rst_n),
-      .events     (count_events),
+      .steps      (count_steps),
       .snapshot_go(snapshot_go),
       .clear_go   (clear_go),
       .snapshot   (snapshot)
@@ -600,7 +563,8 @@ module ar_csr
       REG_UPD_ERR_HDR_HI[11:2]: read_value = upd_err_hdr[63:32];
       REG_ECC_SBE_COUNT[11:2]: read_value = sbe_count;
       REG_ECC_DBE_COUNT[11:2]: read_value = dbe_count;
-      REG_ECC_LOG[11:2]: read_value = {log_valid, 1'(log_lane), log_table, 5'b0, log_addr};
+      REG_ECC_LOG[11:2]: read_value = ecc_log_value;
+      REG_ECC_LOST[11:2]: read_value = 32'(ecc_lost);
       REG_KICK_BOUND[11:2]: read_value = 32'(kick_bound);
       REG_SCRUB_INTERVAL[11:2]: read_value = 32'(scrub_interval);
       REG_STASH_USED[11:2]: read_value = 32'(stash_used_q);

@@ -10,9 +10,9 @@ interface ar_stat_if;
   logic        upd_error;
   logic [3:0]  upd_error_code;
   msg_hdr_t    upd_error_hdr;
-  // table memory errors, per lane
-  logic [NUM_LANES-1:0] ecc_sbe;
-  logic [NUM_LANES-1:0] ecc_dbe;
+  // table memory errors per lane: how many reads found one, and the first of them
+  logic [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_sbe;
+  logic [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_dbe;
   logic [NUM_LANES-1:0][TABLE_W-1:0] ecc_table;
   logic [NUM_LANES-1:0][ADDR_W-1:0] ecc_addr;
   // lane counters

@@ -13,35 +13,35 @@ module ar_table_mem
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned TABLE_SHIFT = 0
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    output logic                            init_done,
-           ar_slot_if.use_slot              slot,
-           ar_op_if.dst                     op,
-           ar_rdret_if.src                  rdret,
-           ar_wave_if.mem                   wave,
-           ar_cfg_if.mem                    cfg,
-           ar_rd_if.mem                     vrf_bind_rd,
-           ar_rd_if.mem                     root4_rd,
-           ar_rd_if.mem                     root6_rd,
-           ar_rd_if.mem                     lpm_col_rd    [       NUM_COLS],
-           ar_rd_if.mem                     acl_col_rd    [       NUM_COLS],
-           ar_rd_if.mem                     path_rd,
-           ar_rd_if.mem                     group_rd,
-           ar_rd_if.mem                     member_rd     [  MEMBER_COPIES],
-           ar_rd_if.mem                     pair_rd       [    PAIR_COPIES],
-           ar_rd_if.mem                     adj_rd,
-           ar_rd_if.mem                     em_rd         [  NUM_EM_TABLES],
-           ar_emq_if.src                    emq,
-           ar_stash_op_if.src               stash_op,
-           ar_rd_if.mem                     acl_rule_rd   [ACL_RULE_COPIES],
-           ar_count_if.mem                  count,
-    output logic                            scrub_pass,
-    output logic                            ecc_sbe,
-    output logic                            ecc_dbe,
-    output table_e                          ecc_table,
-    output logic               [ADDR_W-1:0] ecc_addr,
-    input  logic               [      15:0] scrub_interval
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    output logic                                 init_done,
+           ar_slot_if.use_slot                   slot,
+           ar_op_if.dst                          op,
+           ar_rdret_if.src                       rdret,
+           ar_wave_if.mem                        wave,
+           ar_cfg_if.mem                         cfg,
+           ar_rd_if.mem                          vrf_bind_rd,
+           ar_rd_if.mem                          root4_rd,
+           ar_rd_if.mem                          root6_rd,
+           ar_rd_if.mem                          lpm_col_rd    [       NUM_COLS],
+           ar_rd_if.mem                          acl_col_rd    [       NUM_COLS],
+           ar_rd_if.mem                          path_rd,
+           ar_rd_if.mem                          group_rd,
+           ar_rd_if.mem                          member_rd     [  MEMBER_COPIES],
+           ar_rd_if.mem                          pair_rd       [    PAIR_COPIES],
+           ar_rd_if.mem                          adj_rd,
+           ar_rd_if.mem                          em_rd         [  NUM_EM_TABLES],
+           ar_emq_if.src                         emq,
+           ar_stash_op_if.src                    stash_op,
+           ar_rd_if.mem                          acl_rule_rd   [ACL_RULE_COPIES],
+           ar_count_if.mem                       count,
+    output logic                                 scrub_pass,
+    output logic               [ECC_COUNT_W-1:0] ecc_sbe,
+    output logic               [ECC_COUNT_W-1:0] ecc_dbe,
+    output table_e                               ecc_table,
+    output logic               [     ADDR_W-1:0] ecc_addr,
+    input  logic               [           15:0] scrub_interval
 );
 
   // Depths, log2 of words per RAM
@@ -79,6 +79,8 @@ module ar_table_mem
   // Dispatch
 
   targets_t                                 pending;
+  logic     [     NUM_RAMS-1:0]             scrub_reserve;
+  logic     [     NUM_RAMS-1:0]             scrub_load;
   // verilator lint_off UNUSEDSIGNAL
   // Performed writes are watched by the bound checker only
   targets_t                                 op_write;
@@ -94,6 +96,7 @@ module ar_table_mem
   targets_t                                 load;
   logic                                     load_read;
   logic                                     load_quad;
+  logic                                     quad_select;
   logic                                     ram_load_read;
   logic     [       ADDR_W-1:0]             load_addr;
   logic     [      COUNT_W-1:0]             load_count_m1;
@@ -116,13 +119,14 @@ module ar_table_mem
       .rst_n           (rst_n),
       .init_done       (init_done_q),
       .op              (op),
-      .pending         (pending),
+      .pending         (pending | targets_t'(scrub_reserve)),
       .read_outstanding(read_outstanding),
       .wave_loading    (wave_loading),
       .wave_idle       (wave_idle),
       .load            (load),
       .load_read       (load_read),
       .load_quad       (load_quad),
+      .quad_select     (quad_select),
       .load_addr       (load_addr),
       .load_count_m1   (load_count_m1),
       .load_code       (load_code),
@@ -138,7 +142,7 @@ module ar_table_mem
       .wave_stage      (wave_load_stage)
   );
 
-  assign ram_load_read = load_read || load_quad;
+  assign ram_load_read = load_read || quad_select;
 
   // Wave buffer
 
@@ -172,7 +176,6 @@ module ar_table_mem
   logic [  NUM_RAMS-1:0]                 ram_init;
   logic [  NUM_RAMS-1:0]                 scrub_read;
   logic [  NUM_RAMS-1:0]                 scrub_go;
-  logic [  NUM_RAMS-1:0]                 scrub_load;
   logic [    INIT_W-1:0]                 scrub_addr;
   logic [    INIT_W-1:0]                 scrub_load_addr;
   logic [CODE_MAX_W-1:0]                 scrub_load_code;
@@ -379,7 +382,7 @@ module ar_table_mem
   targets_t                                    quad_reads;
 
   for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_em
-    assign em_load_addr[table_index] = load_quad ? quad_index[table_index][EM_DEPTH-1:0] :
+    assign em_load_addr[table_index] = quad_select ? quad_index[table_index][EM_DEPTH-1:0] :
         load_addr[EM_DEPTH-1:0];
     assign ram_rdata[TGT_EM_FIRST+table_index] = CODE_MAX_W'(em_rdata[table_index]);
     assign source_table[SRC_EM_FIRST+table_index] = TBL_EM;
@@ -593,11 +596,10 @@ module ar_table_mem
       .go             (scrub_go),
       .ram_rdata      (ram_rdata),
       .pending        (pending[NUM_RAMS-1:0]),
-      .load           (load[NUM_RAMS-1:0]),
-      .wave_deliver   (wave_deliver[NUM_RAMS-1:0]),
-      .wave_hold      (wave_hold[NUM_RAMS-1:0]),
+      .wave_idle      (wave_idle),
       .read           (scrub_read),
       .read_addr      (scrub_addr),
+      .reserve        (scrub_reserve),
       .write_back     (scrub_load),
       .write_back_addr(scrub_load_addr),
       .write_back_code(scrub_load_code),

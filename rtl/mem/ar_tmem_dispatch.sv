@@ -19,6 +19,7 @@ module ar_tmem_dispatch
     output targets_t                                    load,
     output logic                                        load_read,
     output logic                                        load_quad,
+    output logic                                        quad_select,
     output logic        [       ADDR_W-1:0]             load_addr,
     output logic        [      COUNT_W-1:0]             load_count_m1,
     output logic        [   CODE_MAX_W-1:0]             load_code,
@@ -58,34 +59,57 @@ module ar_tmem_dispatch
     end
   end
 
+  op_t next_head;
+
+  assign next_head = spare_valid_q ? spare_q : op.op;
+
   always_ff @(posedge clk) begin
     if (pop || !head_valid_q) begin
-      head_q <= spare_valid_q ? spare_q : op.op;
+      head_q <= next_head;
       if (accept) spare_q <= op.op;
     end else if (accept) begin
       spare_q <= op.op;
     end
   end
 
+  // Words of the first run of an operation, less one. A column fill that runs past its bank
+  // stops at the bank's last row, and other kinds than fills write one word.
+  function automatic logic [COUNT_W-1:0] first_run_m1(
+      op_e kind, table_e table_id, logic [ADDR_W-1:0] addr, logic [COUNT_W-1:0] count_m1);
+    logic [COUNT_W-1:0] run_m1;
+    run_m1 = (kind == OP_FILL) ? count_m1 : '0;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      int unsigned rows;
+      logic [COUNT_W:0] reach;
+      rows  = scaled_log2(COL_ROWS_LOG2[col], TABLE_SHIFT);
+      reach = (COUNT_W + 1)'(count_m1) + (COUNT_W + 1)'(addr & ADDR_W'((1 << rows) - 1));
+      if (kind == OP_FILL && table_id == table_e'(int'(TBL_COL1) + col) && (reach >> rows) != '0)
+        run_m1 = COUNT_W'(~addr & ADDR_W'((1 << rows) - 1));
+    end
+    return run_m1;
+  endfunction
+
   // Head decode
 
   // A column fill that runs past its bank is split, the rest stays at the head
-  logic                                 split_q;
-  logic     [  ADDR_W-1:0]              split_addr_q;
-  logic     [ COUNT_W-1:0]              split_count_q;
+  logic                                split_q;
+  logic     [  ADDR_W-1:0]             split_addr_q;
+  logic     [ COUNT_W-1:0]             split_count_q;
+  logic     [ COUNT_W-1:0]             run_m1_q;
+  logic     [ COUNT_W-1:0]             rest_count;
+  logic     [ COUNT_W-1:0]             rest_run_m1;
+  logic                                settle_q;
 
-  logic     [  ADDR_W-1:0]              head_addr;
-  logic     [ COUNT_W-1:0]              head_count;
-  targets_t                             head_targets;
-  logic                                 head_is_col;
-  logic     [   COUNT_W:0]              head_bank_left;
-  logic     [ STAGE_W-1:0]              head_stage;
-  logic                                 head_past;
-  logic     [ COUNT_W-1:0]              head_last_m1;
-  logic     [NUM_COLS-1:0][ BANK_W-1:0] col_bank;
-  logic     [NUM_COLS-1:0][  COUNT_W:0] col_left;
-  logic     [NUM_COLS-1:0]              col_past;
-  logic     [NUM_COLS-1:0][COUNT_W-1:0] col_last_m1;
+  logic     [  ADDR_W-1:0]             head_addr;
+  logic     [ COUNT_W-1:0]             head_count;
+  targets_t                            head_targets;
+  logic                                head_is_col;
+  logic     [   COUNT_W:0]             head_bank_left;
+  logic     [ STAGE_W-1:0]             head_stage;
+  logic                                head_past;
+  logic     [NUM_COLS-1:0][BANK_W-1:0] col_bank;
+  logic     [NUM_COLS-1:0][ COUNT_W:0] col_left;
+  logic     [NUM_COLS-1:0]             col_past;
 
   assign head_addr  = split_q ? split_addr_q : head_q.addr;
   assign head_count = split_q ? split_count_q : head_q.count_m1;
@@ -105,8 +129,6 @@ module ar_tmem_dispatch
     assign col_left[col] = split_q ? (COUNT_W + 1)'(1 << ROWS) :
         (COUNT_W + 1)'(1 << ROWS) - (COUNT_W + 1)'(head_q.addr[ROWS-1:0]);
     assign col_past[col] = split_q ? split_count_q[COUNT_W-1:ROWS] != '0 : reach_banks != '0;
-    assign col_last_m1[col] = split_q ? COUNT_W'({ROWS{1'b1}}) :
-        COUNT_W'(ROWS'(~head_q.addr[ROWS-1:0]));
   end
 
   always_comb begin
@@ -158,12 +180,10 @@ module ar_tmem_dispatch
   end
 
   always_comb begin
-    head_past    = 1'b0;
-    head_last_m1 = '0;
+    head_past = 1'b0;
     for (int col = 0; col < NUM_COLS; col++) begin
       if (head_q.table_id == table_e'(int'(TBL_COL1) + col)) begin
-        head_past    = col_past[col];
-        head_last_m1 = col_last_m1[col];
+        head_past = col_past[col];
       end
     end
   end
@@ -194,7 +214,7 @@ module ar_tmem_dispatch
   // Unknown tables and kinds are dropped
   assign drop = head_ordinary && !head_known;
   assign dispatch = head_ordinary && head_known && (head_targets & pending) == '0
-      && !(head_q.kind == OP_READ && read_outstanding);
+      && !(head_q.kind == OP_READ && read_outstanding) && !settle_q;
 
   assign head_split = head_is_col && head_q.kind == OP_FILL && head_past;
 
@@ -213,17 +233,53 @@ module ar_tmem_dispatch
     end
   end
 
+  assign rest_count = head_count - COUNT_W'(head_bank_left);
+
+  // The rest of a split starts on a bank boundary, so it runs past its bank when its count
+  // reaches beyond the bank's rows. Its run is worked out in the cycle after the split, from
+  // registers, and the rest is not dispatched in that cycle.
+  always_comb begin
+    rest_run_m1 = split_count_q;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      int unsigned rows;
+      rows = scaled_log2(COL_ROWS_LOG2[col], TABLE_SHIFT);
+      if (head_q.table_id == table_e'(int'(TBL_COL1) + col) && (split_count_q >> rows) != '0) begin
+        rest_run_m1 = COUNT_W'((1 << rows) - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= dispatch && head_split;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dispatch && head_split) begin
       split_addr_q  <= head_addr + ADDR_W'(head_bank_left);
-      split_count_q <= head_count - COUNT_W'(head_bank_left);
+      split_count_q <= rest_count;
+    end
+  end
+
+  // The run length is worked out as the head is taken, so that the pending registers load it
+  // from a register
+  always_ff @(posedge clk) begin
+    if (pop || !head_valid_q) begin
+      run_m1_q <=
+          first_run_m1(next_head.kind, next_head.table_id, next_head.addr, next_head.count_m1);
+    end else if (settle_q) begin
+      run_m1_q <= rest_run_m1;
     end
   end
 
   assign load = dispatch ? head_targets : '0;
   assign load_read = head_q.kind == OP_READ;
-  assign load_count_m1 = (head_q.kind != OP_FILL) ? '0 : (head_split ? head_last_m1 : head_count);
+  assign load_count_m1 = run_m1_q;
   assign load_quad = dispatch && head_quad;
+  assign quad_select = head_quad;
   assign load_addr = head_addr;
 
   for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_quad_index

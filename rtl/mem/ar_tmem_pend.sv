@@ -34,9 +34,10 @@ module ar_tmem_pend
     end
   end
 
-  // A fill walks its run one word per free cycle
+  // An empty register takes the offered operation in every cycle, so that the load decision
+  // only reaches the valid bit. A fill walks its run one word per free cycle.
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!valid) begin
       read   <= load_read;
       addr   <= load_addr;
       left_q <= load_count_m1;

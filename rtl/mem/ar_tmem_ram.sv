@@ -47,18 +47,36 @@ module ar_tmem_ram
   // Undelivered wave writes hold the operation back, so ops behind a wave keep their order
   assign pend_free = !init_en && !key_busy && !wave_en && !wave_hold;
 
-  // A scrub write-back is loaded only when no operation is, so it never takes an op's place
+  // Scrub write-back guard. The scrubber holds its walk on the word it read, so scrub_addr names
+  // that word until the write-back is taken. A write to it since the read cancels the write-back.
+  logic scrub_stale_q;
+  logic scrub_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_stale_q <= 1'b0;
+    end else if (scrub_go) begin
+      scrub_stale_q <= 1'b0;
+    end else if ((op_write && pend_addr == scrub_addr) || (wave_en && wave_addr == scrub_addr)) begin
+      scrub_stale_q <= 1'b1;
+    end
+  end
+
+  assign scrub_take = scrub_load && !scrub_stale_q;
+
+  // The dispatcher holds operations off this RAM while the scrubber offers a write-back, so the
+  // two never meet and the operation load reaches only the valid bit
   ar_tmem_pend #(
       .ADDR_BITS(DEPTH_LOG2),
       .DATA_W   (CODE_W)
   ) u_pend (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load         (load || scrub_load),
-      .load_read    (load && load_read),
-      .load_addr    (load ? load_addr : scrub_load_addr),
-      .load_count_m1(load ? load_count_m1 : '0),
-      .load_data    (load ? load_code : scrub_load_code),
+      .load         (load || scrub_take),
+      .load_read    (!scrub_load && load_read),
+      .load_addr    (scrub_load ? scrub_load_addr : load_addr),
+      .load_count_m1(scrub_load ? '0 : load_count_m1),
+      .load_data    (scrub_load ? scrub_load_code : load_code),
       .free         (pend_free),
       .valid        (pending),
       .go           (pend_go),

@@ -1,7 +1,8 @@
 // Scrubber of a lane. It walks every word of every RAM in target order, one read each time the
-// interval has run out, in a cycle that the RAM would otherwise leave idle. A word with a
-// corrected error is written back through the RAM's pending register, unless anything was
-// loaded into that register or a wave write reached the RAM since the scrub read.
+// interval has run out, in a cycle that the RAM would otherwise leave idle. The walk stays on a
+// word until the word is checked and, after a corrected error, its write-back handed to the RAM.
+// The write-back holds the RAM against new operations and waves until its pending register is
+// empty, and the RAM itself cancels it when the word was written since the scrub read.
 module ar_tmem_scrub
   import ar_pkg::*;
   import ar_tmem_pkg::*;
@@ -16,11 +17,10 @@ module ar_tmem_scrub
     input  logic   [  NUM_RAMS-1:0]                 go,
     input  logic   [  NUM_RAMS-1:0][CODE_MAX_W-1:0] ram_rdata,
     input  logic   [  NUM_RAMS-1:0]                 pending,
-    input  logic   [  NUM_RAMS-1:0]                 load,
-    input  logic   [  NUM_RAMS-1:0]                 wave_deliver,
-    input  logic   [  NUM_RAMS-1:0]                 wave_hold,
+    input  logic                                    wave_idle,
     output logic   [  NUM_RAMS-1:0]                 read,
     output logic   [    WORD_W-1:0]                 read_addr,
+    output logic   [  NUM_RAMS-1:0]                 reserve,
     output logic   [  NUM_RAMS-1:0]                 write_back,
     output logic   [    WORD_W-1:0]                 write_back_addr,
     output logic   [CODE_MAX_W-1:0]                 write_back_code,
@@ -32,7 +32,7 @@ module ar_tmem_scrub
 );
 
   localparam int unsigned TARGET_W = $clog2(NUM_RAMS);
-  localparam int unsigned STEPS = 4;
+  localparam int unsigned STEPS = 3;
 
   typedef logic [TARGET_W-1:0] target_t;
 
@@ -41,15 +41,19 @@ module ar_tmem_scrub
   localparam int unsigned TARGETS = 1 << TARGET_W;
 
   logic [TARGETS-1:0][CODE_MAX_W-1:0] rdata_padded;
+  logic [TARGETS-1:0]                 pending_padded;
 
-  assign rdata_padded = (TARGETS * CODE_MAX_W)'(ram_rdata);
+  assign rdata_padded   = (TARGETS * CODE_MAX_W)'(ram_rdata);
+  assign pending_padded = TARGETS'(pending);
 
   // Walk position and interval
   target_t              target_q;
   logic    [WORD_W-1:0] word_q;
   logic    [      15:0] wait_q;
+  logic                 busy_q;
   logic                 due;
   logic                 started;
+  logic                 finished;
   logic                 last_word;
   logic                 pass_q;
   logic    [WORD_W-1:0] last_word_of[TARGETS];
@@ -62,7 +66,7 @@ module ar_tmem_scrub
     end
   end
 
-  assign due = init_done && interval != '0 && wait_q >= interval - 16'd1;
+  assign due = init_done && interval != '0 && wait_q >= interval - 16'd1 && !busy_q;
   assign started = (go & read) != '0;
   assign last_word = word_q == last_word_of[target_q];
 
@@ -78,11 +82,19 @@ module ar_tmem_scrub
       target_q <= '0;
       word_q   <= '0;
       wait_q   <= '0;
+      busy_q   <= 1'b0;
       pass_q   <= 1'b0;
     end else begin
       pass_q <= 1'b0;
       if (started) begin
         wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (started) begin
+        busy_q <= 1'b1;
+      end else if (finished) begin
+        busy_q <= 1'b0;
         if (!last_word) begin
           word_q <= word_q + 1'b1;
         end else begin
@@ -94,44 +106,22 @@ module ar_tmem_scrub
             target_q <= target_q + 1'b1;
           end
         end
-      end else if (wait_q != '1) begin
-        wait_q <= wait_q + 1'b1;
       end
     end
   end
 
   assign pass = pass_q;
 
-  // Reads in flight. Step 0 is the read cycle, the word leaves the RAM in step 2 and the
+  // Read in flight. Step 0 is the read cycle, the word leaves the RAM in step 2 and the
   // decision is made in step 4.
-  logic    [   STEPS-2:0]             step_valid_q;
-  target_t [   STEPS-1:0]             step_target_q;
-  logic    [   STEPS-1:0][WORD_W-1:0] step_word_q;
-  logic    [   STEPS-1:0]             step_stale_q;
-  logic    [   STEPS-1:0]             stale_now;
-  logic    [ TARGETS-1:0]             touched;
-
-  // Anything that could put newer data into a RAM. Our own write-backs are left out, because
-  // each rewrites only the word it read and no two reads of one word are in flight together.
-  assign touched = TARGETS'(load | wave_deliver);
-
-  assign stale_now[0] = touched[target_q];
-  for (genvar step = 0; step + 1 < STEPS; step++) begin : g_stale
-    assign stale_now[step+1] = step_stale_q[step] || touched[step_target_q[step]];
-  end
+  logic [STEPS-1:0] step_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_valid_q <= '0;
     end else begin
-      step_valid_q <= {step_valid_q[STEPS-3:0], started};
+      step_valid_q <= {step_valid_q[STEPS-2:0], started};
     end
-  end
-
-  always_ff @(posedge clk) begin
-    step_target_q <= {step_target_q[STEPS-2:0], target_q};
-    step_word_q   <= {step_word_q[STEPS-2:0], word_q};
-    step_stale_q  <= stale_now;
   end
 
   // Check and correction
@@ -147,8 +137,8 @@ module ar_tmem_scrub
   // The table of the word is registered with it, so the decoder's format select starts at a
   // register instead of behind the RAM-to-table map.
   always_ff @(posedge clk) begin
-    raw_q <= rdata_padded[step_target_q[1]];
-    raw_table <= ram_table(32'(step_target_q[1]));
+    raw_q <= rdata_padded[target_q];
+    raw_table <= ram_table(32'(target_q));
   end
 
   ar_tmem_decode u_decode (
@@ -164,20 +154,20 @@ module ar_tmem_scrub
       sbe_q <= 1'b0;
       dbe_q <= 1'b0;
     end else begin
-      sbe_q <= step_valid_q[2] && sbe;
-      dbe_q <= step_valid_q[2] && dbe;
+      sbe_q <= step_valid_q[STEPS-1] && sbe;
+      dbe_q <= step_valid_q[STEPS-1] && dbe;
     end
   end
 
   always_ff @(posedge clk) begin
-    corrected_q <= corrected;
+    if (step_valid_q[STEPS-1]) corrected_q <= corrected;
   end
 
   // Write-back
-  target_t              done_target;
-  table_e               done_table;
-  logic    [ADDR_W-1:0] done_prefix;
-  logic    [ADDR_W-1:0] prefix_of   [TARGETS];
+  table_e              done_table;
+  logic   [ADDR_W-1:0] done_prefix;
+  logic   [ADDR_W-1:0] prefix_of   [TARGETS];
+  logic                checked_q;
 
   for (genvar target = 0; target < TARGETS; target++) begin : g_prefix
     if (target < NUM_RAMS) begin : g_ram
@@ -187,9 +177,8 @@ module ar_tmem_scrub
     end
   end
 
-  assign done_target = step_target_q[STEPS-1];
-  assign done_table  = ram_table(32'(done_target));
-  assign done_prefix = prefix_of[done_target];
+  assign done_table  = ram_table(32'(target_q));
+  assign done_prefix = prefix_of[target_q];
 
   ar_tmem_encode u_encode (
       .table_id(done_table),
@@ -197,20 +186,42 @@ module ar_tmem_scrub
       .code    (write_back_code)
   );
 
-  // An uncorrectable word is never written back, its check bits must stay wrong. Each RAM's
-  // busy bit gates only its own write-back, to keep the busy mux by target off the path from the
-  // operation load into the pending registers.
-  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_write_back
-    assign write_back[target] = sbe_q && !step_stale_q[STEPS-1] &&
-        done_target == target_t'(target) &&
-        !(load[target] || wave_deliver[target] || wave_hold[target] || pending[target]);
+  // An uncorrectable word is never written back, its check bits must stay wrong. From the cycle
+  // after the check the RAM is reserved, so the dispatcher loads no operation for it and starts
+  // no wave, and the write-back goes once the pending register is empty and no wave is in the
+  // buffer. The reserve is a register, to keep this decision off the dispatch path.
+  logic need;
+  logic held_q;
+  logic offer;
+
+  assign need  = sbe_q && !dbe_q;
+  assign offer = held_q && !pending_padded[target_q] && wave_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_q <= 1'b0;
+      held_q    <= 1'b0;
+    end else begin
+      checked_q <= step_valid_q[STEPS-1];
+      if (checked_q && need) held_q <= 1'b1;
+      else if (offer) held_q <= 1'b0;
+    end
   end
 
-  assign write_back_addr = step_word_q[STEPS-1];
+  assign finished = (checked_q && !need) || offer;
+
+  always_comb begin
+    reserve = '0;
+    write_back = '0;
+    reserve[target_q] = held_q;
+    write_back[target_q] = offer;
+  end
+
+  assign write_back_addr = word_q;
 
   assign report_sbe = sbe_q;
   assign report_dbe = dbe_q;
   assign report_table = done_table;
-  assign report_addr = ADDR_W'(step_word_q[STEPS-1]) | done_prefix;
+  assign report_addr = ADDR_W'(word_q) | done_prefix;
 
 endmodule

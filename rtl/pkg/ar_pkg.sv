@@ -581,6 +581,9 @@ package ar_pkg;
   localparam int unsigned STASH_ENTRY_W = $bits(stash_entry_t);
   localparam int unsigned ACL_RULE_W = $bits(acl_rule_t);
 
+  // Table errors a lane can find in one cycle, as a count (39 reads at most)
+  localparam int unsigned ECC_COUNT_W = 6;
+
   // Completion records
   typedef enum logic [3:0] {
     CMP_OK      = 4'd0,

@@ -49,6 +49,7 @@ module ar_csr_tb;
   localparam logic [11:0] ECC_SBE_COUNT = 12'h040;
   localparam logic [11:0] ECC_DBE_COUNT = 12'h044;
   localparam logic [11:0] ECC_LOG = 12'h048;
+  localparam logic [11:0] ECC_LOST = 12'h04C;
   localparam logic [11:0] KICK_BOUND = 12'h050;
   localparam logic [11:0] SCRUB_INTERVAL = 12'h054;
   localparam logic [11:0] STASH_USED = 12'h058;
@@ -188,8 +189,8 @@ module ar_csr_tb;
   logic upd_error = 1'b0;
   logic [3:0] upd_error_code = '0;
   logic [63:0] upd_error_hdr = '0;
-  logic [NUM_LANES-1:0] ecc_sbe = '0;
-  logic [NUM_LANES-1:0] ecc_dbe = '0;
+  logic [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_sbe = '0;
+  logic [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_dbe = '0;
   logic [NUM_LANES-1:0][TABLE_W-1:0] ecc_table = '0;
   logic [NUM_LANES-1:0][ADDR_W-1:0] ecc_addr = '0;
   logic [NUM_LANES-1:0][NUM_SOURCES-1:0] sources = '0;
@@ -309,6 +310,7 @@ module ar_csr_tb;
   logic [31:0] model_sbe;
   logic [31:0] model_dbe;
   logic [31:0] model_log;
+  logic [15:0] model_lost;
   logic [31:0] model_ind_ctrl;
   logic [2:0] model_ind_status;
   logic [NODE_W-1:0] model_ind_data;
@@ -336,6 +338,7 @@ module ar_csr_tb;
     model_sbe = '0;
     model_dbe = '0;
     model_log = '0;
+    model_lost = '0;
     model_ind_ctrl = '0;
     model_ind_status = '0;
     model_ind_data = '0;
@@ -376,6 +379,7 @@ module ar_csr_tb;
       ECC_SBE_COUNT: return model_sbe;
       ECC_DBE_COUNT: return model_dbe;
       ECC_LOG: return model_log;
+      ECC_LOST: return 32'(model_lost);
       KICK_BOUND: return 32'(model_kick);
       SCRUB_INTERVAL: return 32'(model_scrub);
       STASH_USED: return 32'(stash_used);
@@ -550,7 +554,12 @@ module ar_csr_tb;
           fo_overflow = '0;
         end
       end
-      ECC_LOG: if (bits[31]) model_log = '0;
+      ECC_LOG: begin
+        if (bits[31]) begin
+          model_log  = '0;
+          model_lost = '0;
+        end
+      end
       KICK_BOUND: model_kick = (model_kick & ~mask[7:0]) | bits[7:0];
       SCRUB_INTERVAL: model_scrub = (model_scrub & ~mask[15:0]) | bits[15:0];
       IND_CTRL: begin
@@ -629,8 +638,9 @@ module ar_csr_tb;
         default: counts[CPU_OTHER] = 1'b1;
       endcase
     end
-    counts[LANE_SBE] = ecc_sbe[lane];
-    counts[LANE_DBE] = ecc_dbe[lane];
+    // The table error counters step by a number, added beside the others
+    counts[LANE_SBE] = 1'b0;
+    counts[LANE_DBE] = 1'b0;
     counts[12] = sources[lane][SRC_EM];
     counts[13] = sources[lane][SRC_STASH];
     counts[14] = sources[lane][SRC_ACL];
@@ -647,6 +657,8 @@ module ar_csr_tb;
         for (int index = 0; index < NUM_COUNTERS; index++) begin
           if (counts[index]) model_count[lane][index]++;
         end
+        model_count[lane][LANE_SBE] += 48'(ecc_sbe[lane]);
+        model_count[lane][LANE_DBE] += 48'(ecc_dbe[lane]);
       end
       for (int index = 0; index < SHARED_COUNTERS; index++) begin
         if (shared_events[index]) model_shared[index]++;
@@ -670,27 +682,56 @@ module ar_csr_tb;
     repeat (3) @(posedge clk);
   endtask
 
-  task automatic ecc_event(input logic [NUM_LANES-1:0] sbe, input logic [NUM_LANES-1:0] dbe);
+  function automatic logic [31:0] saturating_sum(input logic [31:0] value, input int unsigned step);
+    longint unsigned sum;
+    sum = longint'(value) + longint'(step);
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  // One cycle of table error reports, `sbe` and `dbe` errors per lane
+  task automatic ecc_event(input int unsigned sbe[NUM_LANES], input int unsigned dbe[NUM_LANES]);
+    int unsigned sbe_total;
+    int unsigned dbe_total;
+    int unsigned lost;
     @(posedge clk);
-    ecc_sbe <= sbe;
-    ecc_dbe <= dbe;
+    sbe_total = 0;
+    dbe_total = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ecc_sbe[lane]   <= ECC_COUNT_W'(sbe[lane]);
+      ecc_dbe[lane]   <= ECC_COUNT_W'(dbe[lane]);
       ecc_table[lane] <= TABLE_W'(draw_range(0, 25));
       ecc_addr[lane]  <= ADDR_W'(draw());
+      sbe_total += sbe[lane];
+      dbe_total += dbe[lane];
     end
     @(posedge clk);
     ecc_sbe <= '0;
     ecc_dbe <= '0;
-    model_sbe += $countones(sbe);
-    model_dbe += $countones(dbe);
-    if (sbe != '0) model_irq_status[3] = 1'b1;
-    if (dbe != '0) model_irq_status[2] = 1'b1;
-    if (dbe != '0 && !model_log[31]) begin
+    model_sbe = saturating_sum(model_sbe, sbe_total);
+    model_dbe = saturating_sum(model_dbe, dbe_total);
+    if (sbe_total != 0) model_irq_status[3] = 1'b1;
+    if (dbe_total != 0) model_irq_status[2] = 1'b1;
+    lost = dbe_total;
+    if (dbe_total != 0 && !model_log[31]) begin
       for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-        if (dbe[lane]) model_log = {1'b1, 1'(lane), ecc_table[lane], 5'b0, ecc_addr[lane]};
+        if (dbe[lane] != 0) model_log = {1'b1, 1'(lane), ecc_table[lane], 5'b0, ecc_addr[lane]};
       end
+      lost = dbe_total - 1;
     end
+    model_lost = (32'(model_lost) + lost > 32'hFFFF) ? 16'hFFFF : 16'(32'(model_lost) + lost);
     repeat (3) @(posedge clk);
+  endtask
+
+  // Errors per lane and cycle at random, often none or one, sometimes up to the most a lane finds
+  task automatic draw_errors(output int unsigned count[NUM_LANES]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      case (draw_range(0, 3))
+        0: count[lane] = 0;
+        1: count[lane] = 1;
+        2: count[lane] = draw_range(2, 5);
+        default: count[lane] = draw_range(0, 39);
+      endcase
+    end
   endtask
 
   task automatic push_record(input logic [63:0] record);
@@ -891,7 +932,7 @@ module ar_csr_tb;
   };
 
   function automatic logic listed(input logic [11:0] addr);
-    if (addr < 12'h018 || addr == ECC_LOG || addr == KICK_BOUND || addr == SCRUB_INTERVAL ||
+    if (addr < 12'h018 || addr == ECC_LOG || addr == ECC_LOST || addr == KICK_BOUND || addr == SCRUB_INTERVAL ||
         addr == IND_CTRL || (addr >= COMP_COUNT && addr <= COMP_HI) ||
         (addr >= UPD_ERR_COUNT && addr <= ECC_DBE_COUNT) || addr == IND_STATUS ||
         (addr >= IND_DATA && addr < IND_DATA + 12'h040)) begin
@@ -920,6 +961,8 @@ module ar_csr_tb;
     logic [31:0] value;
     logic [11:0] addr;
     int unsigned records;
+    int unsigned sbe_draw[NUM_LANES];
+    int unsigned dbe_draw[NUM_LANES];
 
     if ($value$plusargs("seed=%d", seed)) begin
       rng_state = {32'h1234_5678, seed} ^ 64'h5DEE_CE66_D1CE_4E5B;
@@ -1079,9 +1122,12 @@ module ar_csr_tb;
     write_reg(IRQ_ENABLE, 32'h0, 4'hF);
     repeat (10) begin
       error_event(4'(draw_range(1, 8)), {draw(), draw()});
-      ecc_event(NUM_LANES'(draw()), NUM_LANES'(draw()));
+      draw_errors(sbe_draw);
+      draw_errors(dbe_draw);
+      ecc_event(sbe_draw, dbe_draw);
       check_read(IRQ_STATUS);
       check_read(ECC_LOG);
+      check_read(ECC_LOST);
       if (draw_range(0, 2) == 0) write_reg(ECC_LOG, 32'h8000_0000, 4'h8);
       write_reg(ECC_LOG, 32'h7FFF_FFFF, 4'hF);
       check_read(ECC_LOG);
@@ -1107,15 +1153,33 @@ module ar_csr_tb;
 
     // Both lanes in one cycle, then a clear of every counter
     write_reg(ECC_LOG, 32'h8000_0000, 4'hF);
-    ecc_event('1, '1);
+    ecc_event('{1, 1}, '{1, 1});
     check_read(ECC_LOG);
+    check_read(ECC_LOST);
     check_read(ECC_SBE_COUNT);
     check_read(ECC_DBE_COUNT);
     write_reg(CTRL, 32'h2, 4'h1);
     check_all();
     error_event(4'(draw_range(1, 8)), {draw(), draw()});
-    ecc_event(NUM_LANES'(draw()), '1);
+    draw_errors(sbe_draw);
+    ecc_event(sbe_draw, '{2, 3});
     check_all();
+
+    // Several uncorrectable errors of lane 1 alone, then the most both lanes can find in a
+    // cycle until the lost count holds at its top
+    write_reg(ECC_LOG, 32'h8000_0000, 4'h8);
+    ecc_event('{0, 4}, '{0, 3});
+    check_read(ECC_LOG);
+    check_read(ECC_LOST);
+    while (model_lost != 16'hFFFF) ecc_event('{39, 39}, '{39, 39});
+    ecc_event('{0, 0}, '{1, 0});
+    check_read(ECC_LOST);
+    check_read(ECC_LOG);
+    check_read(ECC_DBE_COUNT);
+    check_all();
+    write_reg(ECC_LOG, 32'h8000_0000, 4'h8);
+    check_read(ECC_LOST);
+    check_read(ECC_LOG);
 
     // Completion FIFO read path
     repeat (8) begin

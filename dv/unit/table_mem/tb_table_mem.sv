@@ -27,10 +27,16 @@ module tb_table_mem;
 `ifdef SYNTHESIS
   // Only the clean scrub runs there
   localparam int unsigned MIN_SCRUB_PASSES = 2;
+  localparam int unsigned CLEAN_PASSES = 2;
   localparam int unsigned MIN_RACE_HITS = 0;
+  localparam int unsigned MIN_WRITE_BACK_WAITS = 0;
+  localparam int unsigned MIN_MULTI_REPORTS = 0;
 `else
   localparam int unsigned MIN_SCRUB_PASSES = 5;
+  localparam int unsigned CLEAN_PASSES = 1;
   localparam int unsigned MIN_RACE_HITS = 10;
+  localparam int unsigned MIN_WRITE_BACK_WAITS = 5;
+  localparam int unsigned MIN_MULTI_REPORTS = 8;
 `endif
 
   typedef logic [NODE_W-1:0] word_t;
@@ -237,8 +243,8 @@ module tb_table_mem;
   logic clk;
   logic rst_n;
   logic init_done;
-  logic ecc_sbe;
-  logic ecc_dbe;
+  logic [ECC_COUNT_W-1:0] ecc_sbe;
+  logic [ECC_COUNT_W-1:0] ecc_dbe;
   table_e ecc_table;
   logic [ADDR_W-1:0] ecc_addr;
 
@@ -456,6 +462,7 @@ module tb_table_mem;
   int unsigned            cfg_checks;
   int unsigned            read_checks;
   int unsigned            ecc_checks;
+  int unsigned            multi_reports;
   int unsigned            waves_done;
   int unsigned            fill_words;
   int unsigned            em_key_checks;
@@ -1192,30 +1199,48 @@ module tb_table_mem;
 
       // Error reports. While scrubbing, reports of injected words come in walk order, and the
       // word list says which flag each must carry.
-      if (scrub_phase && (ecc_sbe || ecc_dbe) && ecc_expect.size() == 0) begin
+      if (scrub_phase && (ecc_sbe != 0 || ecc_dbe != 0) && ecc_expect.size() == 0) begin
         int key;
         key = word_key(ecc_table, int'(ecc_addr));
         scrub_reports++;
+        if (ecc_sbe + ecc_dbe != 1)
+          fail($sformatf("scrub reports %0d and %0d errors in one cycle", ecc_sbe, ecc_dbe));
         if (!scrub_words.exists(key))
           fail($sformatf(
-               "scrub report for a clean word: table %0d word %h dbe %b",
+               "scrub report for a clean word: table %0d word %h dbe %0d",
                ecc_table,
                ecc_addr,
                ecc_dbe
                ));
-        else if (ecc_dbe !== (scrub_words[key] < 0))
-          fail($sformatf("scrub report table %0d word %h: dbe %b", ecc_table, ecc_addr, ecc_dbe));
+        else if ((ecc_dbe != 0) !== (scrub_words[key] < 0))
+          fail($sformatf("scrub report table %0d word %h: dbe %0d", ecc_table, ecc_addr, ecc_dbe));
         else scrub_words[key] += (scrub_words[key] < 0) ? -1 : 1;
-      end else if (ecc_sbe || ecc_dbe) begin
-        if (ecc_sbe && ecc_dbe) fail("sbe and dbe reported together");
-        if (ecc_expect.size() == 0) begin
+      end else if (ecc_sbe != 0 || ecc_dbe != 0) begin
+        // Every error of the cycle is counted, and the first uncorrectable one is named, else
+        // the first corrected one. The expectations of one cycle are queued in report order.
+        int unsigned want_sbe;
+        int unsigned want_dbe;
+        int named;
+        want_sbe = 0;
+        want_dbe = 0;
+        named = -1;
+        if (ecc_expect.size() < int'(ecc_sbe + ecc_dbe)) begin
           fail($sformatf(
-               "unexpected ECC report: dbe %b table %0d word %0d", ecc_dbe, ecc_table, ecc_addr));
+               "unexpected ECC report: %0d corrected, %0d uncorrectable, table %0d word %0d",
+               ecc_sbe, ecc_dbe, ecc_table, ecc_addr));
+          ecc_expect.delete();
         end else begin
-          expect_ecc = ecc_expect.pop_front();
+          for (int index = 0; index < int'(ecc_sbe + ecc_dbe); index++) begin
+            if (ecc_expect[index].dbe) want_dbe++;
+            else want_sbe++;
+            if (named < 0 && ecc_expect[index].dbe) named = index;
+          end
+          if (named < 0) named = 0;
+          expect_ecc = ecc_expect[named];
           ecc_checks++;
-          if (ecc_dbe !== expect_ecc.dbe)
-            fail($sformatf("ECC report dbe %b, want %b", ecc_dbe, expect_ecc.dbe));
+          if (ecc_dbe != want_dbe || ecc_sbe != want_sbe)
+            fail($sformatf("ECC report counts %0d and %0d, want %0d and %0d", ecc_sbe, ecc_dbe,
+                           want_sbe, want_dbe));
           if (ecc_table != expect_ecc.table_id || int'(ecc_addr) != expect_ecc.addr)
             fail($sformatf(
                  "ECC report table %0d word %0d, want table %0d word %0d",
@@ -1224,6 +1249,8 @@ module tb_table_mem;
                  expect_ecc.table_id,
                  expect_ecc.addr
                  ));
+          if (ecc_sbe + ecc_dbe > 1) multi_reports++;
+          for (int index = 0; index < int'(ecc_sbe + ecc_dbe); index++) void'(ecc_expect.pop_front());
         end
       end
 
@@ -1573,6 +1600,62 @@ module tb_table_mem;
     quad_read(table_index, addr, 1'b0, 1'b0);
   endtask
 
+  // Flips of the slots of a quad read, made and undone the same way
+  task automatic quad_flips(int unsigned index[NUM_EM_TABLES],
+                            int unsigned data_bit[NUM_EM_TABLES],
+                            logic [NUM_EM_TABLES-1:0] sbe_flags,
+                            logic [NUM_EM_TABLES-1:0] dbe_flags);
+    for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+      if (sbe_flags[table_index])
+        inject(TBL_EM, 0, em_addr(table_index, index[table_index]), '{data_bit[table_index]});
+      if (dbe_flags[table_index])
+        inject(TBL_EM, 0, em_addr(table_index, index[table_index]), '{3, 9});
+    end
+  endtask
+
+  // Errors in several slots of one quad read are all counted in one cycle
+  task automatic quad_multi_error();
+    op_t item;
+    int unsigned index[NUM_EM_TABLES];
+    int unsigned data_bit[NUM_EM_TABLES];
+    int unsigned errors_made;
+    logic [NUM_EM_TABLES-1:0] sbe_flags;
+    logic [NUM_EM_TABLES-1:0] dbe_flags;
+    errors_made = 0;
+    while (errors_made < 2) begin
+      sbe_flags = '0;
+      dbe_flags = '0;
+      errors_made = 0;
+      for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+        case (rand_below(3))
+          0: ;
+          1: sbe_flags[table_index] = 1'b1;
+          default: dbe_flags[table_index] = 1'b1;
+        endcase
+        if (sbe_flags[table_index] || dbe_flags[table_index]) errors_made++;
+      end
+    end
+    item = make_quad();
+    for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
+      index[table_index] = rand_below(table_words(TBL_EM));
+      data_bit[table_index] = rand_below(EM_ENTRY_W);
+      item.data[16*table_index+:16] = 16'(index[table_index]);
+      op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(table_index, index[table_index]),
+                                 rand_word() & width_mask(TBL_EM), 0));
+    end
+    drain();
+    quad_flips(index, data_bit, sbe_flags, dbe_flags);
+    quad_flags_sbe = sbe_flags;
+    quad_flags_dbe = dbe_flags;
+    op_queue.push_back(item);
+    while (op_queue.size() > 0 || op_valid_q) step();
+    quad_flags_sbe = '0;
+    quad_flags_dbe = '0;
+    while (quad_expect.size() > 0) step();
+    run_cycles(8);
+    quad_flips(index, data_bit, sbe_flags, dbe_flags);
+  endtask
+
   task automatic wait_passes(int unsigned count, longint unsigned limit);
     int unsigned target;
     longint unsigned start;
@@ -1587,7 +1670,8 @@ module tb_table_mem;
     end
   endtask
 
-  // Scrubbing under keys, waves and operations, with no errors to find
+  // Scrubbing under keys, waves and operations, with no errors to find. The walk takes at least
+  // five cycles a word, so the build with error phases runs one pass here.
   task automatic scrub_clean();
     longint unsigned start;
     int unsigned target;
@@ -1597,9 +1681,9 @@ module tb_table_mem;
     key_percent = 60;
     port_percent = 50;
     op_percent = 70;
-    target = scrub_passes + 2;
+    target = scrub_passes + CLEAN_PASSES;
     start = cycle;
-    while (scrub_passes < target && cycle - start < 200_000) feed(100, 25);
+    while (scrub_passes < target && cycle - start < CLEAN_PASSES * 200_000) feed(100, 25);
     if (scrub_passes < target) fail("scrub passes under traffic never completed");
     scrub_interval = '0;
     drain();
@@ -1683,29 +1767,33 @@ module tb_table_mem;
     probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b0);
   endtask
 
-  // Writes aimed just ahead of the scrubber at words that carry a single error, so that they
-  // land between a scrub read and its write-back. The newer write must survive. Bad words are
-  // spaced out so that a neighbour's write-back does not hold the pending register then.
+  // Writes to words with a single error that land between their scrub read and the write-back,
+  // and writes to clean words of the same RAM that keep its pending register busy when a
+  // write-back is due. The newer writes must survive, and one pass must leave every bad word
+  // clean.
   localparam int unsigned RACE_TABLE = 2;
-  localparam int unsigned RACE_SPACING = 6;
+  localparam int unsigned RACE_SPACING = 3;
 
-  longint unsigned race_read_at[int];
+  int unsigned write_back_waits;
+  logic        write_back_waited;
 
   always @(negedge clk) begin
     int unsigned word;
-    if (rst_n && dut.scrub_go[TGT_EM_FIRST+RACE_TABLE])
-      race_read_at[int'(dut.scrub_addr)%table_words(TBL_EM)] = cycle;
-    if (rst_n && dut.op_write[TGT_EM_FIRST+RACE_TABLE]) begin
+    if (rst_n && dut.op_write[TGT_EM_FIRST+RACE_TABLE] && dut.u_scrub.busy_q
+        && int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE) begin
       word = int'(dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.ram_addr);
-      if (word % RACE_SPACING == 0 && race_read_at.exists(word) && cycle - race_read_at[word] <= 4)
-        race_hits++;
+      if (word == int'(dut.u_scrub.word_q) && word % RACE_SPACING == 0) race_hits++;
     end
+    if (rst_n && dut.u_scrub.held_q && !dut.u_scrub.offer && !write_back_waited)
+      write_back_waits++;
+    write_back_waited = rst_n && dut.u_scrub.held_q;
   end
 
   task automatic scrub_race();
     int unsigned words;
-    int unsigned ahead;
+    int unsigned clean;
     longint unsigned start;
+    int key;
     words = table_words(TBL_EM);
     traffic_on = 1'b0;
     waves_on = 1'b0;
@@ -1727,35 +1815,31 @@ module tb_table_mem;
     while (int'(dut.u_scrub.target_q) != TGT_EM_FIRST + RACE_TABLE && cycle - start < 100_000)
       step();
     while (int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE) begin
-      ahead = RACE_SPACING - int'(dut.u_scrub.word_q) % RACE_SPACING;
-      if (op_queue.size() == 0 && !op_valid_q && ahead <= 1 + rand_below(3)) begin
-        op_queue.push_back(make_op(
-                           OP_WRITE,
-                           TBL_EM,
-                           em_addr(
-                               RACE_TABLE, int'(dut.u_scrub.word_q) + ahead
-                           ),
-                           rand_word() & width_mask(
-                               TBL_EM
-                           ),
-                           0
-                           ));
+      if (op_queue.size() == 0 && !op_valid_q) begin
+        if (dut.u_scrub.busy_q && int'(dut.u_scrub.word_q) % RACE_SPACING == 0 && chance(40)) begin
+          op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, int'(dut.u_scrub.word_q)),
+                                     rand_word() & width_mask(TBL_EM), 0));
+        end else if (chance(60)) begin
+          clean = rand_below(words);
+          if (clean % RACE_SPACING == 0) clean = (clean == 0) ? 1 : clean - 1;
+          op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, clean),
+                                     rand_word() & width_mask(TBL_EM), 0));
+        end
       end
       step();
     end
-    drain();
-
-    // Write-backs that find the pending register busy are dropped too, so neighbouring bad
-    // words can take a few passes. Run until a whole pass reports nothing.
-    for (int unsigned pass = 0; pass < 12; pass++) begin
-      int unsigned reports;
-      reports = scrub_reports;
-      wait_passes(1, 200_000);
-      if (pass > 0 && scrub_reports == reports) break;
-    end
+    // The rest of this pass and one more find none of the bad words again
+    wait_passes(2, 400_000);
     scrub_interval = '0;
-    run_cycles(20);
+    drain();
     scrub_phase = 1'b0;
+
+    for (int unsigned index = 0; index < words; index += RACE_SPACING) begin
+      key = word_key(TBL_EM, em_addr(RACE_TABLE, index));
+      if (scrub_words[key] > 1)
+        fail($sformatf("race word %0d reported %0d times, want at most once", index,
+                       scrub_words[key]));
+    end
     for (int unsigned index = 0; index < words; index++)
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
@@ -1776,6 +1860,7 @@ module tb_table_mem;
     cfg_checks = 0;
     read_checks = 0;
     ecc_checks = 0;
+    multi_reports = 0;
     waves_done = 0;
     fill_words = 0;
     em_key_checks = 0;
@@ -1788,6 +1873,8 @@ module tb_table_mem;
     scrub_reports = 0;
     scrub_passes = 0;
     race_hits = 0;
+    write_back_waits = 0;
+    write_back_waited = 1'b0;
     stash_mirror = '0;
     traffic_on = 1'b0;
     waves_on = 1'b0;
@@ -1878,6 +1965,7 @@ module tb_table_mem;
       error_walk(TBL_EM, 0, em_addr(table_index, rand_below(table_words(TBL_EM))));
       quad_error_walk(table_index);
     end
+    for (int unsigned round = 0; round < 8; round++) quad_multi_error();
     scrub_errors();
     scrub_race();
 `else
@@ -1931,8 +2019,10 @@ module tb_table_mem;
     $display("table_mem: %0d exact-match key reads, %0d quads, %0d counter reads, %0d stash ops,",
              em_key_checks, quad_checks, count_reads_total + count_reads,
              stash_ops_total + stash_ops);
-    $display("table_mem: %0d scrub passes, %0d scrub reports, %0d writes inside a scrub window",
+    $display("table_mem: %0d scrub passes, %0d scrub reports, %0d writes inside a scrub window,",
              scrub_passes, scrub_reports, race_hits);
+    $display("table_mem: %0d write-backs that waited, %0d reports of several errors",
+             write_back_waits, multi_reports);
     if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
     if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
     if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
@@ -1950,6 +2040,8 @@ module tb_table_mem;
     if (stash_ops_total < MIN_STASH_OPS) fail("too few stash operations");
     if (scrub_passes < MIN_SCRUB_PASSES) fail("too few scrub passes");
     if (race_hits < MIN_RACE_HITS) fail("too few writes between a scrub read and its write-back");
+    if (write_back_waits < MIN_WRITE_BACK_WAITS) fail("too few write-backs that waited");
+    if (multi_reports < MIN_MULTI_REPORTS) fail("too few reports of several errors in a cycle");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
