@@ -19,6 +19,7 @@ rtl/if/ar_em_req_if.sv
 rtl/if/ar_count_if.sv
 rtl/if/ar_fo_if.sv
 rtl/mem/ar_ram_pkg.sv
+rtl/mem/ar_ram_tile_read.sv
 rtl/mem/ar_ram_sp.sv
 rtl/mem/ar_ram_1r1w.sv
 rtl/mem/ar_secded_enc.sv

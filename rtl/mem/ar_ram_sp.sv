@@ -32,15 +32,13 @@ module ar_ram_sp #(
       0
   };
 
-  localparam int unsigned MACRO = ar_ram_pkg::cheapest_macro(
+  localparam ar_ram_pkg::grid_t GRID = ar_ram_pkg::cheapest_grid(
       DEPTH, WIDTH, NUM_MACROS, MACRO_DEPTH, MACRO_WIDTH, MACRO_COST
   );
-  localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
-  localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
-  localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
-  localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned TILE_AW = GRID.tile_aw;
+  localparam int unsigned TILE_WIDTH = GRID.tile_width;
+  localparam int unsigned ROW_W = GRID.row_w;
+  localparam int unsigned ROW_BITS = GRID.cols * TILE_WIDTH;
 
   if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
 
@@ -55,119 +53,83 @@ module ar_ram_sp #(
 
   end else begin : g_macros
 
-
     logic [TILE_AW-1:0] tile_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row_q;
-    logic [COLS*TILE_WIDTH-1:0] padded_wdata;
-    // Rows past the last tile read as zero, so the row index never leaves the array
-    logic [(1<<ROW_W)-1:0][COLS*TILE_WIDTH-1:0] tile_rdata;
+    logic [ROW_BITS-1:0] padded_wdata;
+    logic [GRID.rows-1:0][ROW_BITS-1:0] tile_rdata;
+    logic [WIDTH-1:0] read_data;
 
     assign tile_addr = TILE_AW'(addr);
-    assign padded_wdata = (COLS * TILE_WIDTH)'(wdata);
+    assign padded_wdata = ROW_BITS'(wdata);
+    assign row = (GRID.rows > 1) ? ROW_W'(addr >> TILE_AW) : '0;
 
-    if (ROWS > 1) begin : g_rows
-      assign row = ROW_W'(addr >> TILE_AW);
-    end else begin : g_one_row
-      assign row = '0;
-    end
+    // Every macro has the same ports, only its name changes with the choice
+    `define AR_RAM_SP_MACRO(NAME) \
+    NAME u_macro ( \
+        .clk    (clk), \
+        .ce_in  (ce), \
+        .we_in  (we), \
+        .addr_in(tile_addr), \
+        .wd_in  (wd), \
+        .rd_out (rd) \
+    );
 
-    for (genvar spare_row = ROWS; spare_row < (1 << ROW_W); spare_row++) begin : g_spare_row
-      assign tile_rdata[spare_row] = '0;
-    end
-
-    for (genvar tile_row = 0; tile_row < ROWS; tile_row++) begin : g_row
+    for (genvar tile_row = 0; tile_row < GRID.rows; tile_row++) begin : g_row
       logic ce;
 
       assign ce = en && row == ROW_W'(tile_row);
 
-      for (genvar tile_col = 0; tile_col < COLS; tile_col++) begin : g_col
+      for (genvar tile_col = 0; tile_col < GRID.cols; tile_col++) begin : g_col
         logic [TILE_WIDTH-1:0] wd;
         logic [TILE_WIDTH-1:0] rd;
 
         assign wd = padded_wdata[tile_col*TILE_WIDTH+:TILE_WIDTH];
         assign tile_rdata[tile_row][tile_col*TILE_WIDTH+:TILE_WIDTH] = rd;
 
-        case (MACRO)
+        case (GRID.macro)
           0: begin : g_2048x39
-            fakeram7_2048x39 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram7_2048x39)
           end
           1: begin : g_256x256
-            fakeram7_256x256 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram7_256x256)
           end
           2: begin : g_256x128
-            fakeram_256x128 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram_256x128)
           end
           3: begin : g_256x64
-            fakeram_256x64 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram_256x64)
           end
           4: begin : g_512x8
-            fakeram_512x8 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram_512x8)
           end
           5: begin : g_32x46
-            fakeram_32x46 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram_32x46)
           end
           default:
           begin : g_64x21
-            fakeram7_64x21 u_macro (
-                .clk    (clk),
-                .ce_in  (ce),
-                .we_in  (we),
-                .addr_in(tile_addr),
-                .wd_in  (wd),
-                .rd_out (rd)
-            );
+            `AR_RAM_SP_MACRO(fakeram7_64x21)
           end
         endcase
       end
     end
 
-    // The macro output holds the last read, the row of that read picks the tile
+    `undef AR_RAM_SP_MACRO
+
+    ar_ram_tile_read #(
+        .WIDTH   (WIDTH),
+        .ROWS    (GRID.rows),
+        .ROW_W   (ROW_W),
+        .ROW_BITS(ROW_BITS)
+    ) u_read (
+        .clk       (clk),
+        .take      (en && !we),
+        .row       (row),
+        .tile_rdata(tile_rdata),
+        .rdata     (read_data)
+    );
+
     always_ff @(posedge clk) begin
-      if (en && !we) read_row_q <= row;
-      rdata <= tile_rdata[read_row_q][WIDTH-1:0];
+      rdata <= read_data;
     end
 
   end

@@ -10,6 +10,7 @@ rtl/if/ar_emq_if.sv
 rtl/if/ar_stash_op_if.sv
 rtl/if/ar_count_if.sv
 rtl/mem/ar_ram_pkg.sv
+rtl/mem/ar_ram_tile_read.sv
 rtl/mem/ar_ram_sp.sv
 rtl/mem/ar_secded_enc.sv
 rtl/mem/ar_secded_dec.sv
