@@ -529,7 +529,8 @@ The update and table error registers sit in their own module,
 ``ar_csr_errors``. It adds the error numbers of both lanes, logs the first
 uncorrectable error of lane 0, else of lane 1, and counts every other
 uncorrectable error of the cycle and every later one in ``ECC_LOST`` until
-the log is cleared.
+the log is cleared. Its inputs are registered once on the way in, commands
+included, so the sum of the lane numbers starts at a register.
 
 Reads of ``COMP_HI`` and ``FO_HI`` pop their FIFO in the cycle after the data
 is registered, once the answer can no longer change. A pop of the failover log

@@ -26,6 +26,41 @@ module ar_csr_errors
     output logic     [         15:0]                  lost_count
 );
 
+  // Every input is registered once on the way in, so the lane reports see no adder and the
+  // commands stay in step with them
+  logic                                      clear_q;
+  logic                                      log_clear_q;
+  logic                                      upd_error_q;
+  logic     [          3:0]                  upd_error_code_q;
+  msg_hdr_t                                  upd_error_hdr_q;
+  logic     [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_sbe_q;
+  logic     [NUM_LANES-1:0][ECC_COUNT_W-1:0] ecc_dbe_q;
+  logic     [NUM_LANES-1:0][    TABLE_W-1:0] ecc_table_q;
+  logic     [NUM_LANES-1:0][     ADDR_W-1:0] ecc_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_q     <= 1'b0;
+      log_clear_q <= 1'b0;
+      upd_error_q <= 1'b0;
+      ecc_sbe_q   <= '0;
+      ecc_dbe_q   <= '0;
+    end else begin
+      clear_q     <= clear_go;
+      log_clear_q <= log_clear;
+      upd_error_q <= upd_error;
+      ecc_sbe_q   <= ecc_sbe;
+      ecc_dbe_q   <= ecc_dbe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    upd_error_code_q <= upd_error_code;
+    upd_error_hdr_q  <= upd_error_hdr;
+    ecc_table_q      <= ecc_table;
+    ecc_addr_q       <= ecc_addr;
+  end
+
   function automatic logic [31:0] saturating_add(input logic [31:0] value,
                                                  input logic [SUM_W-1:0] step);
     logic [32:0] sum;
@@ -43,15 +78,15 @@ module ar_csr_errors
     sbe_sum = '0;
     dbe_sum = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      sbe_sum = sbe_sum + SUM_W'(ecc_sbe[lane]);
-      dbe_sum = dbe_sum + SUM_W'(ecc_dbe[lane]);
+      sbe_sum = sbe_sum + SUM_W'(ecc_sbe_q[lane]);
+      dbe_sum = dbe_sum + SUM_W'(ecc_dbe_q[lane]);
     end
   end
 
   always_comb begin
     dbe_lane = '0;
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (ecc_dbe[lane] != '0) dbe_lane = LANE_W'(lane);
+      if (ecc_dbe_q[lane] != '0) dbe_lane = LANE_W'(lane);
     end
   end
 
@@ -66,18 +101,18 @@ module ar_csr_errors
       sbe_count     <= '0;
       dbe_count     <= '0;
     end else begin
-      if (clear_go) begin
-        upd_err_count <= 32'(upd_error);
+      if (clear_q) begin
+        upd_err_count <= 32'(upd_error_q);
         sbe_count     <= 32'(sbe_sum);
         dbe_count     <= 32'(dbe_sum);
       end else begin
-        upd_err_count <= saturating_add(upd_err_count, SUM_W'(upd_error));
+        upd_err_count <= saturating_add(upd_err_count, SUM_W'(upd_error_q));
         sbe_count     <= saturating_add(sbe_count, sbe_sum);
         dbe_count     <= saturating_add(dbe_count, dbe_sum);
       end
-      if (upd_error) begin
-        upd_err_code <= upd_error_code;
-        upd_err_hdr  <= upd_error_hdr;
+      if (upd_error_q) begin
+        upd_err_code <= upd_error_code_q;
+        upd_err_hdr  <= upd_error_hdr_q;
       end
     end
   end
@@ -91,9 +126,9 @@ module ar_csr_errors
   logic [  SUM_W-1:0] lost_now;
   logic [       16:0] lost_sum;
 
-  assign log_open = !log_valid || log_clear;
+  assign log_open = !log_valid || log_clear_q;
   assign lost_now = (log_open && any_dbe) ? dbe_sum - 1'b1 : dbe_sum;
-  assign lost_sum = 17'(log_clear ? 16'd0 : lost_count) + 17'(lost_now);
+  assign lost_sum = 17'(log_clear_q ? 16'd0 : lost_count) + 17'(lost_now);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,9 +141,9 @@ module ar_csr_errors
       if (log_open && any_dbe) begin
         log_valid <= 1'b1;
         log_lane  <= dbe_lane;
-        log_table <= ecc_table[dbe_lane];
-        log_addr  <= ecc_addr[dbe_lane];
-      end else if (log_clear) begin
+        log_table <= ecc_table_q[dbe_lane];
+        log_addr  <= ecc_addr_q[dbe_lane];
+      end else if (log_clear_q) begin
         log_valid <= 1'b0;
         log_lane  <= '0;
         log_table <= '0;
