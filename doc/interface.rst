@@ -588,8 +588,7 @@ Software reads a counter with an indirect read of table 18 at the rule
 number, which returns the count in ``IND_DATA0`` and ``IND_DATA1`` (bits
 47:0). With ``IND_CTRL`` bit 24 set the read also clears the counter (read
 and clear). On the operation path the clear flag of a table-18 read is
-``data[0]``. The counters carry no check bits, so a counter read never
-reports an error.
+``data[0]``.
 
 Reads and hits are ordered in one pipeline per lane, which takes one hit or
 one counter read per cycle. A hit enters it when its key is at stage 34. A
@@ -601,9 +600,54 @@ successive reads and clears return, and no hit is lost. Seen from the ports,
 the returned value contains the hits of every key of the lane whose result
 was presented before ``IND_CTRL`` was written, and none of a key accepted
 after ``IND_STATUS`` showed the data valid. Keys in between can fall on
-either side. Note that a read waits while hits arrive in every cycle, as any
-table operation waits for a free cycle, so a long burst of hitting keys
-delays it.
+either side.
+
+A read waits for as long as hits enter in every cycle. Keys never stall, and
+the counter RAM has a single read port, which every hit uses. So the wait is
+not bounded by the counters themselves but by the key stream: a read is
+performed at the latest in the first cycle of the lane with no key at stage
+34 that hits (an idle cycle, a wave slot, or a key that misses or has the ACL
+disabled). For example, under bursts of at most 256 back-to-back keys that
+all hit, a read waits at most until its burst has passed stage 34, so up to
+about 256 cycles plus the keys held in the lane's slip FIFO (up to 32).
+
+Counter errors
+""""""""""""""
+
+Every counter word carries SECDED check bits like the table words. The word
+is checked whenever the pipeline reads it from the RAM, for a hit or for a
+read, and every hit, read and clear writes the word back with fresh check
+bits. A corrected error is therefore repaired by the next operation on that
+counter.
+
+An uncorrectable word counts as zero, and the counter restarts from there:
+a hit writes one, and a read or a read and clear returns zero, reports the
+error and writes zero. When a hit finds the word uncorrectable, the counter
+also remembers that it restarted, and the next read or read and clear of it
+reports the error. Reports take the same path
+as the other table reads:
+
+.. list-table:: Error flags of a table-18 read
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Read result
+   * - No error since the last read
+     - The count, no error flag
+   * - Corrected error in the word this read found
+     - The count, corrected error (``IND_STATUS`` bit 1), reported on
+       ``ecc_*`` as a corrected error of table 18
+   * - The word this read found is uncorrectable, or the counter restarted
+       after an uncorrectable word since the last read
+     - The count since the restart (zero in the first case), uncorrectable
+       error (``IND_STATUS`` bit 2), reported and logged as an uncorrectable
+       error of table 18 at address ``rule``
+
+A corrected error that a hit repairs is not reported. A read that takes its
+value from an operation still in flight on the same counter does not read
+the RAM, so it finds no error of its own. The counter words are not
+scrubbed, because every read of a counter already writes it back.
 
 Merging the sources
 ~~~~~~~~~~~~~~~~~~~
@@ -1515,9 +1559,10 @@ for a read-and-clear, carried as ``data[0]`` on the operation path) is
 passed to the lane's counters once, in order with the lane's other reads.
 ``count.req`` is high for one cycle with ``count.rule = addr[12:0]`` and
 ``count.clear = data[0]``. The counter answers with ``count.ret`` high for one
-cycle and the value in ``count.count``, at any later time, and the table
-memory returns that value in ``data[47:0]`` of the read data with zero
-elsewhere and no error flags. The lane makes one indirect read at a time, so
+cycle, the value in ``count.count`` and the error flags in ``count.sbe`` and
+``count.dbe``, at any later time. The table memory returns that value in
+``data[47:0]`` of the read data with zero elsewhere, and the flags as the
+read's own error flags, reported like those of any indirect read. The lane makes one indirect read at a time, so
 exactly one counter request is open at once.
 
 Error reports
