@@ -215,6 +215,8 @@ module ar_acl_count
 
   assign count.ret   = ret_q;
   assign count.count = ret_count_q;
+  assign count.sbe   = 1'b0;
+  assign count.dbe   = 1'b0;
 
   // Counter RAM, written from update 0
   assign ram_we    = clearing_q || update_q[0].valid;

@@ -46,6 +46,8 @@ module ar_tmem_read
   logic              count_done;
   logic [RULE_W-1:0] count_rule_q;
   logic              count_clear_q;
+  logic              count_sbe_q;
+  logic              count_dbe_q;
 
   assign count_start = start && start_table == TBL_ACL_COUNT;
   assign count_done  = count_wait_q && count.ret;
@@ -97,9 +99,15 @@ module ar_tmem_read
       sel_q <= op_read[NUM_RAMS-1:0];
       if (cfg_read) raw_q <= CODE_MAX_W'(cfg_rdata);
     end
+    if (any_read) begin
+      count_sbe_q <= 1'b0;
+      count_dbe_q <= 1'b0;
+    end
     if (count_done) begin
-      cfg_q <= 1'b1;
-      raw_q <= CODE_MAX_W'(count.count);
+      cfg_q       <= 1'b1;
+      raw_q       <= CODE_MAX_W'(count.count);
+      count_sbe_q <= count.sbe;
+      count_dbe_q <= count.dbe;
     end
     if (step_q[1] && !cfg_q) begin
       raw_q <= '0;
@@ -121,12 +129,12 @@ module ar_tmem_read
       .dbe     (dbe)
   );
 
-  // Configuration words and counters carry no check bits
+  // Configuration words carry no check bits, and the counters check their own
   always_ff @(posedge clk) begin
     if (step_q[2]) begin
       ret_q.rtag <= rtag_q;
-      ret_q.sbe  <= !cfg_q && sbe;
-      ret_q.dbe  <= !cfg_q && dbe;
+      ret_q.sbe  <= cfg_q ? count_sbe_q : sbe;
+      ret_q.dbe  <= cfg_q ? count_dbe_q : dbe;
       ret_q.data <= cfg_q ? raw_q[NODE_W-1:0] : data;
     end
   end

@@ -943,6 +943,8 @@ module tb_table_mem;
 
   assign count.ret   = count_ret_q;
   assign count.count = count_value_q;
+  assign count.sbe   = 1'b0;
+  assign count.dbe   = 1'b0;
 
   always @(posedge clk) begin
     count_ret_q <= 1'b0;
