@@ -1,15 +1,17 @@
 // ACL hit counters of one lane
 //
-// One 48-bit counter per rule sits in a 1R1W RAM. Hits and counter reads share
-// one read-modify-write pipeline that takes one operation per cycle: read the
-// RAM, add, and write three cycles later. An operation whose rule is still being
-// updated by one of the three operations ahead takes the youngest of their
-// values instead of the RAM word. A counter read takes the first cycle without a
-// hit, so a hit is never held back.
+// One counter per rule sits in a 1R1W RAM with SECDED check bits. Hits and
+// counter reads share one read-modify-write pipeline that takes one operation
+// per cycle: read the RAM, register the word, correct it, add, and write. An
+// operation whose rule is still being updated by one of the four operations
+// ahead takes the youngest of their values instead of the RAM word. A counter
+// read takes the first cycle without a hit, so a hit is never held back.
 module ar_acl_count
   import ar_pkg::*;
 #(
-    parameter int unsigned TABLE_SHIFT = 0
+    parameter int unsigned TABLE_SHIFT = 0,
+    // Width of the low half, narrower only in the unit test to make carries frequent
+    parameter int unsigned LOW_W       = HIT_COUNT_W / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +29,8 @@ module ar_acl_count
   localparam int unsigned DEPTH = 1 << COUNT_LOG2;
   localparam int unsigned REQUEST_DEPTH = 4;
   localparam int unsigned REQUEST_PTR_W = $clog2(REQUEST_DEPTH);
-  localparam int unsigned IN_FLIGHT = 3;
+  localparam int unsigned IN_FLIGHT = 4;
+  localparam int unsigned HIGH_W = HIT_COUNT_W - LOW_W;
 
   typedef enum logic [1:0] {
     COUNT_HIT   = 2'd0,
@@ -46,10 +49,24 @@ module ar_acl_count
     logic                  clear;
   } request_t;
 
+  // The count is {high, low} plus carry at bit LOW_W. The carry out of the
+  // low half is kept beside the word and added to the high half by the next
+  // hit on the counter, so neither half waits for the other.
   typedef struct packed {
-    logic                   valid;
-    logic [COUNT_LOG2-1:0]  rule;
-    logic [HIT_COUNT_W-1:0] value;
+    logic              restarted;
+    logic              carry;
+    logic [HIGH_W-1:0] high;
+    logic [LOW_W-1:0]  low;
+  } counter_t;
+
+  localparam int unsigned WORD_W = $bits(counter_t);
+  localparam int unsigned CODE_W = ar_tmem_pkg::ecc_code_w(WORD_W);
+  localparam counter_t RESTART = '{restarted: 1'b1, default: '0};
+
+  typedef struct packed {
+    logic                  valid;
+    logic [COUNT_LOG2-1:0] rule;
+    counter_t              value;
   } update_t;
 
   // Rule numbers use only the low bits that the scaled table needs
@@ -71,21 +88,31 @@ module ar_acl_count
   logic hit_in;
   op_t enter;
   op_t read_q;
+  op_t check_q;
   op_t add_q;
   logic [IN_FLIGHT-1:0] forward_next;
   logic [IN_FLIGHT-1:0] forward_q;
-  logic [HIT_COUNT_W-1:0] ram_data;
-  logic [HIT_COUNT_W-1:0] ram_data_q;
-  logic [HIT_COUNT_W-1:0] current;
-  logic [HIT_COUNT_W-1:0] incremented;
-  logic [HIT_COUNT_W-1:0] next_value;
+  logic [CODE_W-1:0] ram_code;
+  logic [CODE_W-1:0] ram_code_q;
+  counter_t ram_word;
+  logic ram_sbe;
+  logic ram_dbe;
+  counter_t ram_word_q;
+  logic ram_sbe_q;
+  counter_t current;
+  counter_t incremented;
+  counter_t next_value;
+  logic [HIT_COUNT_W-1:0] current_count;
   update_t [IN_FLIGHT-1:0] update_q;
   logic ret_q;
   logic [HIT_COUNT_W-1:0] ret_count_q;
+  logic ret_sbe_q;
+  logic ret_dbe_q;
 
   logic ram_we;
   logic [COUNT_LOG2-1:0] ram_waddr;
-  logic [HIT_COUNT_W-1:0] ram_wdata;
+  counter_t ram_wword;
+  logic [CODE_W-1:0] ram_wdata;
 
 
   // Clearing after reset
@@ -142,71 +169,124 @@ module ar_acl_count
     end
   end
 
-  // Forwarding sources, matched one cycle ahead: the operations now in the add, update 0
-  // and update 1 registers hold update 0, 1 and 2 when this one adds
+  // Forwarding sources, matched one cycle ahead: the operations now in the add
+  // register and updates 0 to 2 hold updates 0 to 3 when this one adds
   always_comb begin
-    forward_next[0] = add_q.valid && add_q.rule == read_q.rule;
-    forward_next[1] = update_q[0].valid && update_q[0].rule == read_q.rule;
-    forward_next[2] = update_q[1].valid && update_q[1].rule == read_q.rule;
+    forward_next[0] = add_q.valid && add_q.rule == check_q.rule;
+    for (int unsigned u = 1; u < IN_FLIGHT; u++) begin
+      forward_next[u] = update_q[u-1].valid && update_q[u-1].rule == check_q.rule;
+    end
   end
 
   always_ff @(posedge clk) begin
     read_q     <= enter;
-    add_q      <= read_q;
-    ram_data_q <= ram_data;
+    check_q    <= read_q;
+    add_q      <= check_q;
+    ram_code_q <= ram_code;
     forward_q  <= forward_next;
     if (!rst_n) begin
-      read_q.valid <= 1'b0;
-      add_q.valid  <= 1'b0;
+      read_q.valid  <= 1'b0;
+      check_q.valid <= 1'b0;
+      add_q.valid   <= 1'b0;
     end
+  end
+
+  // Check stage
+  // An uncorrectable word becomes a zero count that remembers the restart.
+  ar_secded_dec #(
+      .DATA_W(WORD_W)
+  ) u_decode (
+      .code(ram_code_q),
+      .data(ram_word),
+      .sbe (ram_sbe),
+      .dbe (ram_dbe)
+  );
+
+  always_ff @(posedge clk) begin
+    ram_word_q <= ram_dbe ? RESTART : ram_word;
+    ram_sbe_q  <= ram_sbe;
   end
 
   // Add stage, youngest update first
-  // Each source has its own incrementer and the forward select follows them. With the select in
-  // front, its fan-out to 48 bits sat in the one-cycle loop through update 0.
-  logic [IN_FLIGHT:0][HIT_COUNT_W-1:0] source_value;
-  logic [IN_FLIGHT:0][HIT_COUNT_W-1:0] source_incremented;
+  // Each source has its own incrementers and the forward select follows them,
+  // to keep the select's fan-out out of the loop through update 0.
+  counter_t [IN_FLIGHT:0] source_value;
+  counter_t [IN_FLIGHT:0] source_incremented;
 
   for (genvar source = 0; source <= IN_FLIGHT; source++) begin : g_increment
+    logic [ LOW_W-1:0] low_plus_one;
+    logic [HIGH_W-1:0] high_plus_one;
+
     if (source < IN_FLIGHT) begin : g_update
       assign source_value[source] = update_q[source].value;
     end else begin : g_ram
-      assign source_value[source] = ram_data_q;
+      assign source_value[source] = ram_word_q;
     end
 
-    ar_acl_increment u_increment (
-        .value      (source_value[source]),
-        .incremented(source_incremented[source])
+    ar_acl_increment #(
+        .WIDTH(LOW_W)
+    ) u_low (
+        .value      (source_value[source].low),
+        .incremented(low_plus_one)
     );
+
+    ar_acl_increment #(
+        .WIDTH(HIGH_W)
+    ) u_high (
+        .value      (source_value[source].high),
+        .incremented(high_plus_one)
+    );
+
+    assign source_incremented[source] = '{
+            restarted: source_value[source].restarted,
+            carry: &source_value[source].low,
+            high: source_value[source].carry ? high_plus_one : source_value[source].high,
+            low: low_plus_one
+        };
   end
 
   always_comb begin
-    if (forward_q[0]) begin
-      current     = update_q[0].value;
-      incremented = source_incremented[0];
-    end else if (forward_q[1]) begin
-      current     = update_q[1].value;
-      incremented = source_incremented[1];
-    end else if (forward_q[2]) begin
-      current     = update_q[2].value;
-      incremented = source_incremented[2];
-    end else begin
-      current     = ram_data_q;
-      incremented = source_incremented[IN_FLIGHT];
+    current     = source_value[IN_FLIGHT];
+    incremented = source_incremented[IN_FLIGHT];
+    for (int source = IN_FLIGHT - 1; source >= 0; source--) begin
+      if (forward_q[source]) begin
+        current     = source_value[source];
+        incremented = source_incremented[source];
+      end
     end
 
     case (add_q.op)
       COUNT_HIT: next_value = incremented;
-      COUNT_CLEAR: next_value = '0;
-      default: next_value = current;
+      COUNT_READ:
+      next_value = '{
+          restarted: 1'b0,
+          carry: current.carry,
+          high: current.high,
+          low: current.low
+      };
+      default: next_value = '0;
     endcase
   end
+
+  // Read answer, with the kept carry added to the high half
+  logic [HIGH_W-1:0] current_high_plus_one;
+
+  ar_acl_increment #(
+      .WIDTH(HIGH_W)
+  ) u_answer (
+      .value      (current.high),
+      .incremented(current_high_plus_one)
+  );
+
+  assign current_count = {current.carry ? current_high_plus_one : current.high, current.low};
 
   always_ff @(posedge clk) begin
     update_q[0] <= '{valid: add_q.valid, rule: add_q.rule, value: next_value};
     for (int unsigned u = 1; u < IN_FLIGHT; u++) update_q[u] <= update_q[u-1];
     ret_q       <= add_q.valid && add_q.op != COUNT_HIT;
-    ret_count_q <= current;
+    ret_count_q <= current_count;
+    ret_sbe_q   <= forward_q == '0 && ram_sbe_q && !current.restarted;
+    ret_dbe_q   <= current.restarted;
     if (!rst_n) begin
       for (int unsigned u = 0; u < IN_FLIGHT; u++) update_q[u].valid <= 1'b0;
       ret_q <= 1'b0;
@@ -215,17 +295,24 @@ module ar_acl_count
 
   assign count.ret   = ret_q;
   assign count.count = ret_count_q;
-  assign count.sbe   = 1'b0;
-  assign count.dbe   = 1'b0;
+  assign count.sbe   = ret_sbe_q;
+  assign count.dbe   = ret_dbe_q;
 
   // Counter RAM, written from update 0
   assign ram_we    = clearing_q || update_q[0].valid;
   assign ram_waddr = clearing_q ? clear_addr_q : update_q[0].rule;
-  assign ram_wdata = clearing_q ? '0 : update_q[0].value;
+  assign ram_wword = clearing_q ? '0 : update_q[0].value;
+
+  ar_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_encode (
+      .data(ram_wword),
+      .code(ram_wdata)
+  );
 
   ar_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(HIT_COUNT_W)
+      .WIDTH(CODE_W)
   ) u_ram (
       .clk  (clk),
       .we   (ram_we),
@@ -233,7 +320,7 @@ module ar_acl_count
       .wdata(ram_wdata),
       .re   (enter.valid),
       .raddr(enter.rule),
-      .rdata(ram_data)
+      .rdata(ram_code)
   );
 
 endmodule

@@ -1,20 +1,26 @@
 // Hit counter increment with the carry looked ahead in 8-bit groups
 //
-// Written as a plain add, synthesis ripples the carry through all 48 bits,
+// Written as a plain add, synthesis ripples the carry through every bit,
 // which leaves no margin in the counters' one-cycle loop through the update
 // register. Here every bit sees its carry through two short AND trees.
-module ar_acl_increment
-  import ar_pkg::*;
-(
-    input  logic [HIT_COUNT_W-1:0] value,
-    output logic [HIT_COUNT_W-1:0] incremented
+module ar_acl_increment #(
+    parameter int unsigned WIDTH = 24
+) (
+    input  logic [WIDTH-1:0] value,
+    output logic [WIDTH-1:0] incremented
 );
 
   localparam int unsigned CARRY_GROUP_W = 8;
-  localparam int unsigned CARRY_GROUPS = HIT_COUNT_W / CARRY_GROUP_W;
+  localparam int unsigned CARRY_GROUPS = WIDTH / CARRY_GROUP_W;
+
+  if (WIDTH % CARRY_GROUP_W != 0 || CARRY_GROUPS == 0) begin : g_width_check
+    $error("the increment takes whole 8-bit groups");
+  end
 
   // The top group's carry out is the wrap to zero, which needs no logic
-  logic [CARRY_GROUPS-2:0] group_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CARRY_GROUPS-1:0] group_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CARRY_GROUPS-1:0] group_carry;
 
   for (genvar g = 0; g < CARRY_GROUPS; g++) begin : g_group
@@ -22,9 +28,7 @@ module ar_acl_increment
     logic [CARRY_GROUP_W-1:0] below;
 
     assign bits = value[CARRY_GROUP_W*g+:CARRY_GROUP_W];
-    if (g < CARRY_GROUPS - 1) begin : g_full
-      assign group_full[g] = &bits;
-    end
+    assign group_full[g] = &bits;
 
     if (g == 0) begin : g_first
       assign group_carry[g] = 1'b1;

@@ -3,25 +3,31 @@ module ar_acl_count_chk
   import ar_pkg::*;
 #(
     parameter int unsigned COUNT_LOG2    = 13,
-    parameter int unsigned REQUEST_DEPTH = 4
+    parameter int unsigned REQUEST_DEPTH = 4,
+    parameter int unsigned IN_FLIGHT     = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  hit_in,
-    input logic [    RULE_W-1:0] hit_rule,
-    input logic                  enter_valid,
-    input logic [           1:0] enter_op,
-    input logic [COUNT_LOG2-1:0] enter_rule,
-    input logic                  clearing,
-    input logic                  request,
-    input logic                  request_take,
-    input logic [           2:0] request_used,
-    input logic                  ret,
-    input logic                  add_valid,
-    input logic [COUNT_LOG2-1:0] add_rule,
-    input logic [           2:0] forward,
-    input logic [           2:0] update_valid,
-    input logic [COUNT_LOG2-1:0] update_rule [3]
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   hit_in,
+    input logic [     RULE_W-1:0] hit_rule,
+    input logic                   enter_valid,
+    input logic [            1:0] enter_op,
+    input logic [ COUNT_LOG2-1:0] enter_rule,
+    input logic                   clearing,
+    input logic                   request,
+    input logic                   request_take,
+    input logic [            2:0] request_used,
+    input logic                   ret,
+    input logic                   add_valid,
+    input logic                   add_hit,
+    input logic [ COUNT_LOG2-1:0] add_rule,
+    input logic [  IN_FLIGHT-1:0] forward,
+    input logic [  IN_FLIGHT-1:0] update_valid,
+    input logic [ COUNT_LOG2-1:0] update_rule      [IN_FLIGHT],
+    input logic [HIT_COUNT_W-1:0] current_count,
+    input logic [HIT_COUNT_W-1:0] update_count,
+    input logic                   current_restarted,
+    input logic                   update_restarted
 );
 
   localparam logic [1:0] OP_HIT = 2'd0;
@@ -54,11 +60,26 @@ module ar_acl_count_chk
   assert property (@(posedge clk) disable iff (!rst_n) ret |-> outstanding_q != '0);
 
   // Forwarding: the add stage sees every update still in flight to its rule
-  for (genvar u = 0; u < 3; u++) begin : g_forward
+  for (genvar u = 0; u < IN_FLIGHT; u++) begin : g_forward
     a_forward_match :
     assert property (@(posedge clk) disable iff (!rst_n)
         add_valid |-> forward[u] == (update_valid[u] && update_rule[u] == add_rule));
   end
+
+  // The split count with its kept carry is a plain 48-bit count
+  logic                   hit_q;
+  logic [HIT_COUNT_W-1:0] expected_count_q;
+  logic                   expected_restarted_q;
+
+  always_ff @(posedge clk) begin
+    hit_q                <= rst_n && add_valid && add_hit;
+    expected_count_q     <= current_count + HIT_COUNT_W'(1);
+    expected_restarted_q <= current_restarted;
+  end
+
+  a_hit_adds_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_q |-> update_count == expected_count_q && update_restarted == expected_restarted_q);
 
   a_no_update_while_clearing :
   assert property (@(posedge clk) disable iff (!rst_n) clearing |-> !update_valid[0]);
@@ -67,23 +88,32 @@ endmodule
 
 bind ar_acl_count ar_acl_count_chk #(
     .COUNT_LOG2   (COUNT_LOG2),
-    .REQUEST_DEPTH(REQUEST_DEPTH)
+    .REQUEST_DEPTH(REQUEST_DEPTH),
+    .IN_FLIGHT    (IN_FLIGHT)
 ) u_acl_count_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .hit_in      (hit_in),
-    .hit_rule    (hit_rule),
-    .enter_valid (enter.valid),
-    .enter_op    (enter.op),
-    .enter_rule  (enter.rule),
-    .clearing    (clearing_q),
-    .request     (count.req),
+    .clk(clk),
+    .rst_n(rst_n),
+    .hit_in(hit_in),
+    .hit_rule(hit_rule),
+    .enter_valid(enter.valid),
+    .enter_op(enter.op),
+    .enter_rule(enter.rule),
+    .clearing(clearing_q),
+    .request(count.req),
     .request_take(request_take),
     .request_used(request_used_q),
-    .ret         (count.ret),
-    .add_valid   (add_q.valid),
-    .add_rule    (add_q.rule),
-    .forward     (forward_q),
-    .update_valid({update_q[2].valid, update_q[1].valid, update_q[0].valid}),
-    .update_rule ('{update_q[0].rule, update_q[1].rule, update_q[2].rule})
+    .ret(count.ret),
+    .add_valid(add_q.valid),
+    .add_hit(add_q.op == COUNT_HIT),
+    .add_rule(add_q.rule),
+    .forward(forward_q),
+    .update_valid({update_q[3].valid, update_q[2].valid, update_q[1].valid, update_q[0].valid}),
+    .update_rule('{update_q[0].rule, update_q[1].rule, update_q[2].rule, update_q[3].rule}),
+    .current_count(current_count),
+    .update_count({
+      update_q[0].value.carry ? update_q[0].value.high + 1'b1 : update_q[0].value.high,
+      update_q[0].value.low
+    }),
+    .current_restarted(current.restarted),
+    .update_restarted(update_q[0].value.restarted)
 );

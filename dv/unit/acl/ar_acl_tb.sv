@@ -13,6 +13,8 @@ module ar_acl_tb;
   localparam int unsigned CLEAR_WAIT = (1 << ACL_RULE_LOG2) + 100;
   localparam int unsigned RET_WAIT = 2000;
   localparam int unsigned MAX_OUTSTANDING = 4;
+  localparam int unsigned FLIPPED_RULES = 12;
+  localparam longint unsigned NARROW_CARRY = 256;
   localparam int unsigned NUM_BUILT_SETS = 14;
   localparam int unsigned CARVED_SET = 14;
   localparam int unsigned EMPTY_SET = 15;
@@ -39,6 +41,17 @@ module ar_acl_tb;
     longint unsigned asked;
   } request_t;
 
+  typedef struct {
+    longint unsigned value;
+    bit              sbe;
+    bit              dbe;
+  } answer_t;
+
+  typedef enum {
+    FLIP_ONE,
+    FLIP_TWO
+  } flip_e;
+
   logic clk;
   logic rst_n;
   logic acl_hit;
@@ -49,6 +62,7 @@ module ar_acl_tb;
   ar_cfg_if cfg ();
   ar_src_if src ();
   ar_count_if count ();
+  ar_count_if narrow_count ();
   ar_rd_if #(
       .ADDR_BITS(COL_ADDR_W),
       .DATA_BITS(NODE_W)
@@ -67,7 +81,15 @@ module ar_acl_tb;
   // Reference counts and the counter request queue as the interface orders them
   longint unsigned ref_count[int unsigned];
   request_t waiting[$];
-  longint unsigned answers[$];
+  answer_t answers[$];
+
+  // Counter words with bits flipped in the RAM, and counters restarted by a hit
+  flip_e flipped[int unsigned];
+  bit restarted[int unsigned];
+  int unsigned sbe_answers;
+  longint unsigned largest_answer;
+  int unsigned dbe_answers;
+  int unsigned restart_answers;
   int unsigned outstanding;
   longint unsigned last_ret;
 
@@ -90,17 +112,18 @@ module ar_acl_tb;
   always #5 clk = ~clk;
 
   ar_acl_tb_dut u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slot       (slot),
-      .kb         (kb),
-      .cfg        (cfg),
-      .acl_col_rd (acl_col_rd),
-      .acl_rule_rd(acl_rule_rd),
-      .src        (src),
-      .count      (count),
-      .acl_hit    (acl_hit),
-      .init_done  (init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot        (slot),
+      .kb          (kb),
+      .cfg         (cfg),
+      .acl_col_rd  (acl_col_rd),
+      .acl_rule_rd (acl_rule_rd),
+      .src         (src),
+      .count       (count),
+      .narrow_count(narrow_count),
+      .acl_hit     (acl_hit),
+      .init_done   (init_done)
   );
 
   assign src.lpm = '0;
@@ -130,10 +153,14 @@ module ar_acl_tb;
   end
 
   // The counters' incrementer alone, against the add operator, with long runs of ones
-  logic [HIT_COUNT_W-1:0] increment_value;
-  logic [HIT_COUNT_W-1:0] increment_result;
+  localparam int unsigned INCREMENT_W = HIT_COUNT_W / 2;
 
-  ar_acl_increment u_increment_check (
+  logic [INCREMENT_W-1:0] increment_value;
+  logic [INCREMENT_W-1:0] increment_result;
+
+  ar_acl_increment #(
+      .WIDTH(INCREMENT_W)
+  ) u_increment_check (
       .value      (increment_value),
       .incremented(increment_result)
   );
@@ -141,11 +168,11 @@ module ar_acl_tb;
   task automatic check_increment();
     int unsigned ones;
     for (int unsigned n = 0; n < INCREMENT_CHECKS; n++) begin
-      increment_value = {$urandom, $urandom};
-      ones = $urandom_range(0, HIT_COUNT_W);
+      increment_value = INCREMENT_W'($urandom);
+      ones = $urandom_range(0, INCREMENT_W);
       for (int unsigned b = 0; b < ones; b++) increment_value[b] = 1'b1;
       #1;
-      if (increment_result !== increment_value + HIT_COUNT_W'(1)) begin
+      if (increment_result !== increment_value + INCREMENT_W'(1)) begin
         fail($sformatf("increment of %h gives %h", increment_value, increment_result));
       end
     end
@@ -403,16 +430,40 @@ module ar_acl_tb;
     hit_now = entry.kind == SLOT_KEY && entry.hit;
     if (!hit_now && waiting.size() != 0) begin
       request_t head;
-      longint unsigned value;
-      head  = waiting.pop_front();
-      value = ref_count.exists(head.rule) ? ref_count[head.rule] : 0;
-      answers.push_back(value);
-      if (value != 0) nonzero_reads++;
+      answer_t  answer;
+      head = waiting.pop_front();
+      if (!ref_count.exists(head.rule)) ref_count[head.rule] = 0;
+      answer = '{value: 0, sbe: 1'b0, dbe: 1'b0};
+      if (flipped.exists(head.rule)) begin
+        if (flipped[head.rule] == FLIP_TWO) begin
+          ref_count[head.rule] = 0;
+          answer.dbe = 1'b1;
+          dbe_answers++;
+        end else begin
+          answer.sbe = 1'b1;
+          sbe_answers++;
+        end
+        flipped.delete(head.rule);
+      end else if (restarted.exists(head.rule)) begin
+        answer.dbe = 1'b1;
+        restart_answers++;
+        restarted.delete(head.rule);
+      end
+      answer.value = ref_count[head.rule];
+      answers.push_back(answer);
+      if (answer.value != 0) nonzero_reads++;
       if (now > head.asked + 1) delayed_reads++;
       if (head.clear) ref_count[head.rule] = 0;
     end
     if (hit_now) begin
       if (!ref_count.exists(entry.rule)) ref_count[entry.rule] = 0;
+      if (flipped.exists(entry.rule)) begin
+        if (flipped[entry.rule] == FLIP_TWO) begin
+          ref_count[entry.rule] = 0;
+          restarted[entry.rule] = 1'b1;
+        end
+        flipped.delete(entry.rule);
+      end
       ref_count[entry.rule]++;
     end
     if (request) begin
@@ -423,19 +474,50 @@ module ar_acl_tb;
     end
   endtask
 
+  // The copy with the narrow low half must answer exactly as the other
+  assign narrow_count.req   = count.req;
+  assign narrow_count.rule  = count.rule;
+  assign narrow_count.clear = count.clear;
+
   task automatic check_ret();
+    if (narrow_count.ret !== count.ret || (count.ret && {
+            narrow_count.count, narrow_count.sbe, narrow_count.dbe
+        } !== {
+            count.count, count.sbe, count.dbe
+        })) begin
+      fail($sformatf(
+           "cycle %0d: the narrow copy answers %b %0d, the counters %b %0d",
+           now,
+           narrow_count.ret,
+           narrow_count.count,
+           count.ret,
+           count.count
+           ));
+    end
+    if (count.ret === 1'b1 && count.count > largest_answer) largest_answer = count.count;
     if (count.ret !== 1'b1) return;
     if (answers.size() == 0) begin
       fail($sformatf("cycle %0d: counter answer without a request", now));
       return;
     end
     begin
-      longint unsigned expected;
+      answer_t expected;
       expected = answers.pop_front();
       outstanding--;
       last_ret = now;
-      if (count.count !== HIT_COUNT_W'(expected)) begin
-        fail($sformatf("cycle %0d: counter answer %0d, expected %0d", now, count.count, expected));
+      if (count.count !== HIT_COUNT_W'(expected.value)) begin
+        fail($sformatf(
+             "cycle %0d: counter answer %0d, expected %0d", now, count.count, expected.value));
+      end
+      if (count.sbe !== expected.sbe || count.dbe !== expected.dbe) begin
+        fail($sformatf(
+             "cycle %0d: counter answer flags sbe %b dbe %b, expected %b %b",
+             now,
+             count.sbe,
+             count.dbe,
+             expected.sbe,
+             expected.dbe
+             ));
       end
     end
   endtask
@@ -544,6 +626,35 @@ module ar_acl_tb;
     for (int unsigned n = 0; n < length; n++) cycle(idle_record(SLOT_IDLE), 1'b0, 0, 1'b0);
   endtask
 
+  // Flips one or two bits of a counter word in the RAM. The pipeline must be
+  // idle on that rule, so that its next operation reads the word.
+  task automatic flip_counter(int unsigned rule, flip_e kind);
+    localparam int unsigned CODE_BITS = $bits(u_dut.u_acl_count.u_ram.rdata);
+    int unsigned first;
+    int unsigned second;
+    first = $urandom_range(0, CODE_BITS - 1);
+    u_dut.u_acl_count.u_ram.mem[rule][first] ^= 1'b1;
+    u_dut.u_narrow_count.u_ram.mem[rule][first] ^= 1'b1;
+    if (kind == FLIP_TWO) begin
+      do second = $urandom_range(0, CODE_BITS - 1); while (second == first);
+      u_dut.u_acl_count.u_ram.mem[rule][second] ^= 1'b1;
+      u_dut.u_narrow_count.u_ram.mem[rule][second] ^= 1'b1;
+    end
+    if (!ref_count.exists(rule)) ref_count[rule] = 0;
+    flipped[rule] = kind;
+  endtask
+
+  // Single and double flips in counters that were counted, after the pipeline drained
+  task automatic flip_counters(int unsigned skip_rule);
+    int unsigned touched[$];
+    idle_cycles(DRAIN_CYCLES);
+    foreach (ref_count[rule])
+      if (rule != skip_rule && !flipped.exists(rule)) touched.push_back(rule);
+    touched.shuffle();
+    foreach (touched[i])
+      if (i < FLIPPED_RULES) flip_counter(touched[i], i % 2 == 0 ? FLIP_ONE : FLIP_TWO);
+  endtask
+
   // Reads every counter the test touched, and a few it did not
   task automatic final_reads();
     int unsigned numbers[$];
@@ -580,15 +691,18 @@ module ar_acl_tb;
     burst(hot, BURST_KEYS);
     spaced(hot, SPACED_KEYS);
     hitting_key(hot);
+    flip_counters(hot.rule);
+    flip_counter(hot.rule, FLIP_TWO);
+    repeat (RESULT_AGE + 4) cycle(hot, 1'b0, 0, 1'b0);
     burst(hot, BURST_KEYS);
     random_traffic(RANDOM_CYCLES / 2, hot.rule);
     idle_cycles(DRAIN_CYCLES);
     final_reads();
 
     $display(
-        "keys %0d: %0d hits, %0d misses, %0d disabled, %0d errors, %0d carved, %0d past column 8; counter reads %0d, clears %0d, %0d delayed by hits, %0d nonzero",
+        "keys %0d: %0d hits, %0d misses, %0d disabled, %0d errors, %0d carved, %0d past column 8; counter reads %0d, clears %0d, %0d delayed by hits, %0d nonzero, flagged %0d corrected, %0d uncorrectable, %0d restarted",
         keys, hits, misses, disabled, dbe_keys, carved_keys, overrun_keys, reads, clears,
-        delayed_reads, nonzero_reads);
+        delayed_reads, nonzero_reads, sbe_answers, dbe_answers, restart_answers);
     foreach (depth_seen[c])
     $display("  keys whose walk read column %0d last: %0d", c, depth_seen[c]);
     if (keys < MIN_KEYS) fail($sformatf("only %0d keys checked", keys));
@@ -599,6 +713,10 @@ module ar_acl_tb;
     foreach (depth_seen[c])
     if (depth_seen[c] == 0) fail($sformatf("no walk ended after column %0d", c));
     if (delayed_reads == 0) fail("no counter read waited for a hit");
+    if (largest_answer < NARROW_CARRY)
+      fail($sformatf("largest count read %0d, so the narrow copy took no carry", largest_answer));
+    if (sbe_answers == 0 || dbe_answers == 0 || restart_answers == 0)
+      fail("no counter read reported a corrected error, an uncorrectable one and a restart");
     if (builder.hashes == 0 || builder.compares_wide == 0 || builder.skips == 0)
       fail("the program lacks hashes, wide compares or skips");
     if (errors == 0) $display("TEST PASSED");

@@ -8,13 +8,17 @@ module ar_acl_tb_dut
            ar_slot_if.use_slot slot,
            ar_kb_if.use_kb     kb,
            ar_cfg_if.use_cfg   cfg,
-           ar_rd_if.req        acl_col_rd [       NUM_COLS],
-           ar_rd_if.req        acl_rule_rd[ACL_RULE_COPIES],
+           ar_rd_if.req        acl_col_rd  [       NUM_COLS],
+           ar_rd_if.req        acl_rule_rd [ACL_RULE_COPIES],
            ar_src_if           src,
            ar_count_if.counter count,
+           ar_count_if.counter narrow_count,
     output logic               acl_hit,
     output logic               init_done
 );
+
+  logic counter_init_done;
+  logic narrow_init_done;
 
   ar_acl_pipe u_acl (
       .clk        (clk),
@@ -33,7 +37,21 @@ module ar_acl_tb_dut
       .result   (src.acl),
       .count    (count),
       .acl_hit  (acl_hit),
-      .init_done(init_done)
+      .init_done(counter_init_done)
   );
+
+  // A copy with an 8-bit low half, so that the kept carry is taken often
+  ar_acl_count #(
+      .LOW_W(8)
+  ) u_narrow_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .result   (src.acl),
+      .count    (narrow_count),
+      .acl_hit  (),
+      .init_done(narrow_init_done)
+  );
+
+  assign init_done = counter_init_done && narrow_init_done;
 
 endmodule

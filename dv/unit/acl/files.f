@@ -7,6 +7,9 @@ rtl/if/ar_cfg_if.sv
 rtl/if/ar_count_if.sv
 rtl/search/ar_crc16.sv
 rtl/mem/ar_ram_1r1w.sv
+rtl/mem/ar_tmem_pkg.sv
+rtl/mem/ar_secded_enc.sv
+rtl/mem/ar_secded_dec.sv
 rtl/acl/ar_acl_window.sv
 rtl/acl/ar_acl_hash.sv
 rtl/acl/ar_acl_insn.sv
