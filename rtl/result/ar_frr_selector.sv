@@ -1,9 +1,10 @@
 // Fast-reroute choice among the eight candidate slots of a key's hashed and
-// partner rows. In the cycle the member words arrive we rotate the slots into
-// candidate order, read their 16 liveness bits and compute each candidate's
-// score, and register all of it. One cycle later the hashed member is kept if
-// alive, otherwise the alive candidate with the highest score wins, and the
-// both-down policy covers the case of no alive candidate.
+// partner rows. In the cycle the member words arrive we read the 16 liveness
+// bits and compute a score for every slot where it sits in its row, and
+// register all of it with the slot's place in candidate order. One cycle later
+// the hashed member is kept if alive, otherwise the alive candidate with the
+// highest score wins, and the both-down policy covers the case of no alive
+// candidate.
 module ar_frr_selector
   import ar_pkg::*;
 (
@@ -29,7 +30,7 @@ module ar_frr_selector
   localparam int unsigned ROW_OFFSET_W = MEMBER_IDX_W - SLOT_W;
   localparam int unsigned CANDIDATE_W = $clog2(FRR_CANDIDATES);
   localparam int unsigned LEVELS = CANDIDATE_W;
-  localparam int unsigned MESSAGE_W = HASH_W + PAIR_LOG2;
+  localparam int unsigned RANK_W = FRR_SCORE_W + CANDIDATE_W;
 
   if (FRR_CANDIDATES != 2 * MEMBER_SLOTS || LIVE_READS != 2 * FRR_CANDIDATES) begin : g_size_check
     $error("the selector expects two rows of candidates and two liveness reads each");
@@ -38,34 +39,58 @@ module ar_frr_selector
   typedef logic [FRR_SCORE_W-1:0] score_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 backup_valid;
-    logic                 primary_up;
-    logic                 backup_up;
-    score_t               score;
-    logic [PAIR_LOG2-1:0] pair;
+    logic                   valid;
+    logic                   backup_valid;
+    logic                   primary_up;
+    logic                   backup_up;
+    score_t                 score;
+    logic [CANDIDATE_W-1:0] position;
+    logic [PAIR_LOG2-1:0]   pair;
   } candidate_t;
 
+  // Candidates are indexed by where they sit: slot k of the hashed row is k,
+  // slot k of the partner row is MEMBER_SLOTS + k
   member_slot_t [FRR_CANDIDATES-1:0]             slot_word;
-  logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] crc;
+  logic         [        HASH_W-1:0]             flow_crc;
+  logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] pair_crc;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
   logic         [        SLOT_W-1:0]             first_slot_d;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
-  logic         [FRR_CANDIDATES-1:0]             valid;
+  logic         [FRR_CANDIDATES-1:0]             slot_valid;
   logic         [FRR_CANDIDATES-1:0]             alive;
+  logic         [FRR_CANDIDATES-1:0]             valid;
   logic         [   CANDIDATE_W-1:0]             hashed;
+  logic         [   CANDIDATE_W-1:0]             hashed_slot;
   logic         [   CANDIDATE_W-1:0]             best;
   logic         [   CANDIDATE_W-1:0]             chosen;
   logic                                          keep;
 
   logic         [   CANDIDATE_W-1:0]             win_index    [LEVELS+1][FRR_CANDIDATES];
   logic                                          win_alive    [LEVELS+1][FRR_CANDIDATES];
-  score_t                                        win_score    [LEVELS+1][FRR_CANDIDATES];
+  logic         [        RANK_W-1:0]             win_rank     [LEVELS+1][FRR_CANDIDATES];
 
   function automatic score_t rotate_left(score_t value, int unsigned amount);
     return (value << amount) | (value >> (FRR_SCORE_W - amount));
+  endfunction
+
+  // 8-bit sum with the carries formed by a prefix tree, because synthesis
+  // builds the plain operator as a ripple and two of them follow the corrector
+  function automatic score_t add(score_t a, score_t b);
+    score_t generate_bits;
+    score_t propagate_bits;
+    score_t half_sum;
+    half_sum       = a ^ b;
+    generate_bits  = a & b;
+    propagate_bits = half_sum;
+    for (int unsigned distance = 1; distance < FRR_SCORE_W; distance <<= 1) begin
+      for (int k = FRR_SCORE_W - 1; k >= int'(distance); k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return half_sum ^ {generate_bits[FRR_SCORE_W-2:0], 1'b0};
   endfunction
 
   // The CRC alone is linear, and the highest differing score bit would pick
@@ -77,18 +102,18 @@ module ar_frr_selector
     score_t spread;
     high   = code[HASH_W-1:FRR_SCORE_W];
     low    = code[FRR_SCORE_W-1:0];
-    sum    = high + low;
+    sum    = add(high, low);
     spread = sum ^ rotate_left(sum, 3) ^ rotate_left(low, 5);
-    return spread + rotate_left(high, 1);
+    return add(spread, rotate_left(high, 1));
   endfunction
 
-  // Candidate order and liveness reads
+  // Slots and liveness reads
   assign first_slot_d = hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
 
   always_comb begin
     for (int k = 0; k < MEMBER_SLOTS; k++) begin
-      slot_word[k] = hashed_row[SLOT_W'(first_slot_d+SLOT_W'(k))];
-      slot_word[MEMBER_SLOTS+k] = partner_row[SLOT_W'(first_slot_d+SLOT_W'(k))];
+      slot_word[k] = hashed_row[k];
+      slot_word[MEMBER_SLOTS+k] = partner_row[k];
     end
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
       live_index[2*k]   = slot_word[k].primary_bit;
@@ -97,13 +122,23 @@ module ar_frr_selector
   end
 
   // Scores
+  // The CRC of {hash, pair} is the CRC of {hash, 0} XOR the CRC of the pair,
+  // so the flow's share is formed once and early, off the member data path.
+  ar_crc16 #(
+      .MESSAGE_W(HASH_W + PAIR_LOG2),
+      .POLY     (POLY_FRR)
+  ) u_flow_crc (
+      .message({hash, PAIR_LOG2'(0)}),
+      .crc    (flow_crc)
+  );
+
   for (genvar k = 0; k < FRR_CANDIDATES; k++) begin : g_score
     ar_crc16 #(
-        .MESSAGE_W(MESSAGE_W),
+        .MESSAGE_W(PAIR_LOG2),
         .POLY     (POLY_FRR)
-    ) u_crc (
-        .message({hash, slot_word[k].pair}),
-        .crc    (crc[k])
+    ) u_pair_crc (
+        .message(slot_word[k].pair),
+        .crc    (pair_crc[k])
     );
   end
 
@@ -114,7 +149,8 @@ module ar_frr_selector
           backup_valid: slot_word[k].backup_valid,
           primary_up: live_up[2*k],
           backup_up: live_up[2*k+1],
-          score: mix(crc[k]),
+          score: mix(flow_crc ^ pair_crc[k]),
+          position: {k >= MEMBER_SLOTS, SLOT_W'(SLOT_W'(k) - first_slot_d)},
           pair: slot_word[k].pair
       };
     end
@@ -125,41 +161,48 @@ module ar_frr_selector
     first_slot_q <= first_slot_d;
   end
 
-  // Alive flags and the hashed member
+  // Alive flags, and the hashed member as the first valid slot in candidate order
   always_comb begin
-    hashed = '0;
-    for (int k = FRR_CANDIDATES - 1; k >= 0; k--) begin
-      valid[k] = candidate_q[k].valid;
+    for (int k = 0; k < FRR_CANDIDATES; k++) begin
+      slot_valid[k] = candidate_q[k].valid;
       alive[k] = candidate_q[k].valid &&
           (candidate_q[k].primary_up || (candidate_q[k].backup_valid && candidate_q[k].backup_up));
+    end
+    for (int k = 0; k < MEMBER_SLOTS; k++) begin
+      valid[k] = slot_valid[{1'b0, SLOT_W'(first_slot_q+SLOT_W'(k))}];
+      valid[MEMBER_SLOTS+k] = slot_valid[{1'b1, SLOT_W'(first_slot_q+SLOT_W'(k))}];
+    end
+    hashed = '0;
+    for (int k = FRR_CANDIDATES - 1; k >= 0; k--) begin
       if (valid[k]) hashed = CANDIDATE_W'(k);
     end
+    hashed_slot = {hashed[CANDIDATE_W-1], SLOT_W'(first_slot_q + hashed[SLOT_W-1:0])};
   end
 
   // Highest score among the alive candidates
-  // Each level keeps the left entry unless the right one is alive and scores
-  // strictly higher, so a tie goes to the earlier candidate.
+  // The rank appends the inverted candidate position to the score, so ranks
+  // never tie and the earlier candidate wins on equal scores.
   always_comb begin
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
       win_index[0][k] = CANDIDATE_W'(k);
       win_alive[0][k] = alive[k];
-      win_score[0][k] = candidate_q[k].score;
+      win_rank[0][k]  = {candidate_q[k].score, ~candidate_q[k].position};
     end
     for (int level = 1; level <= LEVELS; level++) begin
       for (int k = 0; k < FRR_CANDIDATES; k++) begin
         win_index[level][k] = '0;
         win_alive[level][k] = 1'b0;
-        win_score[level][k] = '0;
+        win_rank[level][k]  = '0;
       end
       for (int k = 0; k < (FRR_CANDIDATES >> level); k++) begin
         if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] ||
-                                          win_score[level-1][2*k+1] > win_score[level-1][2*k]))
+                                          win_rank[level-1][2*k+1] > win_rank[level-1][2*k]))
         begin
           win_index[level][k] = win_index[level-1][2*k+1];
-          win_score[level][k] = win_score[level-1][2*k+1];
+          win_rank[level][k]  = win_rank[level-1][2*k+1];
         end else begin
           win_index[level][k] = win_index[level-1][2*k];
-          win_score[level][k] = win_score[level-1][2*k];
+          win_rank[level][k]  = win_rank[level-1][2*k];
         end
         win_alive[level][k] = win_alive[level-1][2*k] || win_alive[level-1][2*k+1];
       end
@@ -169,7 +212,7 @@ module ar_frr_selector
 
   // Choice
   assign keep   = (valid != '0) && (alive == '0) && both_down == BOTH_KEEP;
-  assign chosen = (alive[hashed] || keep) ? hashed : best;
+  assign chosen = (alive[hashed_slot] || keep) ? hashed_slot : best;
 
   always_comb begin
     if (valid == '0) outcome = FRR_NO_MEMBER;
@@ -181,7 +224,7 @@ module ar_frr_selector
   assign pair     = candidate_q[chosen].pair;
   assign backup   = !keep && !candidate_q[chosen].primary_up;
   assign partner  = chosen[CANDIDATE_W-1];
-  assign slot     = SLOT_W'(first_slot_q + chosen[SLOT_W-1:0]);
-  assign failover = backup || chosen != hashed;
+  assign slot     = chosen[SLOT_W-1:0];
+  assign failover = backup || chosen != hashed_slot;
 
 endmodule
