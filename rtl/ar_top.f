@@ -47,6 +47,7 @@ rtl/lane/ar_fo_log.sv
 rtl/search/ar_byte_select.sv
 rtl/search/ar_crc16.sv
 rtl/search/ar_key_builder.sv
+rtl/search/ar_bound_index.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
 rtl/em/ar_em_stash.sv

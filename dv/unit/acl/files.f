@@ -6,6 +6,7 @@ rtl/if/ar_src_if.sv
 rtl/if/ar_cfg_if.sv
 rtl/if/ar_count_if.sv
 rtl/search/ar_crc16.sv
+rtl/search/ar_bound_index.sv
 rtl/mem/ar_ram_1r1w.sv
 rtl/mem/ar_tmem_pkg.sv
 rtl/mem/ar_secded_enc.sv

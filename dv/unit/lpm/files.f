@@ -7,6 +7,7 @@ rtl/if/ar_cfg_if.sv
 rtl/search/ar_crc16.sv
 rtl/search/ar_byte_select.sv
 rtl/search/ar_key_builder.sv
+rtl/search/ar_bound_index.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
 rtl/check/ar_lpm_pipe_chk.sv
