@@ -151,11 +151,16 @@ Fast reroute
 
 The member table is kept in two read copies, so the hashed row and the
 partner row of a key are read in the same cycle at stage 41. Their words come
-back corrected in cycle 43. In that cycle the selector puts the eight slots in
-candidate order, sends the 16 liveness indices to the map and computes the
-eight scores, and registers all of it. Cycle 44 decides: the alive flags, the
+back corrected in cycle 43. In that cycle the selector sends the 16 liveness
+indices to the map and computes the eight scores, and registers all of it.
+The slots stay where they sit in their rows, and each gets its place in
+candidate order (``position``, the row and the slot minus the hashed slot),
+which needs only the key's hash. Cycle 44 decides: the alive flags, the
 hashed member, the highest score among the alive candidates (a three-level
-tree, earlier candidate on a tie) and the both-down policy. Only the chosen
+tree) and the both-down policy. The tree compares the score with the
+inverted position appended, so no two candidates tie and the earlier one wins
+on equal scores. The hashed member is found by rotating the eight valid bits
+into candidate order, which is cheap next to rotating the slots. Only the chosen
 pair is read, at stage 45, and its primary or backup adjacency index is
 registered in cycle 47 for the adjacency read at stage 48.
 
@@ -169,7 +174,10 @@ The score is a highest-random-weight choice. A flow whose hashed member dies
 moves to the alive candidate with the highest score for that flow and pair,
 so the flows of one dead member spread over the others, and no other flow
 moves. The mix is a CRC, which is linear, followed by two 8-bit additions,
-which break the linearity. A pure CRC score gives a winner that depends on
+which break the linearity. Because the CRC is linear, we split it into the
+CRC of ``{h, 0}``, formed once per key from the hash, and the CRC of the
+pair alone, so only a 14-bit XOR tree follows the corrector. The additions
+carry through a prefix tree, because synthesis builds ``+`` as a ripple. A pure CRC score gives a winner that depends on
 the highest differing bit of the candidates' scores, and a few candidates
 then take most of the flows.
 
@@ -177,8 +185,8 @@ The liveness map sits in ``ar_live_map`` between the lanes as 4,096
 registers. An event is registered in the cycle it is accepted and written one
 cycle later, so a read in cycle ``t`` sees every event accepted up to
 ``t - 2``. Each lane reads 16 bits combinationally in cycle 43, straight from
-the corrected member words. That path is the ECC correction, a 4:1 slot
-rotation and a 4,096:1 multiplexer, and it ends at the selector's registers.
+the corrected member words. That path is the ECC correction and a 4,096:1
+multiplexer, and it ends at the selector's registers.
 
 The failover log compares each registered event with the map bit in the
 cycle after acceptance. By then the map holds every earlier event, so two
@@ -292,24 +300,51 @@ The result register feeds the source merge at stage 34.
 Hit counters
 ~~~~~~~~~~~~
 
-Each lane keeps 8K 48-bit counters in a 1R1W RAM behind ``ar_ram_1r1w``. A
-hit and a counter read go through one pipeline: the RAM is read in the entry
-cycle, the word is registered in the next, the add runs in the third and the
-new value is written in the fourth. Up to three updates are therefore in
-flight when an operation reads the RAM, so we compare its rule with the
-three operations ahead of it one cycle early and take the youngest matching
-value instead of the RAM word (design review finding R9). The loop from the
-update register through the mux and the incrementer back into that register
-is one cycle, which lets the same rule hit in every cycle. The incrementer
-looks the carry ahead in 8-bit groups (``ar_acl_increment``), because the
-plain add came out of synthesis as a 48-bit ripple with 11 ps to spare.
+Each lane keeps 8K counters in a 1R1W RAM behind ``ar_ram_1r1w``, each word
+SECDED-coded like the table words (50 data bits, 7 check bits). A hit and a
+counter read go through one pipeline: the RAM is read in the entry cycle,
+the word is registered in the next, checked and corrected in the third, the
+add runs in the fourth and the new value is written in the fifth. Up to four
+updates are therefore in flight when an operation reads the RAM, so we
+compare its rule with the four operations ahead of it one cycle early and
+take the youngest matching value instead of the RAM word (design review
+finding R9).
+
+The loop from the update register through the mux and the incrementer back
+into that register is one cycle, which lets the same rule hit in every
+cycle. To keep a 48-bit carry out of that loop, the counter is kept as a
+24-bit low half, a 24-bit high half and a carry bit. A hit increments the low
+half, stores the low half's carry out as the carry bit, and adds the carry
+bit it found to the high half, so both halves are 24-bit increments side by
+side and the carry lands one hit later. The value of a word is ``{high, low}
++ carry * 2^24``, which the read answer forms off the loop. For example, a
+low half of 0xFFFFFF and a high half of 5 become low 0, carry 1 and high 5,
+and the next hit makes them low 1, carry 0 and high 6. The carry bit is
+stored in the RAM with the word, because the next hit on the rule can come
+much later. The increments look the carry ahead in 8-bit groups
+(``ar_acl_increment``). The unit test runs a second counter block with an
+8-bit low half next to the real one, so the kept carry is taken often, and
+the bound checker compares every hit's result with a plain 48-bit count.
+
+Every operation writes its word back, so a corrected error is repaired by the
+next operation on that counter. An uncorrectable word is replaced by a zero
+count with the ``restarted`` bit set, which is the fiftieth data bit. A hit
+keeps the bit, and the next read reports it as an uncorrectable error and
+writes the word back without it. The read answer carries ``sbe`` and ``dbe``
+to the table memory, which reports them like the flags of any indirect
+read, so the counter errors reach ``ECC_LOG`` and the error counters without
+a new path.
 
 A read from the table memory (``ar_count_if``) waits in a four-entry queue
 and takes the first cycle in which no hit enters. It writes back the value
-it read, or zero for a read and clear, and answers on ``ret`` three cycles
-after it entered. A hit is never held back, because keys do not stall. The
-table memory must keep at most four requests outstanding, which the bound
-checker asserts. The counter RAM has no check bits.
+it read, or zero for a read and clear, and answers on ``ret`` four cycles
+after it entered. A hit is never held back, because keys do not stall. We did
+not bound the read's wait. Taking a cycle from an unbroken stream of hits
+means holding that cycle's hit, and under the same stream the held hit never
+finds a free cycle of its own, so every such read would need one more held
+hit. The wait is therefore bounded by the traffic (see the interface
+specification, Hit counters). The table memory must keep at most four
+requests outstanding, which the bound checker asserts.
 
 After reset the counters write zero to every word, one per cycle, and hold
 their ``init_done`` low meanwhile. The top level waits for it together with
