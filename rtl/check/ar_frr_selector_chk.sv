@@ -19,7 +19,6 @@ module ar_frr_selector_chk
     input logic         [FRR_CANDIDATES-1:0]                  backup_valid,
     input logic         [FRR_CANDIDATES-1:0]                  backup_up,
     input logic         [FRR_CANDIDATES-1:0][FRR_SCORE_W-1:0] score,
-    input logic         [FRR_CANDIDATES-1:0][CANDIDATE_W-1:0] position,
     input logic         [   CANDIDATE_W-1:0]                  hashed,
     input logic         [   CANDIDATE_W-1:0]                  chosen,
     input logic                                               keep,
@@ -76,7 +75,7 @@ module ar_frr_selector_chk
     a_highest :
     assert property (@(posedge clk) disable iff (!rst_n)
       check && outcome == FRR_FORWARD && !keep && !alive[hashed] && alive[k] |->
-          score[chosen] > score[k] || (score[chosen] == score[k] && position[chosen] <= position[k]));
+          score[chosen] > score[k] || (score[chosen] == score[k] && chosen <= CANDIDATE_W'(k)));
 
     if (k >= MEMBER_SLOTS) begin : g_partner
       a_partner_present :
@@ -89,14 +88,7 @@ module ar_frr_selector_chk
 
     a_first_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-      check && valid[k] |-> position[hashed] <= position[k]);
-
-    // Candidate order starts at the hashed slot of each row
-    a_position :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      check |-> position[k] == {k >= MEMBER_SLOTS, 2'(2'(k) - $past(
-        hash[8:7]
-    ))});
+      check && valid[k] |-> hashed <= CANDIDATE_W'(k));
   end
 
   a_hashed_valid :
@@ -137,16 +129,16 @@ bind ar_fib_resolver ar_frr_selector_chk u_frr_selector_chk (
     .hash(u_selector.hash),
     .two_rows(u_selector.two_rows),
     .slot_pair({
-      u_selector.slot_word[7].pair,
-      u_selector.slot_word[6].pair,
-      u_selector.slot_word[5].pair,
-      u_selector.slot_word[4].pair,
-      u_selector.slot_word[3].pair,
-      u_selector.slot_word[2].pair,
-      u_selector.slot_word[1].pair,
-      u_selector.slot_word[0].pair
+      u_selector.candidate_d[7].pair,
+      u_selector.candidate_d[6].pair,
+      u_selector.candidate_d[5].pair,
+      u_selector.candidate_d[4].pair,
+      u_selector.candidate_d[3].pair,
+      u_selector.candidate_d[2].pair,
+      u_selector.candidate_d[1].pair,
+      u_selector.candidate_d[0].pair
     }),
-    .valid(u_selector.slot_valid),
+    .valid(u_selector.valid),
     .alive(u_selector.alive),
     .primary_up({
       u_selector.candidate_q[7].primary_up,
@@ -188,17 +180,7 @@ bind ar_fib_resolver ar_frr_selector_chk u_frr_selector_chk (
       u_selector.candidate_q[1].score,
       u_selector.candidate_q[0].score
     }),
-    .position({
-      u_selector.candidate_q[7].position,
-      u_selector.candidate_q[6].position,
-      u_selector.candidate_q[5].position,
-      u_selector.candidate_q[4].position,
-      u_selector.candidate_q[3].position,
-      u_selector.candidate_q[2].position,
-      u_selector.candidate_q[1].position,
-      u_selector.candidate_q[0].position
-    }),
-    .hashed(u_selector.hashed_slot),
+    .hashed(u_selector.hashed),
     .chosen(u_selector.chosen),
     .keep(u_selector.keep),
     .both_down(u_selector.both_down),

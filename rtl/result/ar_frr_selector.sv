@@ -1,7 +1,7 @@
 // Fast-reroute choice among the eight candidate slots of a key's hashed and
-// partner rows. In the cycle the member words arrive we read the 16 liveness
-// bits and compute a score for every slot where it sits in its row, and
-// register all of it with the slot's place in candidate order. One cycle later
+// partner rows. In the cycle the member words arrive we read the slots' 16
+// liveness bits and compute their scores where they sit in the rows, then
+// rotate the results into candidate order and register them. One cycle later
 // the hashed member is kept if alive, otherwise the alive candidate with the
 // highest score wins, and the both-down policy covers the case of no alive
 // candidate.
@@ -30,7 +30,6 @@ module ar_frr_selector
   localparam int unsigned ROW_OFFSET_W = MEMBER_IDX_W - SLOT_W;
   localparam int unsigned CANDIDATE_W = $clog2(FRR_CANDIDATES);
   localparam int unsigned LEVELS = CANDIDATE_W;
-  localparam int unsigned RANK_W = FRR_SCORE_W + CANDIDATE_W;
 
   if (FRR_CANDIDATES != 2 * MEMBER_SLOTS || LIVE_READS != 2 * FRR_CANDIDATES) begin : g_size_check
     $error("the selector expects two rows of candidates and two liveness reads each");
@@ -39,37 +38,34 @@ module ar_frr_selector
   typedef logic [FRR_SCORE_W-1:0] score_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   backup_valid;
-    logic                   primary_up;
-    logic                   backup_up;
-    score_t                 score;
-    logic [CANDIDATE_W-1:0] position;
-    logic [PAIR_LOG2-1:0]   pair;
+    logic                 valid;
+    logic                 backup_valid;
+    logic                 primary_up;
+    logic                 backup_up;
+    score_t               score;
+    logic [PAIR_LOG2-1:0] pair;
   } candidate_t;
 
-  // Candidates are indexed by where they sit: slot k of the hashed row is k,
-  // slot k of the partner row is MEMBER_SLOTS + k
+  // Slot k of the hashed row is k, slot k of the partner row MEMBER_SLOTS + k
   member_slot_t [FRR_CANDIDATES-1:0]             slot_word;
   logic         [        HASH_W-1:0]             flow_crc;
   logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] pair_crc;
+  candidate_t   [FRR_CANDIDATES-1:0]             slot_candidate;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
   logic         [        SLOT_W-1:0]             first_slot_d;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
-  logic         [FRR_CANDIDATES-1:0]             slot_valid;
-  logic         [FRR_CANDIDATES-1:0]             alive;
   logic         [FRR_CANDIDATES-1:0]             valid;
+  logic         [FRR_CANDIDATES-1:0]             alive;
   logic         [   CANDIDATE_W-1:0]             hashed;
-  logic         [   CANDIDATE_W-1:0]             hashed_slot;
   logic         [   CANDIDATE_W-1:0]             best;
   logic         [   CANDIDATE_W-1:0]             chosen;
   logic                                          keep;
 
-  logic         [   CANDIDATE_W-1:0]             win_index    [LEVELS+1][FRR_CANDIDATES];
-  logic                                          win_alive    [LEVELS+1][FRR_CANDIDATES];
-  logic         [        RANK_W-1:0]             win_rank     [LEVELS+1][FRR_CANDIDATES];
+  logic         [   CANDIDATE_W-1:0]             win_index      [LEVELS+1][FRR_CANDIDATES];
+  logic                                          win_alive      [LEVELS+1][FRR_CANDIDATES];
+  score_t                                        win_score      [LEVELS+1][FRR_CANDIDATES];
 
   function automatic score_t rotate_left(score_t value, int unsigned amount);
     return (value << amount) | (value >> (FRR_SCORE_W - amount));
@@ -108,8 +104,6 @@ module ar_frr_selector
   endfunction
 
   // Slots and liveness reads
-  assign first_slot_d = hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
-
   always_comb begin
     for (int k = 0; k < MEMBER_SLOTS; k++) begin
       slot_word[k] = hashed_row[k];
@@ -123,7 +117,7 @@ module ar_frr_selector
 
   // Scores
   // The CRC of {hash, pair} is the CRC of {hash, 0} XOR the CRC of the pair,
-  // so the flow's share is formed once and early, off the member data path.
+  // so the flow's share is formed once, off the member data path.
   ar_crc16 #(
       .MESSAGE_W(HASH_W + PAIR_LOG2),
       .POLY     (POLY_FRR)
@@ -144,15 +138,25 @@ module ar_frr_selector
 
   always_comb begin
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
-      candidate_d[k] = '{
+      slot_candidate[k] = '{
           valid: slot_word[k].valid && (k < MEMBER_SLOTS || two_rows),
           backup_valid: slot_word[k].backup_valid,
           primary_up: live_up[2*k],
           backup_up: live_up[2*k+1],
           score: mix(flow_crc ^ pair_crc[k]),
-          position: {k >= MEMBER_SLOTS, SLOT_W'(SLOT_W'(k) - first_slot_d)},
           pair: slot_word[k].pair
       };
+    end
+  end
+
+  // Candidate order
+  // The rotation comes last, because its select is ready early from the hash.
+  assign first_slot_d = hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
+
+  always_comb begin
+    for (int k = 0; k < MEMBER_SLOTS; k++) begin
+      candidate_d[k] = slot_candidate[{1'b0, SLOT_W'(first_slot_d+SLOT_W'(k))}];
+      candidate_d[MEMBER_SLOTS+k] = slot_candidate[{1'b1, SLOT_W'(first_slot_d+SLOT_W'(k))}];
     end
   end
 
@@ -161,48 +165,41 @@ module ar_frr_selector
     first_slot_q <= first_slot_d;
   end
 
-  // Alive flags, and the hashed member as the first valid slot in candidate order
+  // Alive flags and the hashed member
   always_comb begin
-    for (int k = 0; k < FRR_CANDIDATES; k++) begin
-      slot_valid[k] = candidate_q[k].valid;
-      alive[k] = candidate_q[k].valid &&
-          (candidate_q[k].primary_up || (candidate_q[k].backup_valid && candidate_q[k].backup_up));
-    end
-    for (int k = 0; k < MEMBER_SLOTS; k++) begin
-      valid[k] = slot_valid[{1'b0, SLOT_W'(first_slot_q+SLOT_W'(k))}];
-      valid[MEMBER_SLOTS+k] = slot_valid[{1'b1, SLOT_W'(first_slot_q+SLOT_W'(k))}];
-    end
     hashed = '0;
     for (int k = FRR_CANDIDATES - 1; k >= 0; k--) begin
+      valid[k] = candidate_q[k].valid;
+      alive[k] = candidate_q[k].valid &&
+          (candidate_q[k].primary_up || (candidate_q[k].backup_valid && candidate_q[k].backup_up));
       if (valid[k]) hashed = CANDIDATE_W'(k);
     end
-    hashed_slot = {hashed[CANDIDATE_W-1], SLOT_W'(first_slot_q + hashed[SLOT_W-1:0])};
   end
 
   // Highest score among the alive candidates
-  // The rank appends the inverted candidate position to the score, so ranks
-  // never tie and the earlier candidate wins on equal scores.
+  // Each level keeps the left entry unless the right one is alive and scores
+  // strictly higher, so a tie goes to the earlier candidate.
   always_comb begin
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
       win_index[0][k] = CANDIDATE_W'(k);
       win_alive[0][k] = alive[k];
-      win_rank[0][k]  = {candidate_q[k].score, ~candidate_q[k].position};
+      win_score[0][k] = candidate_q[k].score;
     end
     for (int level = 1; level <= LEVELS; level++) begin
       for (int k = 0; k < FRR_CANDIDATES; k++) begin
         win_index[level][k] = '0;
         win_alive[level][k] = 1'b0;
-        win_rank[level][k]  = '0;
+        win_score[level][k] = '0;
       end
       for (int k = 0; k < (FRR_CANDIDATES >> level); k++) begin
         if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] ||
-                                          win_rank[level-1][2*k+1] > win_rank[level-1][2*k]))
+                                          win_score[level-1][2*k+1] > win_score[level-1][2*k]))
         begin
           win_index[level][k] = win_index[level-1][2*k+1];
-          win_rank[level][k]  = win_rank[level-1][2*k+1];
+          win_score[level][k] = win_score[level-1][2*k+1];
         end else begin
           win_index[level][k] = win_index[level-1][2*k];
-          win_rank[level][k]  = win_rank[level-1][2*k];
+          win_score[level][k] = win_score[level-1][2*k];
         end
         win_alive[level][k] = win_alive[level-1][2*k] || win_alive[level-1][2*k+1];
       end
@@ -212,7 +209,7 @@ module ar_frr_selector
 
   // Choice
   assign keep   = (valid != '0) && (alive == '0) && both_down == BOTH_KEEP;
-  assign chosen = (alive[hashed_slot] || keep) ? hashed_slot : best;
+  assign chosen = (alive[hashed] || keep) ? hashed : best;
 
   always_comb begin
     if (valid == '0) outcome = FRR_NO_MEMBER;
@@ -224,7 +221,7 @@ module ar_frr_selector
   assign pair     = candidate_q[chosen].pair;
   assign backup   = !keep && !candidate_q[chosen].primary_up;
   assign partner  = chosen[CANDIDATE_W-1];
-  assign slot     = chosen[SLOT_W-1:0];
-  assign failover = backup || chosen != hashed_slot;
+  assign slot     = SLOT_W'(first_slot_q + chosen[SLOT_W-1:0]);
+  assign failover = backup || chosen != hashed;
 
 endmodule
