@@ -152,17 +152,15 @@ Fast reroute
 The member table is kept in two read copies, so the hashed row and the
 partner row of a key are read in the same cycle at stage 41. Their words come
 back corrected in cycle 43. In that cycle the selector sends the 16 liveness
-indices to the map and computes the eight scores, and registers all of it.
-The slots stay where they sit in their rows, and each gets its place in
-candidate order (``position``, the row and the slot minus the hashed slot),
-which needs only the key's hash. Cycle 44 decides: the alive flags, the
-hashed member, the highest score among the alive candidates (a three-level
-tree) and the both-down policy. The tree compares the score with the
-inverted position appended, so no two candidates tie and the earlier one wins
-on equal scores. The hashed member is found by rotating the eight valid bits
-into candidate order, which is cheap next to rotating the slots. Only the chosen
-pair is read, at stage 45, and its primary or backup adjacency index is
-registered in cycle 47 for the adjacency read at stage 48.
+indices to the map and computes the eight scores with the slots where they
+sit in the rows, then rotates the results into candidate order and registers
+them. The rotation comes last because its select, the hashed slot, is ready
+early from the key's hash, while the member words come late. Cycle 44
+decides: the alive flags, the hashed member, the highest score among the
+alive candidates (a three-level tree, earlier candidate on a tie) and the
+both-down policy. Only the chosen pair is read, at stage 45, and its primary
+or backup adjacency index is registered in cycle 47 for the adjacency read at
+stage 48.
 
 We keep the liveness indices in the member slot rather than in the pair for
 this reason. With the indices in the pair, liveness could only be
@@ -185,8 +183,9 @@ The liveness map sits in ``ar_live_map`` between the lanes as 4,096
 registers. An event is registered in the cycle it is accepted and written one
 cycle later, so a read in cycle ``t`` sees every event accepted up to
 ``t - 2``. Each lane reads 16 bits combinationally in cycle 43, straight from
-the corrected member words. That path is the ECC correction and a 4,096:1
-multiplexer, and it ends at the selector's registers.
+the corrected member words. That path is the ECC correction, a 4,096:1
+multiplexer and the 4:1 rotation into candidate order, and it ends at the
+selector's registers.
 
 The failover log compares each registered event with the map bit in the
 cycle after acceptance. By then the map holds every earlier event, so two
