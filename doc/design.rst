@@ -187,9 +187,14 @@ the corrected member words. That path is the ECC correction, a 4,096:1
 multiplexer and the 4:1 rotation into candidate order, and it ends at the
 selector's registers.
 
-The failover log compares each registered event with the map bit in the
-cycle after acceptance. By then the map holds every earlier event, so two
-events to one bit in consecutive cycles are judged in order. Entries go into
+The failover log compares each event with its map bit in the cycle it is
+accepted. The map then still lacks the event accepted one cycle earlier,
+which sits in the event register, so we take that event's state when it names
+the same bit. Two events to one bit in consecutive cycles are therefore
+judged in order. The change is registered and pushed in the next cycle. We
+compare at acceptance rather than at the push, because the 4,096:1 read of
+the map in front of the log's write enables made the push cycle too long for
+the clock. Entries go into
 a 64-entry FIFO on a 1R1W RAM. A clear resets the FIFO's pointers, which is
 why an entry due in that cycle is lost. The map words are readable by the
 register block so software can rebuild its copy after an overflow.

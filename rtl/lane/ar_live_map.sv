@@ -1,8 +1,9 @@
 // Liveness bitmap shared by both lanes, with the change detection that feeds
 // the failover log. An accepted event is registered and written to the map
 // one cycle later, so a read in cycle t sees every event accepted up to t - 2.
-// The event is compared with its map bit in that same cycle, when the map
-// already holds every earlier event, and a change is pushed into the log.
+// The event is compared with its map bit as it is accepted, with the event
+// still in the register forwarded, and a change is pushed into the log in the
+// next cycle.
 module ar_live_map
   import ar_pkg::*;
 (
@@ -29,6 +30,8 @@ module ar_live_map
   logic [FO_STAMP_W-1:0] cycle_count;
   logic [  NUM_LIVE-1:0] live_bits;
   logic                  changed;
+  logic                  bit_before;
+  logic                  change_q;
 
   assign accept = live_valid && ready_q;
 
@@ -45,11 +48,18 @@ module ar_live_map
     end
   end
 
+  // The bit as left by every earlier event
+  // We compare here rather than after the register, because the 4,096:1
+  // read in front of the log's write enables left that cycle late.
+  assign bit_before = (event_valid && event_index == live_index) ? event_state :
+      live_bits[live_index];
+
   always_ff @(posedge clk) begin
     if (accept) begin
       event_index <= live_index;
       event_state <= live_state;
       event_stamp <= cycle_count;
+      change_q    <= bit_before != live_state;
     end
   end
 
@@ -74,7 +84,7 @@ module ar_live_map
   end
 
   // Failover log
-  assign changed = event_valid && live_bits[event_index] != event_state;
+  assign changed = event_valid && change_q;
 
   ar_fo_log u_log (
       .clk       (clk),
