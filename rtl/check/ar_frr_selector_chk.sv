@@ -126,7 +126,7 @@ bind ar_fib_resolver ar_frr_selector_chk u_frr_selector_chk (
     .clk(clk),
     .rst_n(rst_n),
     .check(pipe_q[ST_FRR_CFG].walk),
-    .hash(u_selector.hash),
+    .hash(pipe_q[ST_MEMBER+RAM_RD_LAT].hash),
     .two_rows(u_selector.two_rows),
     .slot_pair({
       u_selector.candidate_d[7].pair,

@@ -144,7 +144,7 @@ module ar_fib_resolver
   // Fast-reroute choice
   ar_frr_selector u_selector (
       .clk        (clk),
-      .hash       (pipe_q[MEMBER_DATA].hash),
+      .next_hash  (pipe_q[MEMBER_DATA-1].hash),
       .two_rows   (pipe_q[MEMBER_DATA].two_rows),
       .hashed_row (hashed_row),
       .partner_row(partner_row),

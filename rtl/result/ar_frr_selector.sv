@@ -10,7 +10,8 @@ module ar_frr_selector
 (
     input logic clk,
 
-    input  logic         [      HASH_W-1:0]             hash,
+    // Hash of the key that reaches the selector in the next cycle
+    input  logic         [      HASH_W-1:0]             next_hash,
     input  logic                                        two_rows,
     input  member_slot_t [MEMBER_SLOTS-1:0]             hashed_row,
     input  member_slot_t [MEMBER_SLOTS-1:0]             partner_row,
@@ -48,12 +49,13 @@ module ar_frr_selector
 
   // Slot k of the hashed row is k, slot k of the partner row MEMBER_SLOTS + k
   member_slot_t [FRR_CANDIDATES-1:0]             slot_word;
+  logic         [        HASH_W-1:0]             next_flow_crc;
   logic         [        HASH_W-1:0]             flow_crc;
   logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] pair_crc;
   candidate_t   [FRR_CANDIDATES-1:0]             slot_candidate;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
-  logic         [        SLOT_W-1:0]             first_slot_d;
+  logic         [        SLOT_W-1:0]             first_slot;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
   logic         [FRR_CANDIDATES-1:0]             valid;
@@ -89,6 +91,23 @@ module ar_frr_selector
     return half_sum ^ {generate_bits[FRR_SCORE_W-2:0], 1'b0};
   endfunction
 
+  // a > b with the bits merged pairwise from the top, because synthesis builds
+  // the plain operator as a chain and three of them follow each other in the
+  // choice cycle
+  function automatic logic above(score_t a, score_t b);
+    score_t greater;
+    score_t equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int unsigned width = FRR_SCORE_W; width > 1; width >>= 1) begin
+      for (int unsigned half = 0; half < (width >> 1); half++) begin
+        greater[half] = greater[2*half+1] || (equal[2*half+1] && greater[2*half]);
+        equal[half]   = equal[2*half+1] && equal[2*half];
+      end
+    end
+    return greater[0];
+  endfunction
+
   // The CRC alone is linear, and the highest differing score bit would pick
   // the winner for half of all flows. The additions break that.
   function automatic score_t mix(logic [HASH_W-1:0] code);
@@ -115,17 +134,23 @@ module ar_frr_selector
     end
   end
 
-  // Scores
+  // Flow share of the scores and the hashed slot, a cycle ahead
   // The CRC of {hash, pair} is the CRC of {hash, 0} XOR the CRC of the pair,
-  // so the flow's share is formed once, off the member data path.
+  // so the flow's share is formed from the hash alone and registered.
   ar_crc16 #(
       .MESSAGE_W(HASH_W + PAIR_LOG2),
       .POLY     (POLY_FRR)
   ) u_flow_crc (
-      .message({hash, PAIR_LOG2'(0)}),
-      .crc    (flow_crc)
+      .message({next_hash, PAIR_LOG2'(0)}),
+      .crc    (next_flow_crc)
   );
 
+  always_ff @(posedge clk) begin
+    flow_crc   <= next_flow_crc;
+    first_slot <= next_hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
+  end
+
+  // Scores
   for (genvar k = 0; k < FRR_CANDIDATES; k++) begin : g_score
     ar_crc16 #(
         .MESSAGE_W(PAIR_LOG2),
@@ -150,19 +175,17 @@ module ar_frr_selector
   end
 
   // Candidate order
-  // The rotation comes last, because its select is ready early from the hash.
-  assign first_slot_d = hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
-
+  // The rotation comes last, because its select is a register.
   always_comb begin
     for (int k = 0; k < MEMBER_SLOTS; k++) begin
-      candidate_d[k] = slot_candidate[{1'b0, SLOT_W'(first_slot_d+SLOT_W'(k))}];
-      candidate_d[MEMBER_SLOTS+k] = slot_candidate[{1'b1, SLOT_W'(first_slot_d+SLOT_W'(k))}];
+      candidate_d[k] = slot_candidate[{1'b0, SLOT_W'(first_slot+SLOT_W'(k))}];
+      candidate_d[MEMBER_SLOTS+k] = slot_candidate[{1'b1, SLOT_W'(first_slot+SLOT_W'(k))}];
     end
   end
 
   always_ff @(posedge clk) begin
     candidate_q  <= candidate_d;
-    first_slot_q <= first_slot_d;
+    first_slot_q <= first_slot;
   end
 
   // Alive flags and the hashed member
@@ -192,9 +215,9 @@ module ar_frr_selector
         win_score[level][k] = '0;
       end
       for (int k = 0; k < (FRR_CANDIDATES >> level); k++) begin
-        if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] ||
-                                          win_score[level-1][2*k+1] > win_score[level-1][2*k]))
-        begin
+        if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] || above(
+                win_score[level-1][2*k+1], win_score[level-1][2*k]
+            ))) begin
           win_index[level][k] = win_index[level-1][2*k+1];
           win_score[level][k] = win_score[level-1][2*k+1];
         end else begin
