@@ -154,11 +154,13 @@ partner row of a key are read in the same cycle at stage 41. Their words come
 back corrected in cycle 43. In that cycle the selector sends the 16 liveness
 indices to the map and computes the eight scores with the slots where they
 sit in the rows, then rotates the results into candidate order and registers
-them. The rotation comes last because its select, the hashed slot, is ready
-early from the key's hash, while the member words come late. Cycle 44
-decides: the alive flags, the hashed member, the highest score among the
-alive candidates (a three-level tree, earlier candidate on a tie) and the
-both-down policy. Only the chosen pair is read, at stage 45, and its primary
+them. The rotation comes last because its select, the hashed slot, is
+registered a cycle ahead from the hash of the key at stage 42, while the
+member words come late. Cycle 44 decides: the alive flags, the hashed member,
+the highest score among the alive candidates (a three-level tree, earlier
+candidate on a tie) and the both-down policy. Each score compare in the tree
+merges bit pairs from the top, because synthesis builds ``>`` as a chain and
+three of them follow each other in front of the pair address. Only the chosen pair is read, at stage 45, and its primary
 or backup adjacency index is registered in cycle 47 for the adjacency read at
 stage 48.
 
@@ -173,8 +175,8 @@ moves to the alive candidate with the highest score for that flow and pair,
 so the flows of one dead member spread over the others, and no other flow
 moves. The mix is a CRC, which is linear, followed by two 8-bit additions,
 which break the linearity. Because the CRC is linear, we split it into the
-CRC of ``{h, 0}``, formed once per key from the hash, and the CRC of the
-pair alone, so only a 14-bit XOR tree follows the corrector. The additions
+CRC of ``{h, 0}``, formed and registered a cycle ahead from the hash, and
+the CRC of the pair alone, so only a 14-bit XOR tree follows the corrector. The additions
 carry through a prefix tree, because synthesis builds ``+`` as a ripple. A pure CRC score gives a winner that depends on
 the highest differing bit of the candidates' scores, and a few candidates
 then take most of the flows.
