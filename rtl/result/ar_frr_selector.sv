@@ -1,15 +1,17 @@
 // Fast-reroute choice among the eight candidate slots of a key's hashed and
-// partner rows. In the cycle the member words arrive we rotate the slots into
-// candidate order, read their 16 liveness bits and compute each candidate's
-// score, and register all of it. One cycle later the hashed member is kept if
-// alive, otherwise the alive candidate with the highest score wins, and the
-// both-down policy covers the case of no alive candidate.
+// partner rows. In the cycle the member words arrive we read the slots' 16
+// liveness bits and compute their scores where they sit in the rows, then
+// rotate the results into candidate order and register them. One cycle later
+// the hashed member is kept if alive, otherwise the alive candidate with the
+// highest score wins, and the both-down policy covers the case of no alive
+// candidate.
 module ar_frr_selector
   import ar_pkg::*;
 (
     input logic clk,
 
-    input  logic         [      HASH_W-1:0]             hash,
+    // Hash of the key that reaches the selector in the next cycle
+    input  logic         [      HASH_W-1:0]             next_hash,
     input  logic                                        two_rows,
     input  member_slot_t [MEMBER_SLOTS-1:0]             hashed_row,
     input  member_slot_t [MEMBER_SLOTS-1:0]             partner_row,
@@ -29,7 +31,6 @@ module ar_frr_selector
   localparam int unsigned ROW_OFFSET_W = MEMBER_IDX_W - SLOT_W;
   localparam int unsigned CANDIDATE_W = $clog2(FRR_CANDIDATES);
   localparam int unsigned LEVELS = CANDIDATE_W;
-  localparam int unsigned MESSAGE_W = HASH_W + PAIR_LOG2;
 
   if (FRR_CANDIDATES != 2 * MEMBER_SLOTS || LIVE_READS != 2 * FRR_CANDIDATES) begin : g_size_check
     $error("the selector expects two rows of candidates and two liveness reads each");
@@ -46,11 +47,15 @@ module ar_frr_selector
     logic [PAIR_LOG2-1:0] pair;
   } candidate_t;
 
+  // Slot k of the hashed row is k, slot k of the partner row MEMBER_SLOTS + k
   member_slot_t [FRR_CANDIDATES-1:0]             slot_word;
-  logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] crc;
+  logic         [        HASH_W-1:0]             next_flow_crc;
+  logic         [        HASH_W-1:0]             flow_crc;
+  logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] pair_crc;
+  candidate_t   [FRR_CANDIDATES-1:0]             slot_candidate;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
-  logic         [        SLOT_W-1:0]             first_slot_d;
+  logic         [        SLOT_W-1:0]             first_slot;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
   logic         [FRR_CANDIDATES-1:0]             valid;
@@ -60,12 +65,47 @@ module ar_frr_selector
   logic         [   CANDIDATE_W-1:0]             chosen;
   logic                                          keep;
 
-  logic         [   CANDIDATE_W-1:0]             win_index    [LEVELS+1][FRR_CANDIDATES];
-  logic                                          win_alive    [LEVELS+1][FRR_CANDIDATES];
-  score_t                                        win_score    [LEVELS+1][FRR_CANDIDATES];
+  logic         [   CANDIDATE_W-1:0]             win_index      [LEVELS+1][FRR_CANDIDATES];
+  logic                                          win_alive      [LEVELS+1][FRR_CANDIDATES];
+  score_t                                        win_score      [LEVELS+1][FRR_CANDIDATES];
 
   function automatic score_t rotate_left(score_t value, int unsigned amount);
     return (value << amount) | (value >> (FRR_SCORE_W - amount));
+  endfunction
+
+  // 8-bit sum with the carries formed by a prefix tree, because synthesis
+  // builds the plain operator as a ripple and two of them follow the corrector
+  function automatic score_t add(score_t a, score_t b);
+    score_t generate_bits;
+    score_t propagate_bits;
+    score_t half_sum;
+    half_sum       = a ^ b;
+    generate_bits  = a & b;
+    propagate_bits = half_sum;
+    for (int unsigned distance = 1; distance < FRR_SCORE_W; distance <<= 1) begin
+      for (int k = FRR_SCORE_W - 1; k >= int'(distance); k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return half_sum ^ {generate_bits[FRR_SCORE_W-2:0], 1'b0};
+  endfunction
+
+  // a > b with the bits merged pairwise from the top, because synthesis builds
+  // the plain operator as a chain and three of them follow each other in the
+  // choice cycle
+  function automatic logic above(score_t a, score_t b);
+    score_t greater;
+    score_t equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int unsigned width = FRR_SCORE_W; width > 1; width >>= 1) begin
+      for (int unsigned half = 0; half < (width >> 1); half++) begin
+        greater[half] = greater[2*half+1] || (equal[2*half+1] && greater[2*half]);
+        equal[half]   = equal[2*half+1] && equal[2*half];
+      end
+    end
+    return greater[0];
   endfunction
 
   // The CRC alone is linear, and the highest differing score bit would pick
@@ -77,18 +117,16 @@ module ar_frr_selector
     score_t spread;
     high   = code[HASH_W-1:FRR_SCORE_W];
     low    = code[FRR_SCORE_W-1:0];
-    sum    = high + low;
+    sum    = add(high, low);
     spread = sum ^ rotate_left(sum, 3) ^ rotate_left(low, 5);
-    return spread + rotate_left(high, 1);
+    return add(spread, rotate_left(high, 1));
   endfunction
 
-  // Candidate order and liveness reads
-  assign first_slot_d = hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
-
+  // Slots and liveness reads
   always_comb begin
     for (int k = 0; k < MEMBER_SLOTS; k++) begin
-      slot_word[k] = hashed_row[SLOT_W'(first_slot_d+SLOT_W'(k))];
-      slot_word[MEMBER_SLOTS+k] = partner_row[SLOT_W'(first_slot_d+SLOT_W'(k))];
+      slot_word[k] = hashed_row[k];
+      slot_word[MEMBER_SLOTS+k] = partner_row[k];
     end
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
       live_index[2*k]   = slot_word[k].primary_bit;
@@ -96,33 +134,58 @@ module ar_frr_selector
     end
   end
 
+  // Flow share of the scores and the hashed slot, a cycle ahead
+  // The CRC of {hash, pair} is the CRC of {hash, 0} XOR the CRC of the pair,
+  // so the flow's share is formed from the hash alone and registered.
+  ar_crc16 #(
+      .MESSAGE_W(HASH_W + PAIR_LOG2),
+      .POLY     (POLY_FRR)
+  ) u_flow_crc (
+      .message({next_hash, PAIR_LOG2'(0)}),
+      .crc    (next_flow_crc)
+  );
+
+  always_ff @(posedge clk) begin
+    flow_crc   <= next_flow_crc;
+    first_slot <= next_hash[MEMBER_IDX_W-1:ROW_OFFSET_W];
+  end
+
   // Scores
   for (genvar k = 0; k < FRR_CANDIDATES; k++) begin : g_score
     ar_crc16 #(
-        .MESSAGE_W(MESSAGE_W),
+        .MESSAGE_W(PAIR_LOG2),
         .POLY     (POLY_FRR)
-    ) u_crc (
-        .message({hash, slot_word[k].pair}),
-        .crc    (crc[k])
+    ) u_pair_crc (
+        .message(slot_word[k].pair),
+        .crc    (pair_crc[k])
     );
   end
 
   always_comb begin
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
-      candidate_d[k] = '{
+      slot_candidate[k] = '{
           valid: slot_word[k].valid && (k < MEMBER_SLOTS || two_rows),
           backup_valid: slot_word[k].backup_valid,
           primary_up: live_up[2*k],
           backup_up: live_up[2*k+1],
-          score: mix(crc[k]),
+          score: mix(flow_crc ^ pair_crc[k]),
           pair: slot_word[k].pair
       };
     end
   end
 
+  // Candidate order
+  // The rotation comes last, because its select is a register.
+  always_comb begin
+    for (int k = 0; k < MEMBER_SLOTS; k++) begin
+      candidate_d[k] = slot_candidate[{1'b0, SLOT_W'(first_slot+SLOT_W'(k))}];
+      candidate_d[MEMBER_SLOTS+k] = slot_candidate[{1'b1, SLOT_W'(first_slot+SLOT_W'(k))}];
+    end
+  end
+
   always_ff @(posedge clk) begin
     candidate_q  <= candidate_d;
-    first_slot_q <= first_slot_d;
+    first_slot_q <= first_slot;
   end
 
   // Alive flags and the hashed member
@@ -152,9 +215,9 @@ module ar_frr_selector
         win_score[level][k] = '0;
       end
       for (int k = 0; k < (FRR_CANDIDATES >> level); k++) begin
-        if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] ||
-                                          win_score[level-1][2*k+1] > win_score[level-1][2*k]))
-        begin
+        if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] || above(
+                win_score[level-1][2*k+1], win_score[level-1][2*k]
+            ))) begin
           win_index[level][k] = win_index[level-1][2*k+1];
           win_score[level][k] = win_score[level-1][2*k+1];
         end else begin
