@@ -135,7 +135,7 @@ module ar_acl_check
     picked.valid = pick_q.valid;
     picked.dbe   = pick_q.dbe;
     for (int unsigned j = 0; j < ACL_CANDIDATES; j++) begin
-      if (wins[j] && !pick_q.dbe) begin
+      if (pick_q.valid && wins[j] && !pick_q.dbe) begin
         picked.hit    = 1'b1;
         picked.rule   = pick_q.candidates[j].rule;
         picked.action = pick_q.action[j];
