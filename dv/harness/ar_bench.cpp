@@ -706,18 +706,10 @@ bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
     read(kTabColumn1 + node.column - 1, node.addr);
   }
 
-  // Both member rows are read in one cycle and make at most one report
+  // The partner row is a read of its own, counted apart from the hashed row
   for (const auto& [table, addr] : reads.fib) {
-    if (table == kTabMember) {
-      Severity found = store_->read({lane, table, addr, 0}, epoch);
-      if (reads.partner_row >= 0) {
-        found = std::max(found, store_->read({lane, table, reads.partner_row, 0}, epoch));
-      }
-      store_->count(lane, found);
-      worst = std::max(worst, found);
-    } else {
-      read(table, addr);
-    }
+    read(table, addr);
+    if (table == kTabMember && reads.partner_row >= 0) read(kTabMember, reads.partner_row);
   }
   return worst == kUncorrectable;
 }

@@ -192,6 +192,7 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     case kTabMember: request.ram = kRamMember; break;
     case kTabAdj: request.ram = kRamAdj; break;
     case kTabPair: request.ram = kRamPair; break;
+    case kTabAclCount: request.ram = kRamAclCount; break;
     case kTabExact:
       request.ram = kRamExact;
       request.column = (site.addr >> 14) & 3;

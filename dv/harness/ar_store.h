@@ -25,7 +25,8 @@ enum FlipRam : int {
   kRamAdj = 6,
   kRamPair = 7,
   kRamBank = 8,
-  kRamExact = 9
+  kRamExact = 9,
+  kRamAclCount = 10
 };
 
 constexpr int kPairCopies = 1;

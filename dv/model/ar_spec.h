@@ -99,6 +99,7 @@ enum Register : uint32_t {
   kRegEccSbeCount = 0x040,
   kRegEccDbeCount = 0x044,
   kRegEccLog = 0x048,
+  kRegEccLost = 0x04C,
   kRegKickBound = 0x050,
   kRegScrubInterval = 0x054,
   kRegIndCtrl = 0x060,
