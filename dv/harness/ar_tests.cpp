@@ -7,12 +7,9 @@
 #include <set>
 #include <stdexcept>
 
-#include "ar_bench.h"
-#include "ar_frr.h"
+#include "ar_tests.h"
 
 namespace ar {
-
-namespace {
 
 // Word images
 
@@ -41,13 +38,6 @@ Word result_cfg_word(int mode, int queue_base, int queue_log2, uint32_t action) 
                  (static_cast<uint64_t>(action & 0x3FFFF) << 11));
 }
 
-struct ProfileSpec {
-  bool lpm_en = true;
-  bool v6 = false;
-  int offset = 0;
-  std::array<int, 3> precedence = {kSrcLpm, 0, 0};
-};
-
 std::array<Word, 3> profile_words(Bench& bench, const ProfileSpec& spec) {
   std::array<Word, 3> words;
   auto& rng = bench.rng();
@@ -58,6 +48,10 @@ std::array<Word, 3> profile_words(Bench& bench, const ProfileSpec& spec) {
   words[0].set(446, 6, spec.offset);
   for (int i = 0; i < 3; i++) words[0].set(461 + 2 * i, 2, spec.precedence[i]);
   words[0].set(467, 45, 0);
+  if (spec.acl_set >= 0) {
+    words[0].set(456, 1, 1);
+    words[0].set(457, 4, static_cast<uint64_t>(spec.acl_set));
+  }
   for (int part = 0; part < 6; part++) words[1].part[part] = rng();
   words[1].set(376, 136, 0);
   for (int part = 0; part < 5; part++) words[2].part[part] = rng();
@@ -107,6 +101,41 @@ int random_length(Bench& bench, bool v6) {
 u128 width_mask(bool v6) {
   return v6 ? ~static_cast<u128>(0) : static_cast<u128>(0xFFFFFFFFULL);
 }
+
+void write_profile(Bench& bench, int profile, const ProfileSpec& spec, bool in_place) {
+  auto words = profile_words(bench, spec);
+  for (int w = 0; w < 3; w++) bench.word(kTabProfile, profile * 4 + w, words[w], in_place);
+}
+
+// Shared opening: registers, tables written with no key in flight, then traffic
+void open_test(Bench& bench, std::function<void()> tables) {
+  bench.wait_cycles(1);
+  bench.then([&bench]() { return bench.init_done(); });
+  bench.then_do([&bench]() {
+    bench.expect_register(kRegId, kIdValue, "ID");
+    bench.expect_register(kRegVersion, kVersionValue, "VERSION");
+    bench.axi_read(kRegStatus, [&bench](uint32_t status) {
+      if (!(status & 1)) bench.fail("STATUS init done clear after init");
+    });
+    bench.axi_write(kRegIrqEnable, 0x3);
+  });
+  bench.then_do([&bench, tables]() {
+    tables();
+    CommitOptions options;
+    options.shadow_all = true;
+    bench.commit(options);
+  });
+  bench.wait_completions();
+  live_all_up(bench);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+}
+
+void close_test(Bench& bench) {
+  bench.wait_drained();
+  bench.check_counters();
+}
+
+namespace {
 
 // FIB tables and the routes that use them
 
@@ -260,11 +289,6 @@ struct Universe {
   }
 };
 
-void write_profile(Bench& bench, int profile, const ProfileSpec& spec, bool in_place) {
-  auto words = profile_words(bench, spec);
-  for (int w = 0; w < 3; w++) bench.word(kTabProfile, profile * 4 + w, words[w], in_place);
-}
-
 uint32_t random_action(Bench& bench, const Universe& universe) {
   int kind = static_cast<int>(bench.random(4));
   uint32_t value = kind == kKindPath ? static_cast<uint32_t>(bench.random(universe.paths))
@@ -278,34 +302,6 @@ void write_result_cfg(Bench& bench, const Universe& universe, bool in_place, int
              result_cfg_word(mode, static_cast<int>(bench.random(16)),
                              static_cast<int>(bench.random(8)), random_action(bench, universe)),
              in_place);
-}
-
-// Shared opening: registers, tables written with no key in flight, then traffic
-void open_test(Bench& bench, std::function<void()> tables) {
-  bench.wait_cycles(1);
-  bench.then([&bench]() { return bench.init_done(); });
-  bench.then_do([&bench]() {
-    bench.expect_register(kRegId, kIdValue, "ID");
-    bench.expect_register(kRegVersion, kVersionValue, "VERSION");
-    bench.axi_read(kRegStatus, [&bench](uint32_t status) {
-      if (!(status & 1)) bench.fail("STATUS init done clear after init");
-    });
-    bench.axi_write(kRegIrqEnable, 0x3);
-  });
-  bench.then_do([&bench, tables]() {
-    tables();
-    CommitOptions options;
-    options.shadow_all = true;
-    bench.commit(options);
-  });
-  bench.wait_completions();
-  live_all_up(bench);
-  bench.then_do([&bench]() { bench.set_keys(true); });
-}
-
-void close_test(Bench& bench) {
-  bench.wait_drained();
-  bench.check_counters();
 }
 
 std::vector<int> pick_vrfs(Bench& bench, int count) {
@@ -595,81 +591,92 @@ Bench::KeySource focus_source(Bench& bench, std::shared_ptr<Focus> focus) {
   };
 }
 
-void test_commit16(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(4000);
-  bench.set_rate(0.8, 32);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 3, 16);
-    bench.word(kTabPath, 3, path_word(true, 1), false);
-    universe->write_group(1, 4, 1.0, false);
+// Universe and focus routes of a focus test, opened with `tables` written
+// after the focus routes
+struct FocusRun {
+  std::shared_ptr<Universe> universe;
+  std::shared_ptr<Focus> focus;
+};
+
+FocusRun open_focus(Bench& bench, int min_results, double rate, int burst, int path,
+                    int adjacency_count, std::function<void(Universe&)> tables) {
+  FocusRun run{std::make_shared<Universe>(bench), std::make_shared<Focus>()};
+  bench.set_min_results(min_results);
+  bench.set_rate(rate, burst);
+  bench.set_key_source(focus_source(bench, run.focus));
+  open_test(bench, [&bench, run, path, adjacency_count, tables]() {
+    focus_tables(bench, *run.universe, *run.focus, path, adjacency_count);
+    tables(*run.universe);
   });
-  for (int round = 0; round < 12; round++) {
-    bench.wait_cycles(150 + static_cast<int>(bench.random(200)));
-    bench.then_do([&bench]() {
-      for (int adjacency = 0; adjacency < 16; adjacency++) {
-        bench.word(kTabAdj, adjacency, word_of(bench.next()), true);
-      }
-      bench.commit();
-    });
+  return run;
+}
+
+// Path `path` to group `group` of 2^rows_log2 member rows
+void path_to_group(Bench& bench, Universe& universe, int path, int group, int rows_log2) {
+  bench.word(kTabPath, path, path_word(true, group), false);
+  universe.write_group(group, rows_log2, 1.0, false);
+}
+
+// One action a round, each after a pause of `pause` plus up to `spread` - 1 cycles
+void paced_rounds(Bench& bench, int rounds, int pause, int spread,
+                  std::function<void(int)> action) {
+  for (int round = 0; round < rounds; round++) {
+    bench.wait_cycles(pause + static_cast<int>(bench.random(spread)));
+    bench.then_do([action, round]() { action(round); });
   }
+}
+
+void test_commit16(Bench& bench) {
+  open_focus(bench, 4000, 0.8, 32, 3, 16,
+             [&bench](Universe& universe) { path_to_group(bench, universe, 3, 1, 4); });
+  paced_rounds(bench, 12, 150, 200, [&bench](int) {
+    for (int adjacency = 0; adjacency < 16; adjacency++) {
+      bench.word(kTabAdj, adjacency, word_of(bench.next()), true);
+    }
+    bench.commit();
+  });
   bench.wait_cycles(400);
   close_test(bench);
 }
 
 void test_adjacent(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(1200);
-  bench.set_rate(0.12, 1);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 3, 16);
-    bench.word(kTabPath, 3, path_word(true, 1), false);
-    universe->write_group(1, 2, 1.0, false);
-  });
-  for (int round = 0; round < 16; round++) {
+  open_focus(bench, 1200, 0.12, 1, 3, 16,
+             [&bench](Universe& universe) { path_to_group(bench, universe, 3, 1, 2); });
+  paced_rounds(bench, 16, 200, 200, [&bench](int round) {
     int adjacent = 2 + (round & 1);
-    bench.wait_cycles(200 + static_cast<int>(bench.random(200)));
-    bench.then_do([&bench, adjacent]() {
-      for (int commit = 0; commit < adjacent; commit++) {
-        int writes = commit == 0 ? 16 : 1 + static_cast<int>(bench.random(16));
-        for (int i = 0; i < writes; i++) {
-          bench.word(kTabAdj, static_cast<int>(bench.random(16)), word_of(bench.next()), true);
-        }
-        bench.commit();
+    for (int commit = 0; commit < adjacent; commit++) {
+      int writes = commit == 0 ? 16 : 1 + static_cast<int>(bench.random(16));
+      for (int i = 0; i < writes; i++) {
+        bench.word(kTabAdj, static_cast<int>(bench.random(16)), word_of(bench.next()), true);
       }
-    });
-  }
+      bench.commit();
+    }
+  });
   bench.wait_cycles(400);
   close_test(bench);
 }
 
-void expect_indirect(Bench& bench, std::shared_ptr<int> checks, int lane,
-                     std::function<std::pair<int, int>()> pick, const std::string& what);
+// Every planned indirect read must have been checked
+void close_indirect(Bench& bench, std::shared_ptr<int> checks, std::shared_ptr<int> planned) {
+  bench.then_do([&bench, checks, planned]() {
+    bench.log("indirect reads checked " + std::to_string(*checks));
+    if (*checks != *planned) {
+      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
+                 std::to_string(*planned));
+    }
+  });
+  close_test(bench);
+}
 
 void test_b2b(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(2000);
-  bench.set_rate(1.0, 256);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 3, 16);
-    bench.word(kTabPath, 3, path_word(true, 1), false);
-    universe->write_group(1, 3, 1.0, false);
+  open_focus(bench, 2000, 1.0, 256, 3, 16,
+             [&bench](Universe& universe) { path_to_group(bench, universe, 3, 1, 3); });
+  paced_rounds(bench, 6, 100, 100, [&bench](int) {
+    for (int commit = 0; commit < 24; commit++) {
+      bench.word(kTabAdj, static_cast<int>(bench.random(16)), word_of(bench.next()), true);
+      bench.commit();
+    }
   });
-  for (int round = 0; round < 6; round++) {
-    bench.wait_cycles(100 + static_cast<int>(bench.random(100)));
-    bench.then_do([&bench]() {
-      for (int commit = 0; commit < 24; commit++) {
-        bench.word(kTabAdj, static_cast<int>(bench.random(16)), word_of(bench.next()), true);
-        bench.commit();
-      }
-    });
-  }
 
   // Idle lanes, then sparse keys: two to four one-write commits back to
   // back, each to its own adjacency, read back in both lanes afterwards
@@ -723,37 +730,20 @@ void test_b2b(Bench& bench) {
     }
   }
   bench.wait_cycles(600);
-  bench.then_do([&bench, checks, planned]() {
-    bench.log("indirect reads checked " + std::to_string(*checks));
-    if (*checks != *planned) {
-      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
-                 std::to_string(*planned));
-    }
-  });
-  close_test(bench);
+  close_indirect(bench, checks, planned);
 }
 
 void test_repoint(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(4000);
-  bench.set_rate(0.9, 64);
   bench.set_backpressure(0.9, 8);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 7, 0);
-    bench.word(kTabPath, 7, path_word(true, 2), false);
-    universe->write_group(2, 4, 1.0, false);
-    universe->write_group(3, 1, 1.0, false);
+  open_focus(bench, 4000, 0.9, 64, 7, 0, [&bench](Universe& universe) {
+    path_to_group(bench, universe, 7, 2, 4);
+    universe.write_group(3, 1, 1.0, false);
   });
-  for (int round = 0; round < 16; round++) {
-    bench.wait_cycles(120 + static_cast<int>(bench.random(200)));
-    bench.then_do([&bench, round]() {
-      bool valid = round % 5 != 4;
-      bench.word(kTabPath, 7, path_word(valid, round & 1 ? 2 : 3), true);
-      bench.commit();
-    });
-  }
+  paced_rounds(bench, 16, 120, 200, [&bench](int round) {
+    bool valid = round % 5 != 4;
+    bench.word(kTabPath, 7, path_word(valid, round & 1 ? 2 : 3), true);
+    bench.commit();
+  });
   bench.wait_cycles(400);
   close_test(bench);
 }
@@ -761,24 +751,19 @@ void test_repoint(Bench& bench) {
 // 64 members, then 4 and 1, each new block written by fill and the group
 // repointed in place
 void test_shrink(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(3000);
-  bench.set_rate(0.9, 64);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 9, 0);
+  FocusRun run = open_focus(bench, 3000, 0.9, 64, 9, 0, [&bench](Universe& tables) {
     bench.word(kTabPath, 9, path_word(true, 4), false);
-    int base = universe->allocate_rows(4);
+    int base = tables.allocate_rows(4);
     std::vector<Word> rows;
     for (int row = 0; row < 16; row++) {
       rows.push_back(member_word({4 * row, 4 * row + 1, 4 * row + 2, 4 * row + 3}));
     }
     bench.burst(kTabMember, base, rows);
     bench.word(kTabGroup, 4, group_word(true, base, 4), false);
-    universe->group_base[4] = base;
-    universe->group_log2[4] = 4;
+    tables.group_base[4] = base;
+    tables.group_log2[4] = 4;
   });
+  auto universe = run.universe;
 
   struct Stage {
     int log2;
@@ -817,16 +802,8 @@ void test_shrink(Bench& bench) {
 // One batch per error code: an in-place write that must stay invisible,
 // the malformed message, then the commit
 void test_malformed(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
-  bench.set_min_results(3000);
-  bench.set_rate(0.7, 32);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 3, 16);
-    bench.word(kTabPath, 3, path_word(true, 1), false);
-    universe->write_group(1, 2, 1.0, false);
-  });
+  open_focus(bench, 3000, 0.7, 32, 3, 16,
+             [&bench](Universe& universe) { path_to_group(bench, universe, 3, 1, 2); });
 
   auto errors = std::make_shared<int>(0);
   auto logged = std::make_shared<uint64_t>(0);
@@ -937,6 +914,10 @@ void test_malformed(Bench& bench) {
   close_test(bench);
 }
 
+constexpr int kResetAclSet = 2;
+constexpr int kResetRule = 11;
+constexpr int kResetScrubWords = 48;
+
 void test_reset(Bench& bench) {
   auto universe = std::make_shared<Universe>(bench);
   auto vrfs = std::make_shared<std::vector<int>>(pick_vrfs(bench, 6));
@@ -948,9 +929,13 @@ void test_reset(Bench& bench) {
   auto tables = [&bench, universe, vrfs]() {
     universe->clear();
     universe->setup();
+    // Half of the profiles count hits of one rule, so counter updates are in flight
     for (int profile = 0; profile < kProfiles; profile++) {
-      write_profile(bench, profile, random_profile(bench, 50), false);
+      ProfileSpec spec = random_profile(bench, 50);
+      if (profile < kProfiles / 2) spec.acl_set = kResetAclSet;
+      write_profile(bench, profile, spec, false);
     }
+    write_catch_all(bench, kResetAclSet, kResetRule);
     write_result_cfg(bench, *universe, false);
     for (int vrf : *vrfs) {
       for (int k = 0; k < 10; k++) universe->add_random_route(vrf, bench.chance(0.5));
@@ -1021,9 +1006,78 @@ void test_reset(Bench& bench) {
   });
   cycle_reset([&bench]() { return bench.stream_backlog() < 30 + bench.random(100); }, 2);
   bench.wait_cycles(800);
-  bench.then_do([&bench, first_reads]() {
-    if (*first_reads != 3)
-      bench.fail("register reads right after reset: " + std::to_string(*first_reads) + " of 3");
+
+  // While the scrubber writes back a run of corrected bindings that no active
+  // VRF uses
+  auto scrubbed = std::make_shared<int>(0);
+  auto corrected = std::make_shared<uint32_t>(0);
+  bench.then_do([&bench, vrfs, scrubbed]() {
+    int first = 300;
+    for (int vrf : *vrfs) {
+      if (vrf >= first && vrf < first + kResetScrubWords) first = vrf + 1;
+    }
+    *scrubbed = first;
+    uint64_t epoch = bench.current_epoch();
+    for (int lane = 0; lane < kLanes; lane++) {
+      for (int addr = first; addr < first + kResetScrubWords; addr++) {
+        bench.store().flip({lane, kTabVrfBind, addr, 0}, bits_mask({addr % 5}), epoch);
+      }
+    }
+    bench.axi_write(kRegScrubInterval, 1);
+  });
+  cycle_reset(
+      [&bench, corrected]() {
+        if (*corrected >= 8) return true;
+        if (bench.axi_idle()) {
+          bench.axi_read(kRegEccSbeCount, [corrected](uint32_t value) { *corrected = value; });
+        }
+        return false;
+      },
+      1 + static_cast<int>(bench.random(3)));
+
+  // Nothing of it is left: counters, log, interval, the words and the hit counts
+  bench.then_do([&bench]() {
+    bench.expect_register(kRegScrubInterval, 256, "SCRUB_INTERVAL after reset");
+    bench.expect_register(kRegEccSbeCount, 0, "ECC_SBE_COUNT after reset");
+    bench.expect_register(kRegEccDbeCount, 0, "ECC_DBE_COUNT after reset");
+    bench.expect_register(kRegEccLog, 0, "ECC_LOG after reset");
+    bench.expect_register(kRegEccLost, 0, "ECC_LOST after reset");
+  });
+  auto checks = std::make_shared<int>(0);
+  for (int lane = 0; lane < kLanes; lane++) {
+    for (int i = 0; i < 4; i++) {
+      int offset = i * kResetScrubWords / 4 + static_cast<int>(bench.random(kResetScrubWords / 4));
+      expect_indirect(
+          bench, checks, lane,
+          [scrubbed, offset]() { return std::make_pair(kTabVrfBind, *scrubbed + offset); },
+          "damaged before the reset");
+    }
+  }
+  bench.wait_cycles(800);
+  bench.wait_drained();
+  for (int lane = 0; lane < kLanes; lane++) {
+    auto done = std::make_shared<bool>(false);
+    bench.then_do([&bench, lane, done]() {
+      uint64_t expected = bench.model().acl_hits(lane, kResetRule);
+      if (expected == 0) bench.fail("no ACL hit counted since the last reset");
+      indirect_read(bench, lane, kTabAclCount, kResetRule,
+                    [&bench, lane, expected, done](const Indirect& seen) {
+                      Word want;
+                      want.part[0] = expected;
+                      check_indirect(bench, seen, lane, kTabAclCount, kResetRule, want, 1,
+                                     "ACL hits since the reset");
+                      *done = true;
+                    });
+    });
+    bench.then([done]() { return *done; });
+  }
+  bench.then_do([&bench, first_reads, checks]() {
+    if (*first_reads != 4)
+      bench.fail("register reads right after reset: " + std::to_string(*first_reads) + " of 4");
+    if (*checks != 4 * kLanes) {
+      bench.fail("indirect reads after the scrub reset: " + std::to_string(*checks) + " of " +
+                 std::to_string(4 * kLanes));
+    }
   });
   close_test(bench);
 }
@@ -1237,13 +1291,15 @@ void test_capacity(Bench& bench) {
   close_test(bench);
 }
 
-// Indirect reads
+}  // namespace
 
-struct Indirect {
-  uint32_t ctrl = 0;
-  uint32_t status = 0;
-  Word data;
-};
+Word bits_mask(std::initializer_list<int> bits) {
+  Word mask;
+  for (int bit : bits) mask.set(bit, 1, 1);
+  return mask;
+}
+
+// Indirect reads
 
 uint32_t indirect_request(int lane, int table, int addr) {
   return (1u << 31) | (static_cast<uint32_t>(lane) << 30) | (static_cast<uint32_t>(table) << 25) |
@@ -1264,7 +1320,10 @@ void indirect_collect(Bench& bench, std::function<void(const Indirect&)> done, i
     }
     auto result = std::make_shared<Indirect>();
     result->ctrl = ctrl;
-    bench.axi_read(kRegIndStatus, [result](uint32_t status) { result->status = status; });
+    bench.axi_read(kRegIndStatus, [&bench, result](uint32_t status) {
+      result->status = status;
+      result->status_cycle = bench.now();
+    });
     for (int i = 0; i < 16; i++) {
       bench.axi_read(kRegIndData + 4 * i, [result, i, done](uint32_t value) {
         result->data.part[i / 2] |= static_cast<uint64_t>(value) << (32 * (i & 1));
@@ -1336,53 +1395,7 @@ void expect_indirect(Bench& bench, std::shared_ptr<int> checks, int lane,
   bench.then([done]() { return *done; });
 }
 
-// Small FIB: paths 0..7 to groups p % 4, groups of four member rows, and
-// pairs 0..15 whose primary adjacency is the pair's own index. Rows of groups
-// 0 to 2 have one valid slot, rows of group 3 all four.
-struct SmallFib {
-  static constexpr int kPaths = 8;
-  static constexpr int kGroups = 4;
-  static constexpr int kPairs = 16;
-
-  static void write(Bench& bench) {
-    std::vector<Word> words;
-    for (int i = 0; i < kPairs; i++) words.push_back(word_of(bench.next()));
-    bench.burst(kTabAdj, 0, words);
-    words.clear();
-    for (int i = 0; i < kPairs; i++) {
-      words.push_back(pair_word(i, static_cast<int>(bench.random(kPairs))));
-    }
-    bench.burst(kTabPair, 0, words);
-    words.clear();
-    for (int row = 0; row < 4 * kGroups; row++) {
-      std::array<int, 4> slots = {-1, -1, -1, -1};
-      if (row < 12) {
-        slots[bench.random(4)] = row;
-      } else {
-        std::array<int, 4> pairs = {12, 13, 14, 15};
-        std::shuffle(pairs.begin(), pairs.end(), bench.rng());
-        slots = pairs;
-      }
-      words.push_back(member_word(slots));
-    }
-    bench.burst(kTabMember, 0, words);
-    for (int group = 0; group < kGroups; group++) {
-      bench.word(kTabGroup, group, group_word(true, 4 * group, 2), false);
-    }
-    for (int path = 0; path < kPaths; path++) {
-      bench.word(kTabPath, path, path_word(true, path % kGroups), false);
-    }
-  }
-
-  static uint32_t result(Bench& bench) {
-    switch (bench.random(10)) {
-      case 0: return make_result(kKindDrop, static_cast<uint32_t>(bench.next()));
-      case 1: return make_result(kKindReceive, static_cast<uint32_t>(bench.next()));
-      case 2: return make_result(kKindMiss, static_cast<uint32_t>(bench.next()));
-      default: return make_result(kKindPath, static_cast<uint32_t>(bench.random(kPaths)));
-    }
-  }
-};
+namespace {
 
 // Table errors
 
@@ -1406,18 +1419,12 @@ struct EccPhase {
 
   std::string name;
   std::vector<std::pair<Site, Word>> flips;
-  bool exact = true;   // one damaged word, so every report is counted
   bool probe = false;  // indirect read of the first site before the keys
+  bool log_first = false;  // ECC_LOG must name the first site
   Repair repair = kInPlace;  // set by ecc_phase
   uint64_t min_punts = 0;
   uint64_t min_corrected = 0;
 };
-
-Word bits_mask(std::initializer_list<int> bits) {
-  Word mask;
-  for (int bit : bits) mask.set(bit, 1, 1);
-  return mask;
-}
 
 uint64_t store_total(Bench& bench, Severity severity) {
   uint64_t total = 0;
@@ -1597,12 +1604,13 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
   bench.wait_drained();
 
   // Counters, log and interrupt bits
-  auto seen = std::make_shared<std::array<uint32_t, 4>>();
+  auto seen = std::make_shared<std::array<uint32_t, 5>>();
   bench.then_do([&bench, seen]() {
     bench.axi_read(kRegEccSbeCount, [seen](uint32_t value) { (*seen)[0] = value; });
     bench.axi_read(kRegEccDbeCount, [seen](uint32_t value) { (*seen)[1] = value; });
     bench.axi_read(kRegEccLog, [seen](uint32_t value) { (*seen)[2] = value; });
     bench.axi_read(kRegIrqStatus, [seen](uint32_t value) { (*seen)[3] = value; });
+    bench.axi_read(kRegEccLost, [seen](uint32_t value) { (*seen)[4] = value; });
   });
   bench.then([&bench]() { return bench.axi_idle(); });
   bench.then_do([&bench, plan, phase, seen]() {
@@ -1617,32 +1625,35 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     uint64_t seen_dbe = (*seen)[1];
     uint32_t log = (*seen)[2];
     uint32_t irq = (*seen)[3];
+    uint64_t lost = (*seen)[4];
     uint64_t punts = model_punts(bench) - plan->punts;
-    char text[400];
+    char text[440];
     snprintf(text, sizeof text,
              "ecc phase %s: reports expected corrected %llu uncorrectable %llu uncertain %llu, "
              "counters seen %llu and %llu (base %llu and %llu), punts %llu, ECC_LOG %08x, "
-             "IRQ_STATUS %x",
+             "ECC_LOST %llu, IRQ_STATUS %x",
              phase->name.c_str(), static_cast<unsigned long long>(new_sbe),
              static_cast<unsigned long long>(new_dbe), static_cast<unsigned long long>(uncertain),
              static_cast<unsigned long long>(seen_sbe), static_cast<unsigned long long>(seen_dbe),
              static_cast<unsigned long long>(plan->sbe_base),
              static_cast<unsigned long long>(plan->dbe_base),
-             static_cast<unsigned long long>(punts), log, irq);
+             static_cast<unsigned long long>(punts), log, static_cast<unsigned long long>(lost),
+             irq);
     bench.log(text);
 
-    bool counts_ok;
-    if (phase->exact) {
-      counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
-                  seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
-    } else {
-      // Reports of two damaged words in one cycle merge, so only bounds hold
-      counts_ok = seen_sbe <= want_sbe + uncertain && seen_dbe <= want_dbe + uncertain &&
-                  seen_sbe >= plan->sbe_base + (new_sbe > 0 ? 1 : 0) &&
-                  seen_dbe >= plan->dbe_base + (new_dbe > 0 ? 1 : 0);
-    }
+    // Every read that finds an error is counted, however many share a cycle
+    bool counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
+                     seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
     if (!counts_ok) {
       bench.fail("ECC_SBE_COUNT or ECC_DBE_COUNT does not match: " + std::string(text));
+    }
+
+    // The log keeps the first uncorrectable error and ECC_LOST counts the rest
+    uint64_t lost_low = new_dbe > 0 ? std::min<uint64_t>(new_dbe - 1, 0xFFFF) : 0;
+    uint64_t lost_high = std::min<uint64_t>(new_dbe + uncertain, 0xFFFF);
+    if (new_dbe + uncertain > 0) lost_high = std::min<uint64_t>(lost_high, new_dbe + uncertain - 1);
+    if (lost < lost_low || lost > lost_high) {
+      bench.fail("ECC_LOST does not match: " + std::string(text));
     }
 
     // Log: the first uncorrectable report, which names one of the damaged words
@@ -1661,6 +1672,13 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
       }
       if (!named || ((log >> 20) & 0x1F) != 0) {
         bench.fail("ECC_LOG " + std::to_string(log) + " names no uncorrectably damaged word");
+      }
+      const Site& first = phase->flips.front().first;
+      if (phase->log_first &&
+          (lane != first.lane || table != first.table || addr != first.addr)) {
+        bench.fail("ECC_LOG " + std::to_string(log) + " does not name lane " +
+                   std::to_string(first.lane) + " table " + std::to_string(first.table) +
+                   " word " + std::to_string(first.addr) + ", the first error of its cycle");
       }
     }
 
@@ -1704,10 +1722,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
 // a key's walk uses, and the builder's node images give the column words it
 // visits. A key is a punt when its binding, either root, or one of those words
 // is uncorrectable at its epoch.
-void test_ecc(Bench& bench) {
-  auto plan = std::make_shared<EccPlan>();
-  bench.set_min_results(15000);
-  bench.set_max_cycles(1200000);
+void ecc_open(Bench& bench, std::shared_ptr<EccPlan> plan, int scrub_interval) {
   bench.set_rate(0.7, 16);
   bench.set_key_source([&bench, plan](int lane, Key& key) {
     (void)lane;
@@ -1750,12 +1765,18 @@ void test_ecc(Bench& bench) {
     }
   });
 
-  // The scrubber is not built, so a short interval must leave damage in place
-  bench.then_do([&bench]() {
-    bench.axi_write(kRegScrubInterval, 16);
-    bench.expect_register(kRegScrubInterval, 16, "SCRUB_INTERVAL");
+  bench.then_do([&bench, scrub_interval]() {
+    bench.axi_write(kRegScrubInterval, scrub_interval);
+    bench.expect_register(kRegScrubInterval, scrub_interval, "SCRUB_INTERVAL");
   });
   bench.wait_cycles(400);
+}
+
+void test_ecc(Bench& bench) {
+  auto plan = std::make_shared<EccPlan>();
+  bench.set_min_results(15000);
+  bench.set_max_cycles(1200000);
+  ecc_open(bench, plan, 16);
 
   const int vrf = plan->vrf;
   ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
@@ -1778,7 +1799,6 @@ void test_ecc(Bench& bench) {
     phase.name = "IPv6 root, one bit in each of two segments, both lanes, probed";
     phase.flips = {{{0, kTabRoot6, vrf, 0}, bits_mask({5, 200})},
                    {{1, kTabRoot6, vrf, 0}, bits_mask({5, 200})}};
-    phase.exact = true;
     phase.probe = true;
     phase.min_corrected = 200;
     return phase;
@@ -1882,7 +1902,6 @@ void test_ecc(Bench& bench) {
       phase.flips.push_back({{lane, kTabGroup, 1, 0}, bits_mask({5})});
       phase.flips.push_back({{lane, kTabAdj, 3, 0}, bits_mask({33})});
     }
-    phase.exact = false;
     phase.min_corrected = 200;
     return phase;
   });
@@ -1931,6 +1950,60 @@ void test_ecc(Bench& bench) {
       bench.fail("only " + std::to_string(plan->phases) + " of 13 phases ran");
     }
     if (*checks != 2) bench.fail("pair copy reads: " + std::to_string(*checks) + " of 2");
+  });
+  close_test(bench);
+}
+
+// Several damaged words read in one cycle: each read is counted, ECC_LOG
+// keeps the first uncorrectable one and ECC_LOST counts the others
+void test_ecc_multi(Bench& bench) {
+  auto plan = std::make_shared<EccPlan>();
+  bench.set_min_results(6000);
+  bench.set_max_cycles(600000);
+  ecc_open(bench, plan, 0);
+
+  const int vrf = plan->vrf;
+  ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
+    EccPhase phase;
+    phase.name = "VRF binding and both roots of one VRF, uncorrectable, lane 0";
+    phase.flips = {{{0, kTabVrfBind, vrf, 0}, bits_mask({1, 2})},
+                   {{0, kTabRoot4, vrf, 0}, bits_mask({70, 100})},
+                   {{0, kTabRoot6, vrf, 0}, bits_mask({5, 6})}};
+    phase.log_first = true;
+    phase.min_punts = 100;
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kShadow, [vrf]() {
+    EccPhase phase;
+    phase.name = "IPv6 root uncorrectable and IPv4 root corrected, lane 1";
+    phase.flips = {{{1, kTabRoot6, vrf, 0}, bits_mask({300, 310})},
+                   {{1, kTabRoot4, vrf, 0}, bits_mask({9})}};
+    phase.log_first = true;
+    phase.min_punts = 100;
+    phase.min_corrected = 100;
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
+    EccPhase phase;
+    phase.name = "both member rows of every walk through group 1, corrected, lane 0";
+    for (int row = 4; row < 8; row++) {
+      phase.flips.push_back({{0, kTabMember, row, 0}, bits_mask({20 + row})});
+    }
+    phase.min_corrected = 40;
+    plan->focus = addresses_to_paths(bench, plan->vrf, {1, 5});
+    return phase;
+  });
+  ecc_phase(bench, plan, EccPhase::kInPlace, [vrf]() {
+    EccPhase phase;
+    phase.name = "IPv6 root in lane 0 and VRF binding in lane 1, uncorrectable";
+    phase.flips = {{{0, kTabRoot6, vrf, 0}, bits_mask({130, 131})},
+                   {{1, kTabVrfBind, vrf, 0}, bits_mask({0, 4})}};
+    phase.min_punts = 100;
+    return phase;
+  });
+
+  bench.then_do([&bench, plan]() {
+    if (plan->phases != 4) bench.fail("only " + std::to_string(plan->phases) + " of 4 phases ran");
   });
   close_test(bench);
 }
@@ -2208,35 +2281,21 @@ void test_indirect(Bench& bench) {
   }
 
   bench.wait_cycles(300);
-  bench.then_do([&bench, checks, planned]() {
-    bench.log("indirect reads checked " + std::to_string(*checks));
-    if (*checks != *planned) {
-      bench.fail("indirect reads checked " + std::to_string(*checks) + " of " +
-                 std::to_string(*planned));
-    }
-  });
-  close_test(bench);
+  close_indirect(bench, checks, planned);
 }
 
 // Commits of one adjacency write, each followed at once by a shadow write to
 // an adjacency no pair names and an indirect read of the committed entry
 
 void test_behind_wave(Bench& bench) {
-  auto universe = std::make_shared<Universe>(bench);
-  auto focus = std::make_shared<Focus>();
   auto spare = std::make_shared<std::vector<int>>();
   auto checks = std::make_shared<int>(0);
   auto racing = std::make_shared<int>(0);
   auto latest = std::make_shared<uint64_t>(0);
   const int rounds = 40;
-  bench.set_min_results(3000);
-  bench.set_rate(0.2, 4);
-  bench.set_key_source(focus_source(bench, focus));
-  open_test(bench, [&bench, universe, focus]() {
-    focus_tables(bench, *universe, *focus, 3, 16);
-    bench.word(kTabPath, 3, path_word(true, 1), false);
-    universe->write_group(1, 2, 1.0, false);
-  });
+  FocusRun run = open_focus(bench, 3000, 0.2, 4, 3, 16,
+                            [&bench](Universe& tables) { path_to_group(bench, tables, 3, 1, 2); });
+  auto universe = run.universe;
 
   // Adjacencies above 15 that no pair names as primary or backup
   bench.then_do([&bench, universe, spare]() {
@@ -2511,10 +2570,12 @@ void run_test(Bench& bench, const std::string& name) {
   if (name == "rate") return test_rate(bench);
   if (name == "capacity") return test_capacity(bench);
   if (name == "ecc") return test_ecc(bench);
+  if (name == "ecc_multi") return test_ecc_multi(bench);
   if (name == "indirect") return test_indirect(bench);
   if (name == "live") return test_live(bench);
   if (name == "carve") return test_carve(bench);
   if (run_exact_test(bench, name)) return;
+  if (run_error_test(bench, name)) return;
   if (run_acl_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }

@@ -787,7 +787,8 @@ void test_em_ecc(Bench& bench) {
 }
 
 // top_reset_busy: reset while the insert engine walks at high fill, then
-// the tables again from zero
+// the tables again from zero. The last round fills with both widths and
+// resets while double-width keys are inserted.
 void test_reset_busy(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
@@ -800,12 +801,15 @@ void test_reset_busy(Bench& bench) {
   open_exact(bench, *plane, setup);
 
   for (int round = 0; round < 3; round++) {
-    fill_exact(bench, *plane, setup, round == 0 ? 0.9 : 0.85, true, 16);
+    bool doubles = round == 2;
+    fill_exact(bench, *plane, setup, doubles ? 0.3 : round == 0 ? 0.9 : 0.85, !doubles, 16);
     bench.then_do([&bench]() { bench.set_keys(true); });
     bench.wait_cycles(300);
-    bench.then_do([&bench, plane, setup]() {
+    bench.then_do([&bench, plane, setup, doubles]() {
       for (int i = 0; i < 8; i++) {
-        plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)));
+        int profile = doubles && i % 2 == 0 ? 2 + static_cast<int>(bench.random(2))
+                                            : exact_profile(bench, true);
+        plane->insert(new_item(bench, *plane, *setup, profile));
       }
       plane->commit();
     });

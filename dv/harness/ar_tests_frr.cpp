@@ -130,7 +130,8 @@ void frr_close(Bench& bench) {
 }
 
 // Many prefixes behind one pair. Each time the primary link clears, every key
-// accepted 42 cycles before the event or later uses the backup adjacency.
+// accepted 42 cycles before the event or later uses the backup adjacency, and
+// every key accepted 59 cycles before it or earlier still uses the primary.
 
 void test_frr_bound(Bench& bench) {
   constexpr int kPair = 5;
@@ -150,6 +151,7 @@ void test_frr_bound(Bench& bench) {
   auto windows = std::make_shared<std::vector<Window>>();
   auto at_offset = std::make_shared<std::map<int, uint64_t>>();
   auto checked = std::make_shared<uint64_t>(0);
+  auto before_down = std::make_shared<std::map<int, uint64_t>>();
   auto prefixes = std::make_shared<std::vector<uint32_t>>();
 
   bench.set_min_results(full ? 200000 : 20000);
@@ -167,8 +169,29 @@ void test_frr_bound(Bench& bench) {
       windows->back().up = cycle;
     }
   });
-  bench.on_result([&bench, windows, at_offset, checked, primary_adj, backup_adj](
+  bench.on_result([&bench, windows, at_offset, checked, before_down, primary_adj, backup_adj](
                       int lane, const Key& key, uint64_t accepted, const Answer& seen) {
+    // Up for certain: every clear comes after the key's last map cycle, or
+    // its restore before the first
+    bool up = true;
+    int64_t nearest = INT64_MIN;
+    for (const auto& window : *windows) {
+      int64_t offset = static_cast<int64_t>(accepted) - static_cast<int64_t>(window.down);
+      bool old = accepted + kLiveReadLast < window.down;
+      bool restored = window.up != UINT64_MAX && accepted + kLiveReadFirst >= window.up;
+      if (!old && !restored) up = false;
+      if (old) nearest = std::max(nearest, offset);
+    }
+    if (up) {
+      if (nearest != INT64_MIN) (*before_down)[static_cast<int>(nearest)]++;
+      if (seen.status != kStForward || seen.backup || seen.adj_index != primary_adj) {
+        bench.fail("lane " + std::to_string(lane) + " tag " + std::to_string(key.tag) +
+                   " accepted with link " + std::to_string(kPrimaryLink) +
+                   " up for its whole read window: expected the primary adjacency " +
+                   std::to_string(primary_adj) + ", seen " + seen.text());
+      }
+      return;
+    }
     for (const auto& window : *windows) {
       if (accepted + kLiveReadFirst < window.down) continue;
       if (window.up != UINT64_MAX && accepted + kLiveReadLast + 1 > window.up) continue;
@@ -213,11 +236,15 @@ void test_frr_bound(Bench& bench) {
   }
   bench.wait_cycles(500);
   frr_close(bench);
-  bench.then_do([&bench, at_offset, checked, windows]() {
+  bench.then_do([&bench, at_offset, checked, windows, before_down]() {
     bench.log("keys checked against the backup " + std::to_string(*checked) + " over " +
               std::to_string(windows->size()) + " clears, at offset 7: " +
               std::to_string((*at_offset)[7]) + ", at offset 8: " +
-              std::to_string((*at_offset)[8]));
+              std::to_string((*at_offset)[8]) + ", against the primary at offset -59: " +
+              std::to_string((*before_down)[-59]));
+    if ((*before_down)[-59] == 0 || (*before_down)[-60] == 0) {
+      bench.fail("no key accepted 59 or 60 cycles before a clear was checked against the primary");
+    }
     if (static_cast<int>(windows->size()) != kClears) bench.fail("not every link clear was taken");
     if ((*at_offset)[7] == 0 || (*at_offset)[8] == 0) {
       bench.fail("no key accepted 7 or 8 cycles after a clear");
@@ -601,7 +628,8 @@ void test_frr_events(Bench& bench) {
     log->push_back({cycle - bench.reset_release(), state, index});
   });
 
-  frr_open(bench, [&bench, prefixes]() {
+  // Path 0 to one group of 16 rows over pairs 0 to 63, a /24 prefix each
+  auto write_fib = [&bench, prefixes]() {
     std::vector<Word> pairs;
     for (int pair = 0; pair < 64; pair++) pairs.push_back(pair_word(600 + pair, 700 + pair));
     bench.burst(kTabPair, 0, pairs);
@@ -614,6 +642,10 @@ void test_frr_events(Bench& bench) {
     bench.burst(kTabMember, 0, rows);
     bench.word(kTabGroup, 0, word_of((1u << 17) | (0 << 3) | 4), false);
     bench.word(kTabPath, 0, word_of((1u << 14) | 0), false);
+  };
+
+  frr_open(bench, [&bench, prefixes, write_fib]() {
+    write_fib();
     bench.word(kTabFrr, 0, word_of(2), false);
     *prefixes = *add_prefixes(bench, 64, 0, 1);
     std::vector<int> links;
@@ -656,19 +688,8 @@ void test_frr_events(Bench& bench) {
     bench.request_reset(5);
   });
   bench.wait_cycles(8);
-  frr_open(bench, [&bench, prefixes]() {
-    std::vector<Word> pairs;
-    for (int pair = 0; pair < 64; pair++) pairs.push_back(pair_word(600 + pair, 700 + pair));
-    bench.burst(kTabPair, 0, pairs);
-    std::vector<Word> rows;
-    for (int row = 0; row < 16; row++) {
-      std::array<MemberSlot, kMemberSlots> slots;
-      for (int s = 0; s < kMemberSlots; s++) slots[s] = slot_for_pair(4 * row + s);
-      rows.push_back(member_row_word(slots));
-    }
-    bench.burst(kTabMember, 0, rows);
-    bench.word(kTabGroup, 0, word_of((1u << 17) | (0 << 3) | 4), false);
-    bench.word(kTabPath, 0, word_of((1u << 14) | 0), false);
+  frr_open(bench, [&bench, prefixes, write_fib]() {
+    write_fib();
     *prefixes = *add_prefixes(bench, 64, 0, 1);
   });
   bench.then_do(check_first);

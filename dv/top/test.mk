@@ -108,3 +108,7 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
 	  $(RUN_TEST) 'top_em_fill_$* TABLE_SHIFT $(EM_FILL_SHIFT)' $@ $(EM_FILL_DIR)/$*.log -- \
 	  $(call sim_test_command,top_em_fill_$*,1,$(EM_FILL_DIR)/$*.status) || true
+
+# Table errors read together, the scrub write-back and the ACL counter reads
+ERROR_TESTS := ecc_multi scrub_retry acl_count_bound acl_count_ecc
+$(foreach test,$(ERROR_TESTS),$(eval $(call top_test,$(test))))
