@@ -215,6 +215,14 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
   flips_.push_back(request);
 }
 
+void Store::heal(const Site& site, uint64_t epoch) {
+  auto found = damage_.find(site);
+  if (found == damage_.end()) return;
+  for (auto& damage : found->second) {
+    if (damage.until == UINT64_MAX) damage.until = epoch;
+  }
+}
+
 bool Store::next_flip(FlipRequest& request) {
   if (flips_.empty()) return false;
   request = flips_.front();

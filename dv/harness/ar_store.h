@@ -69,6 +69,8 @@ class Store {
 
   // Damage takes effect for keys of `epoch` and later, until a write clears it
   void flip(const Site& site, const Word& mask, uint64_t epoch);
+  // Ends damage that the design repaired by itself, as a hit counter does
+  void heal(const Site& site, uint64_t epoch);
   bool next_flip(FlipRequest& request);
   Severity severity(const Site& site, uint64_t epoch) const;
   Severity pair_severity(int lane, int addr, uint64_t epoch) const;

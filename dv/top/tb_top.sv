@@ -21,6 +21,7 @@ module tb_top;
   localparam int FlipPair = 7;
   localparam int FlipBank = 8;
   localparam int FlipExact = 9;
+  localparam int FlipAclCount = 10;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -382,6 +383,8 @@ module tb_top;
           FlipGroup:
           u_dut.g_lane[lane].u_table_mem.u_fib.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipAdj: u_dut.g_lane[lane].u_table_mem.u_fib.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
+          // The hit counters' RAM wrapper holds its words in mem
+          FlipAclCount: u_dut.g_lane[lane].u_acl_count.u_ram.mem[flip_row] ^= flip_mask;
           default: ;
         endcase
       end
