@@ -1603,8 +1603,23 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
   bench.wait_cycles(1200);
   bench.wait_drained();
 
-  // Counters, log and interrupt bits
+  // Counters, log and interrupt bits, and each lane's own error counters
   auto seen = std::make_shared<std::array<uint32_t, 5>>();
+  auto lane_seen = std::make_shared<std::array<std::array<uint64_t, 2>, kLanes>>();
+  bench.then_do([&bench, lane_seen]() {
+    bench.axi_write(kRegCtrl, 1);
+    for (int lane = 0; lane < kLanes; lane++) {
+      for (int kind = 0; kind < 2; kind++) {
+        uint32_t addr = kRegLaneErrors + 0x80 * lane + 8 * kind;
+        auto& value = (*lane_seen)[lane][kind];
+        value = 0;
+        bench.axi_read(addr, [&value](uint32_t low) { value |= low; });
+        bench.axi_read(addr + 4, [&value](uint32_t high) {
+          value |= static_cast<uint64_t>(high & 0xFFFF) << 32;
+        });
+      }
+    }
+  });
   bench.then_do([&bench, seen]() {
     bench.axi_read(kRegEccSbeCount, [seen](uint32_t value) { (*seen)[0] = value; });
     bench.axi_read(kRegEccDbeCount, [seen](uint32_t value) { (*seen)[1] = value; });
@@ -1613,7 +1628,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     bench.axi_read(kRegEccLost, [seen](uint32_t value) { (*seen)[4] = value; });
   });
   bench.then([&bench]() { return bench.axi_idle(); });
-  bench.then_do([&bench, plan, phase, seen]() {
+  bench.then_do([&bench, plan, phase, seen, lane_seen]() {
     uint64_t sbe = store_total(bench, kCorrected);
     uint64_t dbe = store_total(bench, kUncorrectable);
     uint64_t uncertain = store_uncertain(bench) - plan->store_uncertain;
@@ -1646,6 +1661,21 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
                      seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
     if (!counts_ok) {
       bench.fail("ECC_SBE_COUNT or ECC_DBE_COUNT does not match: " + std::string(text));
+    }
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint64_t lane_sbe = (*lane_seen)[lane][0];
+      uint64_t lane_dbe = (*lane_seen)[lane][1];
+      uint64_t want_lane_sbe = bench.store().expected(lane, kCorrected);
+      uint64_t want_lane_dbe = bench.store().expected(lane, kUncorrectable);
+      uint64_t lane_uncertain = bench.store().uncertain(lane);
+      if (lane_sbe < want_lane_sbe || lane_dbe < want_lane_dbe ||
+          lane_sbe + lane_dbe > want_lane_sbe + want_lane_dbe + lane_uncertain) {
+        bench.fail("lane " + std::to_string(lane) + " error counters " +
+                   std::to_string(lane_sbe) + " and " + std::to_string(lane_dbe) +
+                   ", expected " + std::to_string(want_lane_sbe) + " and " +
+                   std::to_string(want_lane_dbe) + " with " + std::to_string(lane_uncertain) +
+                   " uncertain");
+      }
     }
 
     // The log keeps the first uncorrectable error and ECC_LOST counts the rest

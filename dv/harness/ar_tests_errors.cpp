@@ -459,10 +459,13 @@ void expect_count(Bench& bench, std::shared_ptr<CountPlan> plan, int lane, bool 
   });
 }
 
-// Damage to lane `lane`'s counter word with no key in flight
+// Damage to lane `lane`'s counter word with no key in flight. Earlier damage
+// is gone, because every operation on a counter writes it back.
 void damage_count(Bench& bench, int lane, const Word& mask) {
   bench.then_do([&bench, lane, mask]() {
-    bench.store().flip({lane, kTabAclCount, kRule, 0}, mask, bench.current_epoch());
+    Site site{lane, kTabAclCount, kRule, 0};
+    bench.store().heal(site, bench.current_epoch());
+    bench.store().flip(site, mask, bench.current_epoch());
   });
   bench.then([&bench]() { return bench.store().flips_pending() == 0; });
   bench.wait_cycles(4);

@@ -105,7 +105,8 @@ enum Register : uint32_t {
   kRegIndCtrl = 0x060,
   kRegIndStatus = 0x064,
   kRegIndData = 0x080,
-  kRegLaneCounters = 0x100
+  kRegLaneCounters = 0x100,
+  kRegLaneErrors = 0x228  // corrected, then uncorrectable at +8, lane l at +0x80 l
 };
 
 constexpr uint32_t kIdValue = 0x41524642;
