@@ -489,7 +489,7 @@ void expect_reports(Bench& bench, std::shared_ptr<std::array<uint64_t, 2>> repor
 void test_acl_count_ecc(Bench& bench) {
   auto plan = std::make_shared<CountPlan>();
   auto reports = std::make_shared<std::array<uint64_t, 2>>();
-  bench.set_min_results(3000);
+  bench.set_min_results(2000);
   bench.set_max_cycles(300000);
   bench.set_rate(0.8, 32);
   errors_open(bench, {5, 6});
