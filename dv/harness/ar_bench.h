@@ -153,6 +153,8 @@ class Bench {
   bool exact_engine() const { return exact_engine_; }
   void set_exact_counters(bool built) { exact_counters_ = built; }
   bool exact_counters() const { return exact_counters_; }
+  void set_error_counts(bool built) { error_counts_ = built; }
+  bool error_counts() const { return error_counts_; }
   void queue_beats(const std::vector<Beat>& beats);
   void mark_last(int mark);  // on the last beat queued so far
   size_t stream_backlog() const { return stream_.size(); }
@@ -286,6 +288,7 @@ class Bench {
   ExactCheck batch_exact_;
   bool exact_engine_ = false;
   bool exact_counters_ = false;
+  bool error_counts_ = false;
   int batch_error_code_ = 0;
   uint64_t batch_error_header_ = 0;
   uint64_t malformed_total_ = 0;

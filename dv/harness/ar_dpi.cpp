@@ -9,10 +9,12 @@ using ar::Bench;
 
 extern "C" {
 
-// Bit 0: the insert engine is built, bit 1: its counters are in the registers
+// Bit 0: the insert engine is built, bit 1: its counters are in the registers,
+// bit 2: every table error of a cycle is counted and ECC_LOST is in the registers
 void ar_tb_exact_engine(int built) {
   Bench::get().set_exact_engine((built & 1) != 0);
   Bench::get().set_exact_counters((built & 2) != 0);
+  Bench::get().set_error_counts((built & 4) != 0);
 }
 
 void ar_tb_start(const char* test, int seed, int shift) {

@@ -1041,7 +1041,7 @@ void test_reset(Bench& bench) {
     bench.expect_register(kRegEccSbeCount, 0, "ECC_SBE_COUNT after reset");
     bench.expect_register(kRegEccDbeCount, 0, "ECC_DBE_COUNT after reset");
     bench.expect_register(kRegEccLog, 0, "ECC_LOG after reset");
-    bench.expect_register(kRegEccLost, 0, "ECC_LOST after reset");
+    if (bench.error_counts()) bench.expect_register(kRegEccLost, 0, "ECC_LOST after reset");
   });
   auto checks = std::make_shared<int>(0);
   for (int lane = 0; lane < kLanes; lane++) {
@@ -1625,7 +1625,9 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     bench.axi_read(kRegEccDbeCount, [seen](uint32_t value) { (*seen)[1] = value; });
     bench.axi_read(kRegEccLog, [seen](uint32_t value) { (*seen)[2] = value; });
     bench.axi_read(kRegIrqStatus, [seen](uint32_t value) { (*seen)[3] = value; });
-    bench.axi_read(kRegEccLost, [seen](uint32_t value) { (*seen)[4] = value; });
+    if (bench.error_counts()) {
+      bench.axi_read(kRegEccLost, [seen](uint32_t value) { (*seen)[4] = value; });
+    }
   });
   bench.then([&bench]() { return bench.axi_idle(); });
   bench.then_do([&bench, plan, phase, seen, lane_seen]() {
@@ -1656,13 +1658,30 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
              irq);
     bench.log(text);
 
-    // Every read that finds an error is counted, however many share a cycle
-    bool counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
-                     seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
+    // Every read that finds an error is counted, however many share a cycle.
+    // Before that change a lane reported one error a cycle, so with several
+    // words of a lane damaged only bounds hold.
+    std::array<int, kLanes> damaged{};
+    std::set<Site> sites;
+    for (const auto& [site, mask] : phase->flips) {
+      Site word = site;
+      word.copy = 0;
+      if (sites.insert(word).second) damaged[site.lane]++;
+    }
+    bool merged = !bench.error_counts() && std::max(damaged[0], damaged[1]) > 1;
+    bool counts_ok;
+    if (!merged) {
+      counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
+                  seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
+    } else {
+      counts_ok = seen_sbe <= want_sbe + uncertain && seen_dbe <= want_dbe + uncertain &&
+                  seen_sbe >= plan->sbe_base + (new_sbe > 0 ? 1 : 0) &&
+                  seen_dbe >= plan->dbe_base + (new_dbe > 0 ? 1 : 0);
+    }
     if (!counts_ok) {
       bench.fail("ECC_SBE_COUNT or ECC_DBE_COUNT does not match: " + std::string(text));
     }
-    for (int lane = 0; lane < kLanes; lane++) {
+    for (int lane = 0; lane < kLanes && !merged; lane++) {
       uint64_t lane_sbe = (*lane_seen)[lane][0];
       uint64_t lane_dbe = (*lane_seen)[lane][1];
       uint64_t want_lane_sbe = bench.store().expected(lane, kCorrected);
@@ -1682,7 +1701,9 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     uint64_t lost_low = new_dbe > 0 ? std::min<uint64_t>(new_dbe - 1, 0xFFFF) : 0;
     uint64_t lost_high = std::min<uint64_t>(new_dbe + uncertain, 0xFFFF);
     if (new_dbe + uncertain > 0) lost_high = std::min<uint64_t>(lost_high, new_dbe + uncertain - 1);
-    if (lost < lost_low || lost > lost_high) {
+    if (!bench.error_counts()) {
+      bench.log("ECC_LOST not in the registers, not checked");
+    } else if (lost < lost_low || lost > lost_high) {
       bench.fail("ECC_LOST does not match: " + std::string(text));
     }
 

@@ -139,7 +139,9 @@ void scrub_round(Bench& bench, std::shared_ptr<ScrubRound> round) {
   bench.then_do([&bench, round]() {
     bench.axi_read(kRegEccSbeCount, [round](uint32_t value) { round->sbe_seen = value; });
     bench.axi_read(kRegEccDbeCount, [round](uint32_t value) { round->dbe_seen = value; });
-    bench.expect_register(kRegEccLost, 1, "ECC_LOST after one uncorrectable word in each lane");
+    if (bench.error_counts()) {
+      bench.expect_register(kRegEccLost, 1, "ECC_LOST after one uncorrectable word in each lane");
+    }
     bench.axi_read(kRegEccLog, [&bench, round](uint32_t log) {
       uint32_t named = (static_cast<uint32_t>(kTabVrfBind) << 25) |
                        static_cast<uint32_t>(round->first + round->words - 1);

@@ -198,7 +198,8 @@ module tb_top;
     reset_seen = 1'b0;
     flip_valid = 1'b0;
     ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
-                       (int'($test$plusargs("exact_counters")) << 1));
+                       (int'($test$plusargs("exact_counters")) << 1) |
+                       (int'($test$plusargs("error_counts")) << 2));
     ar_tb_start(test_name, seed, TableShift);
   end
 

@@ -14,6 +14,8 @@ TOP_SEED_DIR := dv/tests/cases/top
 EXACT_ENGINE := $(if $(wildcard rtl/em/ar_cuckoo_insert.sv),+exact_engine)
 # The exact-match counters are checked once the register header lists them
 EXACT_ENGINE += $(if $(shell grep -l AR_REG_LANE_B sw/ar_regs.h 2>/dev/null),+exact_counters)
+# Every table error of a cycle is counted once the register header lists ECC_LOST
+EXACT_ENGINE += $(if $(shell grep -l AR_REG_ECC_LOST sw/ar_regs.h 2>/dev/null),+error_counts)
 
 define top_test
 TESTS += top_$(1)
