@@ -1674,8 +1674,9 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
       counts_ok = seen_sbe >= want_sbe && seen_dbe >= want_dbe &&
                   seen_sbe + seen_dbe <= want_sbe + want_dbe + uncertain;
     } else {
+      // An uncorrectable error of the same cycle can hide every corrected one
       counts_ok = seen_sbe <= want_sbe + uncertain && seen_dbe <= want_dbe + uncertain &&
-                  seen_sbe >= plan->sbe_base + (new_sbe > 0 ? 1 : 0) &&
+                  seen_sbe >= plan->sbe_base + (new_sbe > 0 && new_dbe == 0 ? 1 : 0) &&
                   seen_dbe >= plan->dbe_base + (new_dbe > 0 ? 1 : 0);
     }
     if (!counts_ok) {
@@ -1737,7 +1738,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     bool irq_dbe = (irq >> 2) & 1;
     bool irq_sbe = (irq >> 3) & 1;
     bool dbe_ok = any_dbe ? irq_dbe : (uncertain > 0 || !irq_dbe);
-    bool sbe_ok = new_sbe > 0 ? irq_sbe : (uncertain > 0 || !irq_sbe);
+    bool sbe_ok = new_sbe > 0 ? irq_sbe || (merged && new_dbe > 0) : (uncertain > 0 || !irq_sbe);
     if (!dbe_ok || !sbe_ok) {
       bench.fail("IRQ_STATUS table error bits " + std::to_string((irq >> 2) & 3) +
                  " do not match the reports: " + std::string(text));
