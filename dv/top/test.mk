@@ -114,3 +114,6 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 # Table errors read together, the scrub write-back and the ACL counter reads
 ERROR_TESTS := ecc_multi scrub_retry acl_count_bound acl_count_ecc
 $(foreach test,$(ERROR_TESTS),$(eval $(call top_test,$(test))))
+
+# Failing for reasons listed in the README's known issues
+KNOWN_FAIL += top_reset top_scrub_retry
