@@ -1412,6 +1412,10 @@ struct EccPlan {
   uint64_t store_uncertain = 0;
   uint64_t punts = 0;
   int phases = 0;
+
+  // The same per lane: corrected, uncorrectable and uncertain
+  std::array<std::array<uint64_t, 2>, kLanes> lane_base{};
+  std::array<std::array<uint64_t, 3>, kLanes> lane_store{};
 };
 
 struct EccPhase {
@@ -1683,11 +1687,13 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
       bench.fail("ECC_SBE_COUNT or ECC_DBE_COUNT does not match: " + std::string(text));
     }
     for (int lane = 0; lane < kLanes && !merged; lane++) {
-      uint64_t lane_sbe = (*lane_seen)[lane][0];
-      uint64_t lane_dbe = (*lane_seen)[lane][1];
-      uint64_t want_lane_sbe = bench.store().expected(lane, kCorrected);
-      uint64_t want_lane_dbe = bench.store().expected(lane, kUncorrectable);
-      uint64_t lane_uncertain = bench.store().uncertain(lane);
+      const auto& base = plan->lane_base[lane];
+      const auto& stored = plan->lane_store[lane];
+      uint64_t lane_sbe = (*lane_seen)[lane][0] - base[0];
+      uint64_t lane_dbe = (*lane_seen)[lane][1] - base[1];
+      uint64_t want_lane_sbe = bench.store().expected(lane, kCorrected) - stored[0];
+      uint64_t want_lane_dbe = bench.store().expected(lane, kUncorrectable) - stored[1];
+      uint64_t lane_uncertain = bench.store().uncertain(lane) - stored[2];
       if (lane_sbe < want_lane_sbe || lane_dbe < want_lane_dbe ||
           lane_sbe + lane_dbe > want_lane_sbe + want_lane_dbe + lane_uncertain) {
         bench.fail("lane " + std::to_string(lane) + " error counters " +
@@ -1765,6 +1771,12 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     plan->store_sbe = sbe;
     plan->store_dbe = dbe;
     plan->store_uncertain = store_uncertain(bench);
+    for (int lane = 0; lane < kLanes; lane++) {
+      plan->lane_base[lane] = (*lane_seen)[lane];
+      plan->lane_store[lane] = {bench.store().expected(lane, kCorrected),
+                                bench.store().expected(lane, kUncorrectable),
+                                bench.store().uncertain(lane)};
+    }
     plan->focus.clear();
   });
 }
