@@ -192,6 +192,7 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     case kTabMember: request.ram = kRamMember; break;
     case kTabAdj: request.ram = kRamAdj; break;
     case kTabPair: request.ram = kRamPair; break;
+    case kTabAclCount: request.ram = kRamAclCount; break;
     case kTabExact:
       request.ram = kRamExact;
       request.column = (site.addr >> 14) & 3;
@@ -212,6 +213,14 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     }
   }
   flips_.push_back(request);
+}
+
+void Store::heal(const Site& site, uint64_t epoch) {
+  auto found = damage_.find(site);
+  if (found == damage_.end()) return;
+  for (auto& damage : found->second) {
+    if (damage.until == UINT64_MAX) damage.until = epoch;
+  }
 }
 
 bool Store::next_flip(FlipRequest& request) {

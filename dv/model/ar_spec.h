@@ -99,12 +99,14 @@ enum Register : uint32_t {
   kRegEccSbeCount = 0x040,
   kRegEccDbeCount = 0x044,
   kRegEccLog = 0x048,
+  kRegEccLost = 0x04C,
   kRegKickBound = 0x050,
   kRegScrubInterval = 0x054,
   kRegIndCtrl = 0x060,
   kRegIndStatus = 0x064,
   kRegIndData = 0x080,
-  kRegLaneCounters = 0x100
+  kRegLaneCounters = 0x100,
+  kRegLaneErrors = 0x228  // corrected, then uncorrectable at +8, lane l at +0x80 l
 };
 
 constexpr uint32_t kIdValue = 0x41524642;

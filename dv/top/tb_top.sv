@@ -21,6 +21,7 @@ module tb_top;
   localparam int FlipPair = 7;
   localparam int FlipBank = 8;
   localparam int FlipExact = 9;
+  localparam int FlipAclCount = 10;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -197,7 +198,8 @@ module tb_top;
     reset_seen = 1'b0;
     flip_valid = 1'b0;
     ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
-                       (int'($test$plusargs("exact_counters")) << 1));
+                       (int'($test$plusargs("exact_counters")) << 1) |
+                       (int'($test$plusargs("error_counts")) << 2));
     ar_tb_start(test_name, seed, TableShift);
   end
 
@@ -382,6 +384,8 @@ module tb_top;
           FlipGroup:
           u_dut.g_lane[lane].u_table_mem.u_fib.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipAdj: u_dut.g_lane[lane].u_table_mem.u_fib.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
+          // The hit counters' RAM wrapper holds its words in mem
+          FlipAclCount: u_dut.g_lane[lane].u_acl_count.u_ram.mem[flip_row] ^= flip_mask;
           default: ;
         endcase
       end

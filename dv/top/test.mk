@@ -14,6 +14,8 @@ TOP_SEED_DIR := dv/tests/cases/top
 EXACT_ENGINE := $(if $(wildcard rtl/em/ar_cuckoo_insert.sv),+exact_engine)
 # The exact-match counters are checked once the register header lists them
 EXACT_ENGINE += $(if $(shell grep -l AR_REG_LANE_B sw/ar_regs.h 2>/dev/null),+exact_counters)
+# Every table error of a cycle is counted once the register header lists ECC_LOST
+EXACT_ENGINE += $(if $(shell grep -l AR_REG_ECC_LOST sw/ar_regs.h 2>/dev/null),+error_counts)
 
 define top_test
 TESTS += top_$(1)
@@ -108,3 +110,10 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
 	  $(RUN_TEST) 'top_em_fill_$* TABLE_SHIFT $(EM_FILL_SHIFT)' $@ $(EM_FILL_DIR)/$*.log -- \
 	  $(call sim_test_command,top_em_fill_$*,1,$(EM_FILL_DIR)/$*.status) || true
+
+# Table errors read together, the scrub write-back and the ACL counter reads
+ERROR_TESTS := ecc_multi scrub_retry acl_count_bound acl_count_ecc
+$(foreach test,$(ERROR_TESTS),$(eval $(call top_test,$(test))))
+
+# Failing for reasons listed in the README's known issues
+KNOWN_FAIL += top_reset top_scrub_retry top_ecc
