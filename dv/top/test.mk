@@ -9,13 +9,9 @@ TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
 TOP_SEED_DIR := dv/tests/cases/top
 
-# Insert, delete and repair messages are performed once the insert engine is
-# in the tree, and counted as unsupported before
-EXACT_ENGINE := $(if $(wildcard rtl/em/ar_cuckoo_insert.sv),+exact_engine)
-# The exact-match counters are checked once the register header lists them
-EXACT_ENGINE += $(if $(shell grep -l AR_REG_LANE_B sw/ar_regs.h 2>/dev/null),+exact_counters)
-# Every table error of a cycle is counted once the register header lists ECC_LOST
-EXACT_ENGINE += $(if $(shell grep -l AR_REG_ECC_LOST sw/ar_regs.h 2>/dev/null),+error_counts)
+# Insert, delete and repair messages, the exact-match counters and every table
+# error of a cycle are checked
+EXACT_ENGINE := +exact_engine +exact_counters +error_counts
 
 define top_test
 TESTS += top_$(1)
@@ -115,5 +111,6 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 ERROR_TESTS := ecc_multi scrub_retry acl_count_bound acl_count_ecc
 $(foreach test,$(ERROR_TESTS),$(eval $(call top_test,$(test))))
 
-# Failing for reasons listed in the README's known issues
-KNOWN_FAIL += top_reset top_scrub_retry top_ecc
+# Failing for reasons listed in the README's known issues (none at present)
+KNOWN_FAIL +=
+
