@@ -14,9 +14,10 @@ RTL_LIST := rtl/ar_top.f
 CHECK_LIST := rtl/ar_top_chk.f
 
 include tools/tools.mk
+include tools/pnr.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth synth-units mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
+  model synth synth-units pnr mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
 
 all: lint test elab
 
@@ -220,6 +221,62 @@ synth-units: $(RTL_LIST) $(SYNTH_SDC)
 	@mkdir -p $(SYNTH_UNITS_DIR)
 	$(call synth_units_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_UNITS),$(SYNTH_UNIT_PATHS),$(SYNTH_UNITS_DIR)) 2>&1 | tee $(SYNTH_UNITS_DIR)/synth.log
 	@grep -E '$(SYNTH_UNIT_PATTERN)|$(SYNTH_TIMING_PATTERN)' $(SYNTH_UNITS_DIR)/synth.log
+
+# Layout, unit by unit from one config and one SDC. Each unit is synthesized
+# on its own as top, then placed and routed by the stock flow.
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/ar_unit.sdc
+PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
+PNR_CHECK := syn/pnr/check_signoff.py
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_csr ar_lane_ctrl \
+  ar_lpm_pipe ar_em_engine ar_key_builder ar_update_engine ar_table_mem
+PNR_UTILIZATION ?= 50
+
+# Units whose tables are scaled down to stay under 40,000 cells
+ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
+
+pnr_work = $(PNR_DIR)/$(1)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
+# Keep the netlists, which make would else remove as intermediate files
+.PRECIOUS: $(PNR_DIR)/%/netlist.v
+
+# One unit at a time, because each run takes the cores it is given
+.NOTPARALLEL: pnr
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass)
+	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.summary)
+
+pnr-%: $(PNR_DIR)/%/signoff.pass
+	@cat $(PNR_DIR)/$*/signoff.summary
+
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
+	$(need_flow_home)
+	@mkdir -p $(@D)
+	$(call pnr_synth_command,$*,$($*_PNR_PARAMETERS),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat) > $(@D)/synth.log 2>&1 \
+	  || { tail -n 20 $(@D)/synth.log; echo "pnr: synthesis of $* failed, see $(@D)/synth.log"; exit 1; }
+	@mv $@.tmp $@
+
+# The macros that the netlist instantiates go to the flow with their views
+$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK)
+	$(need_flow_home)
+	@rm -rf $(call pnr_work,$*)/results $(call pnr_work,$*)/reports $(call pnr_work,$*)/logs $(call pnr_work,$*)/objects
+	@mkdir -p $(call pnr_results,$*)
+	@cp $< $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	macros="$$({ grep -owE '$(RAM_MACRO_PATTERN)' $< || true; } | sort -u | tr '\n' ' ')"; \
+	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* \
+	  PNR_NETLIST=$(abspath $<) PNR_MACROS="$$macros" \
+	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION))) \
+	  > $(call pnr_work,$*)/flow.log 2>&1 \
+	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" > $(call pnr_work,$*)/run_time.txt
+	python3 $(PNR_CHECK) --unit $* --signoff $(call pnr_reports,$*)/signoff.txt \
+	  --drc-report $(call pnr_reports,$*)/signoff_drc.rpt --run-time $(call pnr_work,$*)/run_time.txt \
+	  --summary $(call pnr_work,$*)/signoff.summary
+	@touch $@
 
 # Mutants: one-line RTL faults, each run against its catching test
 MUTANT_TABLE := dv/mutants/mutants.tsv

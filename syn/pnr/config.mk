@@ -1,0 +1,36 @@
+# One unit at a time. PNR_UNIT, PNR_NETLIST, PNR_MACROS and PNR_UTILIZATION
+# come from the pnr section of the Makefile.
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_HOME)/ar_unit.sdc
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS)
+
+# RAM macros, with their views from the platform
+PNR_MACRO_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+
+# Floorplan. Unread input bits are taken off before it, and the pins take
+# every track.
+export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unused_inputs.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Repair every failing end, and leave a little hold margin at the fast corner
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 5
+
+# Sign-off figures, after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
