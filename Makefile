@@ -245,11 +245,11 @@ pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
 # One unit at a time, because each run takes the cores it is given
 .NOTPARALLEL: pnr
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass)
-	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.summary)
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass)
+	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.summary $(PNR_DIR)/$(unit)/equivalence/result)
 
-pnr-%: $(PNR_DIR)/%/signoff.pass
-	@cat $(PNR_DIR)/$*/signoff.summary
+pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
+	@cat $(PNR_DIR)/$*/signoff.summary $(PNR_DIR)/$*/equivalence/result
 
 $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
 	$(need_flow_home)
@@ -276,6 +276,14 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR
 	python3 $(PNR_CHECK) --unit $* --signoff $(call pnr_reports,$*)/signoff.txt \
 	  --drc-report $(call pnr_reports,$*)/signoff_drc.rpt --run-time $(call pnr_work,$*)/run_time.txt \
 	  --summary $(call pnr_work,$*)/signoff.summary
+	@touch $@
+
+# The routed netlist against the unit's RTL, with the synthesized port list
+# given back for the input bits that the layout left without a pin
+$(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.py
+	@$(if $(value eqcheck_netlist),true,false) || { echo "pnr: no equivalence check of $*, the make function eqcheck_netlist is missing"; exit 1; }
+	python3 syn/pnr/restore_ports.py $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/routed.v
+	$(call eqcheck_netlist,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
 	@touch $@
 
 # Mutants: one-line RTL faults, each run against its catching test
