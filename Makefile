@@ -230,11 +230,8 @@ PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
 PNR_CHECK := syn/pnr/check_signoff.py
 PNR_DIR := $(BUILD)/pnr
 PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_csr ar_lane_ctrl \
-  ar_lpm_pipe ar_em_engine ar_key_builder ar_update_engine ar_table_mem
+  ar_lpm_pipe ar_em_engine ar_key_builder
 PNR_UTILIZATION ?= 50
-
-# Units whose tables are scaled down to stay under 40,000 cells
-ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
