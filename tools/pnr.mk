@@ -8,9 +8,10 @@ pnr_synth_command = $(call synth_command,$(1) $(addprefix -G ,$(2)),$(3),$(4),$(
 
 # The stock flow from the netlist to a finished layout. The netlist and SDC
 # are copied in as the synthesis results beforehand, and -o keeps make from
-# running the flow's own synthesis over them.
+# running the flow's own synthesis over them. The virtual clock of the port
+# delays follows the arrival of the clock at the registers at every step.
 # $(call pnr_flow_command,CONFIG,WORK_DIR,RESULTS_DIR,VARIABLES)
 pnr_flow_command = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
-  OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
   -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc $(4) finish
