@@ -233,6 +233,13 @@ PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_c
   ar_lpm_pipe ar_em_engine ar_key_builder
 PNR_UTILIZATION ?= 50
 
+# Wire-bound units get a larger core, and so does the exact-match engine for
+# its 21,602 pins (the whole stash comes in). At 50 % the router left 346
+# violations in the lane controller and 5,856 among the ACL counters' macros.
+ar_lane_ctrl_PNR_UTILIZATION ?= 35
+ar_acl_count_PNR_UTILIZATION ?= 30
+ar_em_engine_PNR_UTILIZATION ?= 30
+
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base

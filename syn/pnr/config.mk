@@ -20,9 +20,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 
 # Floorplan. Unread input bits are taken off before it, and the pins take
-# every track.
+# every track of two layers each way.
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unused_inputs.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
