@@ -265,6 +265,7 @@ $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
 # The macros that the netlist instantiates go to the flow with their views
 $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK)
 	$(need_flow_home)
+	@rm -f $@ $(call pnr_work,$*)/signoff.summary
 	@rm -rf $(call pnr_work,$*)/results $(call pnr_work,$*)/reports $(call pnr_work,$*)/logs $(call pnr_work,$*)/objects
 	@mkdir -p $(call pnr_results,$*)
 	@cp $< $(call pnr_results,$*)/1_2_yosys.v
@@ -285,6 +286,7 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR
 # The routed netlist against the unit's RTL, with the synthesized port list
 # given back for the input bits that the layout left without a pin
 $(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.py
+	@rm -f $@
 	@$(if $(value eqcheck_netlist),true,false) || { echo "pnr: no equivalence check of $*, the make function eqcheck_netlist is missing"; exit 1; }
 	python3 syn/pnr/restore_ports.py $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/routed.v
 	$(call eqcheck_netlist,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
