@@ -263,7 +263,7 @@ $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
 	@mv $@.tmp $@
 
 # The macros that the netlist instantiates go to the flow with their views
-$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK)
+$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK) $(PNR_FLOW_FILES)
 	$(need_flow_home)
 	@rm -f $@ $(call pnr_work,$*)/signoff.summary
 	@rm -rf $(call pnr_work,$*)/results $(call pnr_work,$*)/reports $(call pnr_work,$*)/logs $(call pnr_work,$*)/objects
