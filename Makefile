@@ -233,12 +233,18 @@ PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_c
   ar_lpm_pipe ar_em_engine ar_key_builder
 PNR_UTILIZATION ?= 50
 
-# Wire-bound units get a larger core, and so does the exact-match engine for
-# its 21,602 pins (the whole stash comes in). At 50 % the router left 346
-# violations in the lane controller and 5,856 among the ACL counters' macros.
-ar_lane_ctrl_PNR_UTILIZATION ?= 35
+# The exact-match engine and the key builder get a larger core for their
+# pins (21,602 and 20,716), and the ACL counters for their macros, among which
+# the router left 5,856 violations at 50 %.
 ar_acl_count_PNR_UTILIZATION ?= 30
-ar_em_engine_PNR_UTILIZATION ?= 30
+ar_em_engine_PNR_UTILIZATION ?= 18
+ar_key_builder_PNR_UTILIZATION ?= 22
+
+# Pins one track apart, or two where they crowd the wiring. The lane
+# controller's port buffers left 346 router violations with pins on every
+# track.
+PNR_PIN_TRACKS ?= 1
+ar_lane_ctrl_PNR_PIN_TRACKS ?= 2
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
@@ -274,7 +280,8 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR
 	macros="$$({ grep -owE '$(RAM_MACRO_PATTERN)' $< || true; } | sort -u | tr '\n' ' ')"; \
 	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* \
 	  PNR_NETLIST=$(abspath $<) PNR_MACROS="$$macros" \
-	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION))) \
+	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION)) \
+	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS))) \
 	  > $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
 	echo "run_time_s $$(( $$(date +%s) - start ))" > $(call pnr_work,$*)/run_time.txt

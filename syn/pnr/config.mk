@@ -1,5 +1,5 @@
-# One unit at a time. PNR_UNIT, PNR_NETLIST, PNR_MACROS and PNR_UTILIZATION
-# come from the pnr section of the Makefile.
+# One unit at a time. PNR_UNIT, PNR_NETLIST, PNR_MACROS, PNR_UTILIZATION and
+# PNR_PIN_TRACKS come from the pnr section of the Makefile.
 PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
@@ -20,9 +20,10 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 
 # Floorplan. Unread input bits are taken off before it, and the pins take
-# every track of two layers each way.
+# every track of two layers each way unless PNR_PIN_TRACKS says otherwise.
+PNR_PIN_TRACKS ?= 1
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unused_inputs.tcl
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
