@@ -234,9 +234,7 @@ PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_c
 PNR_UTILIZATION ?= 50
 
 # The exact-match engine and the key builder get a larger core for their
-# pins (21,602 and 20,716), and the ACL counters for their macros, among which
-# the router left 5,856 violations at 50 %.
-ar_acl_count_PNR_UTILIZATION ?= 30
+# pins (21,602 and 20,716)
 ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 
