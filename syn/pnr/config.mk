@@ -19,6 +19,10 @@ PNR_MACRO_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro)
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 
+# The platform has no GDS of its RAM macros, so they stay empty cells in the
+# merged layout
+export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+
 # Floorplan. Unread input bits are taken off before it, and the pins take
 # every track of two layers each way unless PNR_PIN_TRACKS says otherwise.
 PNR_PIN_TRACKS ?= 1
