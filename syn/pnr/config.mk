@@ -21,7 +21,7 @@ export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 
 # The platform has no GDS of its RAM macros, so they stay empty cells in the
 # merged layout
-export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 
 # Floorplan. Unread input bits are taken off before it, and the pins take
 # every track of two layers each way unless PNR_PIN_TRACKS says otherwise.
