@@ -1,0 +1,83 @@
+# Equivalence checker and netlist simulation commands, included by the Makefile
+
+EQ_THREADS ?= 2
+EQ_BUDGET_S ?= 3600
+
+# Synthesis of one unit as synth_command does it, also writing the inner stages
+# that guide the equivalence checker.
+# $(call gate_synth_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,NETLIST,STAT,STAGES_DIR,PARAMETERS)
+gate_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
+  --stages $(9) $(addprefix -G ,$(10))
+
+# Proof that a synthesized or routed netlist equals its RTL module.
+#
+# $(call eqcheck_netlist,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS)
+#   TOP            module name, the same in the RTL and in the netlist
+#   NETLIST        the netlist of TOP (synthesized, or routed without power pins)
+#   WORK_DIR       a folder for this check alone; it is emptied first
+#   FILE_LIST      the RTL file list, such as rtl/ar_top.f
+#   LIBS           Liberty files of every cell of the netlist, RAM macros last
+#   BLACKBOXES     RAM macro modules, compared at their pins
+#   PARAMETERS     NAME=VALUE of TOP's parameters the netlist was built with, or empty
+#   STAGES_DIR     the --stages folder of the synthesis run behind the netlist, or
+#                  empty. Only a guide, nothing in it is believed.
+#   DROPPED_CELLS  cells without logic that layout adds (tap, fill, decap), or empty
+#
+# The RTL reference and the netlist are copied below WORK_DIR because the
+# checker refuses inputs in its working folder and paths through a link.
+# Registers need not pair up one to one (mode replace) and an x of the RTL is
+# no don't-care. Only exit 0 of the checker passes. WORK_DIR/result gets one
+# line: PASS or FAIL, the top, the exit code (or "reference" when the RTL
+# reference was not written) and the seconds taken.
+define eqcheck_netlist
+rm -rf $(3) && mkdir -p $(3)/in && \
+work=$$(realpath $(3)) && start=$$(date +%s) && \
+cp $(2) $$work/in/netlist.v && \
+$(if $(strip $(8)),cp -r $(8) $$work/in/stages &&) \
+status=0 && \
+{ $(SYNTH) ref --top $(1) $(addprefix --lib ,$(5)) $(addprefix --blackbox ,$(6)) \
+    $(addprefix -G ,$(7)) \
+    --findings $$work/in/findings.txt -o $$work/in/reference.v -f $(4) \
+    > $$work/reference.log 2>&1 || status=reference; } && \
+{ grep -sE '^(stop|x|z|undriven|latch|full_case|parallel_case) ' $$work/in/findings.txt || true; } && \
+{ printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/reference.v', 'in/reference.v.boxes']" \
+    "  - ['in/netlist.v', 'in/reference.v.boxes']" \
+    "verilog_design1_top: '$(1)'" \
+    "verilog_design2_top: '$(1)'" \
+    "liberty_files: $(call eq_list,$(abspath $(5)))" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: ['clk']" \
+    $(if $(strip $(8)),"hints: ['in/stages']") \
+    $(if $(strip $(9)),"ignored_cells: $(call eq_list,$(9))") \
+    "threads: $(EQ_THREADS)" \
+    "budget_wall_s: $(EQ_BUDGET_S)" \
+    "report_json: report.json" \
+    > $$work/job.yaml; } && \
+{ [ $$status != 0 ] || (cd $$work && $(EQ) --config job.yaml > eqcheck.log 2>&1) || status=$$?; } && \
+seconds=$$(( $$(date +%s) - start )) && \
+if [ $$status = 0 ]; then verdict=PASS; else verdict=FAIL; fi && \
+echo "$$verdict $(1) exit $$status $$seconds s" | tee $$work/result && \
+{ [ $$status = 0 ] || { tail -n 5 $$work/reference.log $$work/eqcheck.log 2>/dev/null; false; }; }
+endef
+
+# A list of the job file, such as ['a', 'b']
+comma := ,
+space := $(subst ,, )
+eq_list = [$(subst $(space),$(comma)$(space),$(strip $(foreach item,$(1),'$(item)')))]
+
+# Exit codes of the checker other than 0: 1 not equal, 2 no answer, 3 netlist
+# refused, 4 job, library or reference refused, 5 could not run.
+
+# The summary line of a checker run
+EQ_VERDICT_PATTERN := Verdict:
+
+# One netlist simulation, from x: four states, no random start values, and the
+# cells' timing paths and checks off
+# $(call gate_sim_command,FILE_LISTS,TOP,SEED,STATUS_FILE,CXX,CXX_INCLUDES,PLUSARGS)
+gate_sim_command = $(SIM) $(SIM_FLAGS) -nospecify --timescale 1ns/10ps \
+  $(addprefix -f ,$(1)) $(5) $(addprefix --c-include ,$(6)) \
+  --top $(2) --seed $(3) --status $(4) --status-ended $(7)
