@@ -368,6 +368,8 @@ module tb_top;
   // Fault injection on the falling edge, away from the RAM models' writes.
   // The mask is cut or zero-extended to each RAM's stored width, which is
   // safe because the harness sets data bits only.
+  // A netlist has no RAM wrappers to reach, so its runs inject no faults
+`ifndef AR_GATE_NETLIST
   // verilator lint_off WIDTH
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_flip
     always @(negedge clk) begin
@@ -430,4 +432,5 @@ module tb_top;
     end
   end
   // verilator lint_on WIDTH
+`endif
 endmodule
