@@ -245,6 +245,79 @@ mutants-draw:
 	@test -n '$(MUTANT_UNITS)' || { echo "mutants-draw: set MUTANT_UNITS to the RTL files or folders to draw from"; exit 1; }
 	dv/mutants/draw.sh -n $(MUTANT_COUNT) $(MUTANT_UNITS)
 
+# Equivalence and netlist simulation
+include tools/gate.mk
+
+.PHONY: eqcheck-units eqcheck-gate gate-sim
+
+SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
+
+# Each unit is synthesized on its own at full size and proved equal to its RTL
+EQCHECK_DIR := $(BUILD)/eqcheck
+EQCHECK_UNITS ?= ar_result_builder ar_fib_resolver ar_csr ar_acl_count ar_lane_ctrl \
+  ar_live_map ar_frr_selector ar_key_builder ar_em_stash ar_em_engine ar_acl_pipe \
+  ar_tmem_quad ar_tmem_scrub ar_update_engine ar_cuckoo_insert ar_lpm_pipe ar_table_mem
+
+eqcheck-units: $(patsubst %,$(EQCHECK_DIR)/%.result,$(EQCHECK_UNITS))
+	@cat $^
+	@! grep -L '^PASS' $^ | grep -q .
+
+$(EQCHECK_DIR)/%.result: FORCE
+	$(need_flow_home)
+	@rm -rf $(EQCHECK_DIR)/$* $@ && mkdir -p $(EQCHECK_DIR)/$*/synth
+	@start=$$(date +%s); \
+	if $(call gate_synth_command,$*,$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/synth/$*.stat,$(EQCHECK_DIR)/$*/synth/stages,) \
+	    > $(EQCHECK_DIR)/$*/synth/synth.log 2>&1; \
+	then echo "$* synthesized in $$(( $$(date +%s) - start )) s"; \
+	else echo "FAIL $* synthesis, see $(EQCHECK_DIR)/$*/synth/synth.log" | tee $@; exit 0; fi
+	@$(call eqcheck_netlist,$*,$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),,$(EQCHECK_DIR)/$*/synth/stages,) || true
+	@cp $(EQCHECK_DIR)/$*/check/result $@
+
+# The whole top at the top tests' reduced size, synthesized flat, runs one
+# top-level test in the simulator from unknown register values. The same
+# netlist is proved equal to the RTL by eqcheck-gate.
+GATE_TABLE_SHIFT ?= 4
+GATE_TEST ?= top_smoke
+GATE_SEED ?= $(firstword $($(GATE_TEST)_SEEDS))
+GATE_DIR := $(BUILD)/gate
+GATE_SYNTH_DIR := $(GATE_DIR)/synth
+GATE_NETLIST := $(GATE_SYNTH_DIR)/$(TOP).v
+GATE_SIM_DIR := $(GATE_DIR)/sim
+GATE_TIMEOUT ?= 7200
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
+GATE_RESET_LINE := control outputs known for
+
+$(GATE_NETLIST): $(RTL_LIST) $(RTL_SOURCES) $(SYNTH_SDC)
+	$(need_flow_home)
+	@rm -rf $(GATE_SYNTH_DIR) && mkdir -p $(GATE_SYNTH_DIR)
+	$(call synth_command,$(TOP) -G TABLE_SHIFT=$(GATE_TABLE_SHIFT),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$@.new,$(GATE_SYNTH_DIR)/$(TOP).stat) \
+	  > $(GATE_SYNTH_DIR)/synth.log 2>&1
+	@grep -E '$(SYNTH_TIMING_PATTERN)' $(GATE_SYNTH_DIR)/synth.log
+	@mv $@.new $@
+
+# The testbench's ar_top is a wrapper around the netlist, renamed ar_top_netlist
+$(GATE_SIM_DIR)/netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	sed -E 's/^module $(TOP)\b/module $(TOP)_netlist/' $< > $@
+	@grep -qE '^module $(TOP)_netlist\b' $@
+
+$(GATE_SIM_DIR)/tb.f: $(GATE_SIM_DIR)/netlist.v FORCE
+	$(need_flow_home)
+	@printf '%s\n' +define+AR_TABLE_SHIFT=$(GATE_TABLE_SHIFT) +define+AR_NETLIST_TABLE_SHIFT=$(GATE_TABLE_SHIFT) \
+	  $(ASAP7_CELL_MODELS) $(GATE_SIM_DIR)/netlist.v -f dv/gate/tb.f > $@
+
+gate-sim: $(GATE_SIM_DIR)/tb.f
+	@rm -f $(GATE_SIM_DIR)/$(GATE_TEST).status
+	@TEST_TIMEOUT=$(GATE_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$(GATE_SIM_DIR)/$(GATE_TEST).status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) '$(GATE_TEST) seed $(GATE_SEED) on the netlist' $(GATE_SIM_DIR)/$(GATE_TEST).result $(GATE_SIM_DIR)/$(GATE_TEST).log -- \
+	  $(call gate_sim_command,$<,tb_top,$(GATE_SEED),$(GATE_SIM_DIR)/$(GATE_TEST).status,$($(GATE_TEST)_CXX),$($(GATE_TEST)_CXX_INCLUDES),$($(GATE_TEST)_PLUSARGS))
+	@grep -h '$(GATE_RESET_LINE)' $(GATE_SIM_DIR)/$(GATE_TEST).log || { echo "gate-sim: the reset check did not finish"; exit 1; }
+	@grep -q '^PASS' $(GATE_SIM_DIR)/$(GATE_TEST).result
+
+eqcheck-gate: $(GATE_NETLIST)
+	$(call eqcheck_netlist,$(TOP),$(GATE_NETLIST),$(GATE_DIR)/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),TABLE_SHIFT=$(GATE_TABLE_SHIFT),,)
+
 # Every command the checks call must be on PATH
 tools-check:
 	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys eqy rumur cc g++; do \
