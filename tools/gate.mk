@@ -9,6 +9,13 @@ EQ_BUDGET_S ?= 3600
 gate_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
   --stages $(9) $(addprefix -G ,$(10))
 
+# The top for the netlist simulation, at the lowest effort to keep the run
+# short
+GATE_SYNTH_EFFORT ?= 0
+# $(call gate_top_synth_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,NETLIST,STAT)
+gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
+  --effort $(GATE_SYNTH_EFFORT)
+
 # Proof that a synthesized or routed netlist equals its RTL module.
 #
 # $(call eqcheck_netlist,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS)
