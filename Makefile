@@ -290,16 +290,17 @@ GATE_RESET_LINE := control outputs known for
 $(GATE_NETLIST): $(RTL_LIST) $(RTL_SOURCES) $(SYNTH_SDC)
 	$(need_flow_home)
 	@rm -rf $(GATE_SYNTH_DIR) && mkdir -p $(GATE_SYNTH_DIR)
-	$(call synth_command,$(TOP) -G TABLE_SHIFT=$(GATE_TABLE_SHIFT),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$@.new,$(GATE_SYNTH_DIR)/$(TOP).stat) \
+	$(call gate_top_synth_command,$(TOP) -G TABLE_SHIFT=$(GATE_TABLE_SHIFT),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$@.new,$(GATE_SYNTH_DIR)/$(TOP).stat) \
 	  > $(GATE_SYNTH_DIR)/synth.log 2>&1
 	@grep -E '$(SYNTH_TIMING_PATTERN)' $(GATE_SYNTH_DIR)/synth.log
 	@mv $@.new $@
 
-# The testbench's ar_top is a wrapper around the netlist, renamed ar_top_netlist
+# The testbench sets TABLE_SHIFT on ar_top, so the netlist gets the parameter
+# back, without effect. The reset check stops the run if the two disagree.
 $(GATE_SIM_DIR)/netlist.v: $(GATE_NETLIST)
 	@mkdir -p $(@D)
-	sed -E 's/^module $(TOP)\b/module $(TOP)_netlist/' $< > $@
-	@grep -qE '^module $(TOP)_netlist\b' $@
+	sed -E 's/^module $(TOP)\b/module $(TOP) #(parameter int unsigned TABLE_SHIFT = $(GATE_TABLE_SHIFT))/' $< > $@
+	@grep -qE '^module $(TOP) #\(parameter' $@
 
 $(GATE_SIM_DIR)/tb.f: $(GATE_SIM_DIR)/netlist.v FORCE
 	$(need_flow_home)

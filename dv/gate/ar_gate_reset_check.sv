@@ -1,7 +1,9 @@
-// Known control outputs after reset, for a netlist started from unknown values
+// Known control outputs after reset, for a netlist started from unknown values,
+// bound into the netlist's ar_top
 module ar_gate_reset_check
   import ar_pkg::*;
 #(
+    parameter int unsigned TABLE_SHIFT  = 0,
     parameter int unsigned CHECK_CYCLES = 256
 ) (
     input logic                 clk,
@@ -18,13 +20,24 @@ module ar_gate_reset_check
     input logic                 irq
 );
 
-  // Checker state starts at zero, only the netlist starts from x
-  logic        reset_seen;
-  int unsigned cycles_checked;
+  localparam int unsigned ControlWidth = 2 * NUM_LANES + 8;
 
+  logic                           reset_seen;
+  int unsigned                    cycles_checked;
+  logic        [ControlWidth-1:0] control;
+
+  // Checker state starts at zero, only the netlist starts from x
   initial begin
     reset_seen = 1'b0;
     cycles_checked = 0;
+  end
+
+  // The netlist is built for one table size only
+  initial begin
+    if (TABLE_SHIFT != `AR_NETLIST_TABLE_SHIFT) begin
+      $fatal(1, "ar_gate_reset_check: the testbench asks for TABLE_SHIFT %0d, the netlist has %0d",
+             TABLE_SHIFT, `AR_NETLIST_TABLE_SHIFT);
+    end
   end
 
   // Window after the first reset
@@ -40,35 +53,32 @@ module ar_gate_reset_check
     end
   end
 
+  assign control = {
+    key_ready,
+    res_valid,
+    upd_tready,
+    live_ready,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    irq
+  };
+
   assert property (@(posedge clk) rst_n === 1'b1 && reset_seen && cycles_checked < CHECK_CYCLES
                    |-> !$isunknown(
-      {
-        key_ready,
-        res_valid,
-        upd_tready,
-        live_ready,
-        s_axil_awready,
-        s_axil_wready,
-        s_axil_bvalid,
-        s_axil_arready,
-        s_axil_rvalid,
-        irq
-      }
+      control
   ))
   else
     $error(
-        "ar_gate_reset_check: unknown control output %0d cycles after reset: key_ready %b res_valid %b upd_tready %b live_ready %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
+        {
+          "ar_gate_reset_check: unknown control output %0d cycles after reset: ",
+          "{key_ready, res_valid, upd_tready, live_ready, awready, wready, bvalid, arready, ",
+          "rvalid, irq} = %b"
+        },
         cycles_checked,
-        key_ready,
-        res_valid,
-        upd_tready,
-        live_ready,
-        s_axil_awready,
-        s_axil_wready,
-        s_axil_bvalid,
-        s_axil_arready,
-        s_axil_rvalid,
-        irq
+        control
     );
 
 endmodule
