@@ -1,0 +1,232 @@
+Equivalence and netlist simulation
+==================================
+
+Before layout we want two things from a netlist. It must be equal to the RTL
+it came from, and it must come out of reset cleanly when nothing in it starts
+from a known value. The first is proved by the equivalence checker unit by
+unit, the second is shown by running a top-level test on the synthesized
+netlist of the whole block in the simulator. The tools behind each step are
+listed in ``tools/README.rst``.
+
+Equivalence
+-----------
+
+``make eqcheck-units`` synthesizes each unit of ``EQCHECK_UNITS`` on its own,
+as its own top and at full size, with the libraries, SDC and settings of
+``make synth``. Each netlist is then proved equal to the RTL of that unit. The
+proof compares outputs, not register names, so synthesis may merge, copy or
+recode registers. The RAM macros are compared at their pins, which means the
+proof covers the RAM wrappers' tiling and the logic around the macros but not
+the macros themselves. An unknown value in the RTL is not taken as a
+don't-care. A unit passes only when the checker says the two are equivalent.
+A counterexample, a refused input and a run that ends without an answer (for
+example at its time budget, ``EQ_BUDGET_S``, one hour by default) all fail.
+
+The same check is a make function, ``eqcheck_netlist`` in ``tools/gate.mk``,
+so layout can prove its routed netlists with it. Its arguments are described
+where it is defined. A routed netlist is checked like a synthesized one, with
+the tap, fill and decap cells named in the last argument, because they carry
+no logic. The checker's hints come from the synthesis run that fed layout.
+They only guide the search, so a stale hint costs time but cannot make a wrong
+netlist pass. The routed netlist must keep every port of the RTL, with the
+same widths. The checker refuses a netlist that lacks an input bit, even one
+that no cell reads, so input bits taken off before floorplan must be put back
+as unconnected ports before the check.
+
+Each run writes ``build/eqcheck/<unit>.result`` with one line: PASS or FAIL,
+the unit, the exit code of the checker and the seconds taken. The logs are in
+``build/eqcheck/<unit>/synth`` and ``build/eqcheck/<unit>/check``.
+
+Netlist simulation
+------------------
+
+``make gate-sim`` synthesizes the whole of ``ar_top`` flat at the top tests'
+reduced size (``GATE_TABLE_SHIFT``, 4 by default, as in ``dv/top/tb.f``) and
+runs ``top_smoke`` on it in the simulator. The netlist is built at the lowest
+synthesis effort, because the normal build of the whole top ran out of memory
+on the shared machine. The top-level testbench, ``dv/top/tb_top.sv``, is used
+as it is, with the netlist in place of the RTL. The testbench sets
+``TABLE_SHIFT`` on ``ar_top``, so the parameter is written back into the
+netlist's module header, where it has no effect, and the reset check stops the
+run at time 0 when the two sizes differ. The netlist runs on the PDK's cell
+models with their timing paths and checks off, and the RAM macros on their
+behavioural models in ``rtl/mem``. The run is four-state and nothing is
+randomized at start, so every flip-flop and every RAM word starts as x. Fault
+injection is left out (``AR_GATE_NETLIST``) because the netlist has no RAM
+wrappers to reach.
+
+The reset check, ``dv/gate/ar_gate_reset_check.sv``, is bound into the
+netlist's ``ar_top`` and watches the control outputs for 256 cycles after the first reset ends:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Role
+   * - ``key_ready``, ``res_valid``
+     - key and result handshakes of both lanes
+   * - ``upd_tready``, ``live_ready``
+     - update and liveness handshakes
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``
+     - AXI4-Lite write handshakes
+   * - ``s_axil_arready``, ``s_axil_rvalid``
+     - AXI4-Lite read handshakes
+   * - ``irq``
+     - interrupt
+
+An x on any of them is an assertion failure. The check prints one line when
+the window is over, and ``gate-sim`` fails without that line, so a test that
+ends early cannot pass it. The testbench's own check on the same outputs and
+on presented results also stays on for the whole test.
+
+Results
+-------
+
+Each unit, from ``make JOBS=1 eqcheck-units``, on the shared machine under
+heavy load. Cells and registers are those of the unit's own synthesis at full
+size, and the check time covers the reference and the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 12 12 28
+
+   * - Unit
+     - Cells
+     - Registers
+     - Synthesis (s)
+     - Check (s)
+     - Result
+   * - ``ar_result_builder``
+     - 2,434
+     - 879
+     - 7
+     - 16
+     - equivalent
+   * - ``ar_fib_resolver``
+     - 4,455
+     - 1,393
+     - 10
+     - 26
+     - equivalent
+   * - ``ar_csr``
+     - 18,128
+     - 4,593
+     - 13
+     - 28
+     - equivalent
+   * - ``ar_acl_count``
+     - 3,410
+     - 387
+     - 4
+     - 13
+     - equivalent, 64 macros at their pins
+   * - ``ar_lane_ctrl``
+     - 18,080
+     - 5,016
+     - 17
+     - 33
+     - equivalent
+   * - ``ar_frr_selector``
+     - 2,100
+     - 210
+     - 4
+     - 11
+     - equivalent
+   * - ``ar_key_builder``
+     - 36,722
+     - 3,960
+     - 64
+     - 299
+     - equivalent
+   * - ``ar_em_stash``
+     - 61,958
+     - 20,416
+     - 14
+     - 43
+     - equivalent
+   * - ``ar_em_engine``
+     - 35,457
+     - 2,601
+     - 28
+     - 40
+     - equivalent
+   * - ``ar_acl_pipe``
+     - 56,879
+     - 14,450
+     - 69
+     - 134
+     - equivalent
+   * - ``ar_tmem_quad``
+     - 6,824
+     - 1,032
+     - 5
+     - 15
+     - equivalent
+   * - ``ar_tmem_scrub``
+     - 26,569
+     - 1,229
+     - 32
+     - 285
+     - equivalent
+   * - ``ar_update_engine``
+     - 125,554
+     - 19,929
+     - 171
+     - 322
+     - equivalent
+   * - ``ar_cuckoo_insert``
+     - 108,829
+     - 15,092
+     - 156
+     - 312
+     - equivalent
+   * - ``ar_lpm_pipe``
+     - 22,171
+     - 7,220
+     - 12
+     - 24
+     - equivalent
+   * - ``ar_live_map``
+     - 100,910
+     - 7,280
+     - 142
+     - 1,565
+     - no answer, stopped by hand
+   * - ``ar_table_mem``
+     - 505,648
+     - 100,408
+     - 696
+     - 
+     - proof not finished
+
+``ar_update_engine`` contains the insert engine, which is also proved on its
+own. The proof of ``ar_live_map`` was still searching after 26 minutes, with
+the machine out of memory, and it was stopped so that the netlist simulation could
+run. It counts as failed until a run ends with a proof.
+
+The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
+``TABLE_SHIFT`` 4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Result
+   * - Netlist
+     - 1,684,512 cells, 320,389 of them registers, in 13 minutes of synthesis
+       at the lowest effort
+   * - Reset from x
+     - passed: control outputs known for 256 cycles after reset
+   * - ``top_smoke``
+     - passed (harness seed from simulator seed 1): 3,050 results checked
+       against the model over 18,852 cycles, in 1,358 s of simulation
+
+Not run
+-------
+
+``make eqcheck-gate``, the proof of the ``gate-sim`` netlist as a whole, was
+not run. At 1.7 million cells it is far past what the checker takes in one
+piece, and the machine had no memory to spare. No routed netlist was checked,
+because none was ready.
