@@ -238,9 +238,9 @@ PNR_UTILIZATION ?= 50
 ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 
-# Pins one track apart, or two where they crowd the wiring. The lane
-# controller's port buffers left 346 router violations with pins on every
-# track.
+# Pins one track apart, or more for a unit that sets its own. The lane
+# controller was last run with two, and still leaves router violations along
+# its macros.
 PNR_PIN_TRACKS ?= 1
 ar_lane_ctrl_PNR_PIN_TRACKS ?= 2
 
