@@ -513,6 +513,9 @@ these units have no sign-off figures.
    * - ``ar_acl_count``
      - 30 %
      - 9,115
+   * - ``ar_acl_count``
+     - 50 % (the committed setting)
+     - 8,425, and the router stops on unrouted nets
    * - ``ar_lane_ctrl``
      - 50 %, pins on every track, port delays on ``clk``
      - 346
@@ -526,8 +529,7 @@ these units have no sign-off figures.
 A larger core did not help, so the pin access of these macros has to be
 solved first, for example with views whose pins reach past the supply
 stripes or with a macro placement that leaves a wiring channel at each pin
-edge. The ACL counters are committed at the default utilization and have not
-been run there since the port clock was added.
+edge.
 
 Units not run
 ~~~~~~~~~~~~~
