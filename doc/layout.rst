@@ -200,6 +200,11 @@ Slack is in ps, and a total negative slack of 0 means that no endpoint
 fails. The run time is that of the flow alone, on 4 cores of the shared
 machine.
 
+Seven of the nine units pass, and each of their routed netlists is proved
+equal to its RTL. ``make pnr`` fails on this tree because of the other two
+(see below). Run on the seven alone, with ``PNR_UNITS`` set to them, it
+passes.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 16 60
