@@ -14,9 +14,10 @@ RTL_LIST := rtl/ar_top.f
 CHECK_LIST := rtl/ar_top_chk.f
 
 include tools/tools.mk
+include tools/pnr.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth synth-units mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
+  model synth synth-units pnr mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
 
 all: lint test elab
 
@@ -221,6 +222,81 @@ synth-units: $(RTL_LIST) $(SYNTH_SDC)
 	$(call synth_units_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_UNITS),$(SYNTH_UNIT_PATHS),$(SYNTH_UNITS_DIR)) 2>&1 | tee $(SYNTH_UNITS_DIR)/synth.log
 	@grep -E '$(SYNTH_UNIT_PATTERN)|$(SYNTH_TIMING_PATTERN)' $(SYNTH_UNITS_DIR)/synth.log
 
+# Layout, unit by unit from one config and one SDC. Each unit is synthesized
+# on its own as top, then placed and routed by the stock flow.
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/ar_unit.sdc
+PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
+PNR_CHECK := syn/pnr/check_signoff.py
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_csr ar_lane_ctrl \
+  ar_lpm_pipe ar_em_engine ar_key_builder
+PNR_UTILIZATION ?= 50
+
+# The exact-match engine and the key builder get a larger core for their
+# pins (21,602 and 20,716)
+ar_em_engine_PNR_UTILIZATION ?= 18
+ar_key_builder_PNR_UTILIZATION ?= 22
+
+# Pins one track apart, or more for a unit that sets its own. The lane
+# controller was last run with two, and still leaves router violations along
+# its macros.
+PNR_PIN_TRACKS ?= 1
+ar_lane_ctrl_PNR_PIN_TRACKS ?= 2
+
+pnr_work = $(PNR_DIR)/$(1)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
+# Keep the netlists, which make would else remove as intermediate files
+.PRECIOUS: $(PNR_DIR)/%/netlist.v
+
+# One unit at a time, because each run takes the cores it is given
+.NOTPARALLEL: pnr
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass)
+	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.summary $(PNR_DIR)/$(unit)/equivalence/result)
+
+pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
+	@cat $(PNR_DIR)/$*/signoff.summary $(PNR_DIR)/$*/equivalence/result
+
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
+	$(need_flow_home)
+	@mkdir -p $(@D)
+	$(call pnr_synth_command,$*,$($*_PNR_PARAMETERS),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat) > $(@D)/synth.log 2>&1 \
+	  || { tail -n 20 $(@D)/synth.log; echo "pnr: synthesis of $* failed, see $(@D)/synth.log"; exit 1; }
+	@mv $@.tmp $@
+
+# The macros that the netlist instantiates go to the flow with their views
+$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK) $(PNR_FLOW_FILES)
+	$(need_flow_home)
+	@rm -f $@ $(call pnr_work,$*)/signoff.summary
+	@rm -rf $(call pnr_work,$*)/results $(call pnr_work,$*)/reports $(call pnr_work,$*)/logs $(call pnr_work,$*)/objects
+	@mkdir -p $(call pnr_results,$*)
+	@cp $< $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	macros="$$({ grep -owE '$(RAM_MACRO_PATTERN)' $< || true; } | sort -u | tr '\n' ' ')"; \
+	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* \
+	  PNR_NETLIST=$(abspath $<) PNR_MACROS="$$macros" \
+	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION)) \
+	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS))) \
+	  > $(call pnr_work,$*)/flow.log 2>&1 \
+	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" > $(call pnr_work,$*)/run_time.txt
+	python3 $(PNR_CHECK) --unit $* --signoff $(call pnr_reports,$*)/signoff.txt \
+	  --drc-report $(call pnr_reports,$*)/signoff_drc.rpt --run-time $(call pnr_work,$*)/run_time.txt \
+	  --summary $(call pnr_work,$*)/signoff.summary
+	@touch $@
+
+# The routed netlist against the unit's RTL, with the synthesized port list
+# given back for the input bits that the layout left without a pin
+$(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.py
+	@rm -f $@
+	@$(if $(value eqcheck_netlist),true,false) || { echo "pnr: no equivalence check of $*, the make function eqcheck_netlist is missing"; exit 1; }
+	python3 syn/pnr/restore_ports.py $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/routed.v
+	$(call eqcheck_netlist,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
+	@touch $@
+
 # Mutants: one-line RTL faults, each run against its catching test
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
@@ -244,6 +320,80 @@ $(BUILD)/mutants/%.outcome: mutants-baseline FORCE
 mutants-draw:
 	@test -n '$(MUTANT_UNITS)' || { echo "mutants-draw: set MUTANT_UNITS to the RTL files or folders to draw from"; exit 1; }
 	dv/mutants/draw.sh -n $(MUTANT_COUNT) $(MUTANT_UNITS)
+
+# Equivalence and netlist simulation
+include tools/gate.mk
+
+.PHONY: eqcheck-units eqcheck-gate gate-sim
+
+SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
+
+# Each unit is synthesized on its own at full size and proved equal to its RTL
+EQCHECK_DIR := $(BUILD)/eqcheck
+EQCHECK_UNITS ?= ar_result_builder ar_fib_resolver ar_csr ar_acl_count ar_lane_ctrl \
+  ar_live_map ar_frr_selector ar_key_builder ar_em_stash ar_em_engine ar_acl_pipe \
+  ar_tmem_quad ar_tmem_scrub ar_update_engine ar_cuckoo_insert ar_lpm_pipe ar_table_mem
+
+eqcheck-units: $(patsubst %,$(EQCHECK_DIR)/%.result,$(EQCHECK_UNITS))
+	@cat $^
+	@! grep -L '^PASS' $^ | grep -q .
+
+$(EQCHECK_DIR)/%.result: FORCE
+	$(need_flow_home)
+	@rm -rf $(EQCHECK_DIR)/$* $@ && mkdir -p $(EQCHECK_DIR)/$*/synth
+	@start=$$(date +%s); \
+	if $(call gate_synth_command,$*,$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/synth/$*.stat,$(EQCHECK_DIR)/$*/synth/stages,) \
+	    > $(EQCHECK_DIR)/$*/synth/synth.log 2>&1; \
+	then echo "$* synthesized in $$(( $$(date +%s) - start )) s"; \
+	else echo "FAIL $* synthesis, see $(EQCHECK_DIR)/$*/synth/synth.log" | tee $@; exit 0; fi
+	@$(call eqcheck_netlist,$*,$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),,$(EQCHECK_DIR)/$*/synth/stages,) || true
+	@cp $(EQCHECK_DIR)/$*/check/result $@
+
+# The whole top at the top tests' reduced size, synthesized flat, runs one
+# top-level test in the simulator from unknown register values. The same
+# netlist is proved equal to the RTL by eqcheck-gate.
+GATE_TABLE_SHIFT ?= 4
+GATE_TEST ?= top_smoke
+GATE_SEED ?= $(firstword $($(GATE_TEST)_SEEDS))
+GATE_DIR := $(BUILD)/gate
+GATE_SYNTH_DIR := $(GATE_DIR)/synth
+GATE_NETLIST := $(GATE_SYNTH_DIR)/$(TOP).v
+GATE_SIM_DIR := $(GATE_DIR)/sim
+GATE_TIMEOUT ?= 7200
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
+GATE_RESET_LINE := control outputs known for
+
+$(GATE_NETLIST): $(RTL_LIST) $(RTL_SOURCES) $(SYNTH_SDC)
+	$(need_flow_home)
+	@rm -rf $(GATE_SYNTH_DIR) && mkdir -p $(GATE_SYNTH_DIR)
+	$(call gate_top_synth_command,$(TOP) -G TABLE_SHIFT=$(GATE_TABLE_SHIFT),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$@.new,$(GATE_SYNTH_DIR)/$(TOP).stat) \
+	  > $(GATE_SYNTH_DIR)/synth.log 2>&1
+	@grep -E '$(SYNTH_TIMING_PATTERN)' $(GATE_SYNTH_DIR)/synth.log
+	@mv $@.new $@
+
+# The testbench sets TABLE_SHIFT on ar_top, so the netlist gets the parameter
+# back, without effect. The reset check stops the run if the two disagree.
+$(GATE_SIM_DIR)/netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	sed -E 's/^module $(TOP)\b/module $(TOP) #(parameter int unsigned TABLE_SHIFT = $(GATE_TABLE_SHIFT))/' $< > $@
+	@grep -qE '^module $(TOP) #\(parameter' $@
+
+$(GATE_SIM_DIR)/tb.f: $(GATE_SIM_DIR)/netlist.v FORCE
+	$(need_flow_home)
+	@printf '%s\n' +define+AR_TABLE_SHIFT=$(GATE_TABLE_SHIFT) +define+AR_NETLIST_TABLE_SHIFT=$(GATE_TABLE_SHIFT) \
+	  $(ASAP7_CELL_MODELS) $(GATE_SIM_DIR)/netlist.v -f dv/gate/tb.f > $@
+
+gate-sim: $(GATE_SIM_DIR)/tb.f
+	@rm -f $(GATE_SIM_DIR)/$(GATE_TEST).status
+	@TEST_TIMEOUT=$(GATE_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD_ERROR_FILE=$(GATE_SIM_DIR)/$(GATE_TEST).status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) '$(GATE_TEST) seed $(GATE_SEED) on the netlist' $(GATE_SIM_DIR)/$(GATE_TEST).result $(GATE_SIM_DIR)/$(GATE_TEST).log -- \
+	  $(call gate_sim_command,$<,tb_top,$(GATE_SEED),$(GATE_SIM_DIR)/$(GATE_TEST).status,$($(GATE_TEST)_CXX),$($(GATE_TEST)_CXX_INCLUDES),$($(GATE_TEST)_PLUSARGS))
+	@grep -h '$(GATE_RESET_LINE)' $(GATE_SIM_DIR)/$(GATE_TEST).log || { echo "gate-sim: the reset check did not finish"; exit 1; }
+	@grep -q '^PASS' $(GATE_SIM_DIR)/$(GATE_TEST).result
+
+eqcheck-gate: $(GATE_NETLIST)
+	$(call eqcheck_netlist,$(TOP),$(GATE_NETLIST),$(GATE_DIR)/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),TABLE_SHIFT=$(GATE_TABLE_SHIFT),,)
 
 # Every command the checks call must be on PATH
 tools-check:
