@@ -1,6 +1,7 @@
 # Equivalence checker and netlist simulation commands, included by the Makefile
 
 EQ_THREADS ?= 2
+GATE_RESTORE_PORTS ?= python3 dv/gate/restore_ports.py
 EQ_BUDGET_S ?= 3600
 
 # Synthesis of one unit as synth_command does it, also writing the inner stages
@@ -31,21 +32,24 @@ gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7)
 #   DROPPED_CELLS  cells without logic that layout adds (tap, fill, decap), or empty
 #
 # The RTL reference and the netlist are copied below WORK_DIR because the
-# checker refuses inputs in its working folder and paths through a link.
+# checker refuses inputs in its working folder and paths through a link. The
+# copy of the netlist gets back every input bit of the reference that layout
+# took off, unconnected, because the checker refuses unequal ports.
 # Registers need not pair up one to one (mode replace) and an x of the RTL is
 # no don't-care. Only exit 0 of the checker passes. WORK_DIR/result gets one
-# line: PASS or FAIL, the top, the exit code (or "reference" when the RTL
-# reference was not written) and the seconds taken.
+# line: PASS or FAIL, the top, the exit code (or "reference" or "ports" when
+# the RTL reference or the netlist copy was not written) and the seconds taken.
 define eqcheck_netlist
 rm -rf $(3) && mkdir -p $(3)/in && \
 work=$$(realpath $(3)) && start=$$(date +%s) && \
-cp $(2) $$work/in/netlist.v && \
 $(if $(strip $(8)),cp -r $(8) $$work/in/stages &&) \
 status=0 && \
 { $(SYNTH) ref --top $(1) $(addprefix --lib ,$(5)) $(addprefix --blackbox ,$(6)) \
     $(addprefix -G ,$(7)) \
     --findings $$work/in/findings.txt -o $$work/in/reference.v -f $(4) \
     > $$work/reference.log 2>&1 || status=reference; } && \
+{ [ $$status != 0 ] || $(GATE_RESTORE_PORTS) --top $(1) --reference $$work/in/reference.v \
+    $(2) $$work/in/netlist.v || status=ports; } && \
 { grep -sE '^(stop|x|z|undriven|latch|full_case|parallel_case) ' $$work/in/findings.txt || true; } && \
 { printf '%s\n' \
     "input_paths:" \
