@@ -248,7 +248,7 @@ mutants-draw:
 # Equivalence and netlist simulation
 include tools/gate.mk
 
-.PHONY: eqcheck-units eqcheck-gate gate-sim
+.PHONY: eqcheck-units eqcheck-netlist eqcheck-gate gate-sim
 
 SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
 
@@ -272,6 +272,14 @@ $(EQCHECK_DIR)/%.result: FORCE
 	else echo "FAIL $* synthesis, see $(EQCHECK_DIR)/$*/synth/synth.log" | tee $@; exit 0; fi
 	@$(call eqcheck_netlist,$*,$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),,$(EQCHECK_DIR)/$*/synth/stages,) || true
 	@cp $(EQCHECK_DIR)/$*/check/result $@
+
+# One netlist by hand, such as a routed one. EQCHECK_PARAMETERS (NAME=VALUE),
+# EQCHECK_STAGES and EQCHECK_DROPPED_CELLS are optional.
+# make eqcheck-netlist EQCHECK_TOP=ar_csr EQCHECK_NETLIST=path/to/6_final.v
+eqcheck-netlist:
+	$(need_flow_home)
+	@test -n '$(EQCHECK_TOP)' -a -n '$(EQCHECK_NETLIST)' || { echo "eqcheck-netlist: set EQCHECK_TOP and EQCHECK_NETLIST"; exit 1; }
+	@$(call eqcheck_netlist,$(EQCHECK_TOP),$(EQCHECK_NETLIST),$(EQCHECK_DIR)/netlist/$(EQCHECK_TOP),$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$(EQCHECK_PARAMETERS),$(EQCHECK_STAGES),$(EQCHECK_DROPPED_CELLS))
 
 # The whole top at the top tests' reduced size, synthesized flat, runs one
 # top-level test in the simulator from unknown register values. The same
