@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Give a netlist's top module every input port of its reference, at full width.
-
-Layout takes off input bits that no cell reads, and the equivalence checker
-refuses a netlist whose ports differ from the reference. A restored bit is
-left unconnected, so an RTL that reads it still fails the proof.
-"""
+"""Give a netlist's top module every input port of its reference, at full width."""
 
 import argparse
 import re
@@ -67,7 +62,9 @@ def restore(netlist, output, top, reference):
                 lines[index] = f"  {kind} {reference[name] or ''} {name} ;\n"
         index += 1
 
-    # Missing inputs join the port list and are declared after the header
+    # Layout takes off input bits that no cell reads, and the equivalence
+    # checker refuses unequal ports. A restored bit stays unconnected, so an
+    # RTL that reads it still fails the proof.
     missing = [name for name in reference if "input" not in declared.get(name, set())]
     if missing:
         closing = lines[last].rindex(");")
