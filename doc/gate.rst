@@ -28,10 +28,11 @@ where it is defined. A routed netlist is checked like a synthesized one, with
 the tap, fill and decap cells named in the last argument, because they carry
 no logic. The checker's hints come from the synthesis run that fed layout.
 They only guide the search, so a stale hint costs time but cannot make a wrong
-netlist pass. The routed netlist must keep every port of the RTL, with the
-same widths. The checker refuses a netlist that lacks an input bit, even one
-that no cell reads, so input bits taken off before floorplan must be put back
-as unconnected ports before the check.
+netlist pass. The checker refuses a netlist whose ports differ from the RTL,
+and layout takes off the input bits that no cell reads. The function therefore
+checks a copy of the netlist in which ``dv/gate/restore_ports.py`` has put
+every missing input bit back, unconnected and at the RTL's width. An RTL that
+reads such a bit still fails the proof.
 
 Each run writes ``build/eqcheck/<unit>.result`` with one line: PASS or FAIL,
 the unit, the exit code of the checker and the seconds taken. The logs are in
@@ -205,6 +206,57 @@ own. The proof of ``ar_live_map`` was still searching after 26 minutes, with
 the machine out of memory, and it was stopped so that the netlist simulation could
 run. It counts as failed until a run ends with a proof.
 
+Routed netlists are checked by hand with ``make eqcheck-netlist
+EQCHECK_TOP=<unit> EQCHECK_NETLIST=<final netlist>``. The routed netlists that
+the layout flow had written for seven units at the time were checked this way,
+without hints and with one thread each. Cells count the instances of the
+routed netlist, macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 22 12 28
+
+   * - Unit
+     - Cells
+     - Input ports restored (added, widened)
+     - Check (s)
+     - Result
+   * - ``ar_frr_selector``
+     - 2,834
+     - 0, 0
+     - 11
+     - equivalent
+   * - ``ar_result_builder``
+     - 2,757
+     - 7, 0
+     - 9
+     - equivalent
+   * - ``ar_acl_count``
+     - 11,435
+     - 0, 1
+     - 16
+     - equivalent, 64 macros at their pins
+   * - ``ar_fib_resolver``
+     - 6,107
+     - 11, 6
+     - 16
+     - equivalent
+   * - ``ar_csr``
+     - 21,524
+     - 2, 2
+     - 57
+     - equivalent
+   * - ``ar_lane_ctrl``
+     - 25,150
+     - 0, 1
+     - 29
+     - equivalent, 11 macros at their pins
+   * - ``ar_lpm_pipe``
+     - 34,918
+     - 12, 12
+     - 60
+     - equivalent
+
 The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
 ``TABLE_SHIFT`` 4:
 
@@ -228,5 +280,5 @@ Not run
 
 ``make eqcheck-gate``, the proof of the ``gate-sim`` netlist as a whole, was
 not run. At 1.7 million cells it is far past what the checker takes in one
-piece, and the machine had no memory to spare. No routed netlist was checked,
-because none was ready.
+piece, and the machine had no memory to spare. Routed netlists of the other
+units were not checked, because layout had not written them.
