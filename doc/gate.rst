@@ -191,20 +191,27 @@ size, and the check time covers the reference and the proof.
    * - ``ar_live_map``
      - 100,910
      - 7,280
-     - 142
-     - 1,565
-     - no answer, stopped by hand
+     - 168
+     - 3,087
+     - equivalent, on the second run
    * - ``ar_table_mem``
      - 505,648
      - 100,408
      - 696
-     - 
-     - proof not finished
+     - 3,227
+     - no answer within the hour
 
 ``ar_update_engine`` contains the insert engine, which is also proved on its
-own. The proof of ``ar_live_map`` was still searching after 26 minutes, with
-the machine out of memory, and it was stopped so that the netlist simulation could
-run. It counts as failed until a run ends with a proof.
+own. The check of ``ar_table_mem`` ended at its time budget without relating
+the registers of the two designs. The checker suggests naming the reset
+(``rst_n`` low) in the job, because without it the netlist may start in a
+state that the RTL cannot reach. That was not tried in the time available.
+
+The first proof of ``ar_live_map`` was stopped by hand after 26 minutes,
+when the machine ran out of memory. The unit was then run alone with
+``make JOBS=1 eqcheck-units EQCHECK_UNITS=ar_live_map EQ_BUDGET_S=3300`` and
+proved equal after 51 minutes, close to that budget, so its budget must stay
+at an hour or more.
 
 Routed netlists are checked by hand with ``make eqcheck-netlist
 EQCHECK_TOP=<unit> EQCHECK_NETLIST=<final netlist>``. The routed netlists that
