@@ -28,10 +28,11 @@ where it is defined. A routed netlist is checked like a synthesized one, with
 the tap, fill and decap cells named in the last argument, because they carry
 no logic. The checker's hints come from the synthesis run that fed layout.
 They only guide the search, so a stale hint costs time but cannot make a wrong
-netlist pass. The routed netlist must keep every port of the RTL, with the
-same widths. The checker refuses a netlist that lacks an input bit, even one
-that no cell reads, so input bits taken off before floorplan must be put back
-as unconnected ports before the check.
+netlist pass. The checker refuses a netlist whose ports differ from the RTL,
+and layout takes off the input bits that no cell reads. The function therefore
+checks a copy of the netlist in which ``dv/gate/restore_ports.py`` has put
+every missing input bit back, unconnected and at the RTL's width. An RTL that
+reads such a bit still fails the proof.
 
 Each run writes ``build/eqcheck/<unit>.result`` with one line: PASS or FAIL,
 the unit, the exit code of the checker and the seconds taken. The logs are in
@@ -190,20 +191,78 @@ size, and the check time covers the reference and the proof.
    * - ``ar_live_map``
      - 100,910
      - 7,280
-     - 142
-     - 1,565
-     - no answer, stopped by hand
+     - 168
+     - 3,087
+     - equivalent, on the second run
    * - ``ar_table_mem``
      - 505,648
      - 100,408
      - 696
-     - 
-     - proof not finished
+     - 3,227
+     - no answer within the hour
 
 ``ar_update_engine`` contains the insert engine, which is also proved on its
-own. The proof of ``ar_live_map`` was still searching after 26 minutes, with
-the machine out of memory, and it was stopped so that the netlist simulation could
-run. It counts as failed until a run ends with a proof.
+own. The check of ``ar_table_mem`` ended at its time budget without relating
+the registers of the two designs. The checker suggests naming the reset
+(``rst_n`` low) in the job, because without it the netlist may start in a
+state that the RTL cannot reach. That was not tried in the time available.
+
+The first proof of ``ar_live_map`` was stopped by hand after 26 minutes,
+when the machine ran out of memory. The unit was then run alone with
+``make JOBS=1 eqcheck-units EQCHECK_UNITS=ar_live_map EQ_BUDGET_S=3300`` and
+proved equal after 51 minutes, close to that budget, so its budget must stay
+at an hour or more.
+
+Routed netlists are checked by hand with ``make eqcheck-netlist
+EQCHECK_TOP=<unit> EQCHECK_NETLIST=<final netlist>``. The routed netlists that
+the layout flow had written for seven units at the time were checked this way,
+without hints and with one thread each. Cells count the instances of the
+routed netlist, macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 22 12 28
+
+   * - Unit
+     - Cells
+     - Input ports restored (added, widened)
+     - Check (s)
+     - Result
+   * - ``ar_frr_selector``
+     - 2,834
+     - 0, 0
+     - 11
+     - equivalent
+   * - ``ar_result_builder``
+     - 2,757
+     - 7, 0
+     - 9
+     - equivalent
+   * - ``ar_acl_count``
+     - 11,435
+     - 0, 1
+     - 16
+     - equivalent, 64 macros at their pins
+   * - ``ar_fib_resolver``
+     - 6,107
+     - 11, 6
+     - 16
+     - equivalent
+   * - ``ar_csr``
+     - 21,524
+     - 2, 2
+     - 57
+     - equivalent
+   * - ``ar_lane_ctrl``
+     - 25,150
+     - 0, 1
+     - 29
+     - equivalent, 11 macros at their pins
+   * - ``ar_lpm_pipe``
+     - 34,918
+     - 12, 12
+     - 60
+     - equivalent
 
 The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
 ``TABLE_SHIFT`` 4:
@@ -228,5 +287,5 @@ Not run
 
 ``make eqcheck-gate``, the proof of the ``gate-sim`` netlist as a whole, was
 not run. At 1.7 million cells it is far past what the checker takes in one
-piece, and the machine had no memory to spare. No routed netlist was checked,
-because none was ready.
+piece, and the machine had no memory to spare. Routed netlists of the other
+units were not checked, because layout had not written them.
