@@ -375,9 +375,12 @@ the moved entry.
 
 The engine is split into the main sequence (``ar_cuckoo_insert``), the
 message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
-(``ar_cuckoo_home``), the path buffer, the pending list, the landing locks and
-the stash view. Only single-width entries move, and a double-width key takes
-at most one walk, for its second half. At the top level the parser still
+(``ar_cuckoo_home``), the walk with its frontier, issue order and path
+(``ar_cuckoo_frontier`` around ``ar_cuckoo_walk`` and ``ar_cuckoo_path``), the
+batch bookkeeping with the pending list, the landing locks and the commit parts
+(``ar_cuckoo_batch``), the class limits and outcome counts
+(``ar_cuckoo_counts``) and the stash view. Only single-width entries move,
+and a double-width key takes at most one walk, for its second half. At the top level the parser still
 counts exact-match messages as unsupported (``EM_UPDATES`` in ``ar_top``)
 until the table memory performs quad reads, because an insert waits for its
 quad read.

@@ -247,7 +247,7 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .list_write_table (pend_write_table),
     .list_write_index (pend_write_index),
     .list_clear       (pend_clear),
-    .list_clear_late  (publish_clear_q),
+    .list_clear_late  (list_clear_late),
     .flush            (state_q == S_FLUSH),
     .landed           (landed),
     .part_valid       (part_valid),

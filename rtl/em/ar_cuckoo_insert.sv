@@ -57,13 +57,11 @@ module ar_cuckoo_insert
   localparam int unsigned PEND_COUNT_W = PEND_PTR_W + 1;
   localparam int unsigned PATH_PTR_W = $clog2(MAX_KICK);
   localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES);
-  localparam int unsigned COUNT_MAX = 255;
   // most list entries one message adds: four table slots and a stash entry
   localparam int unsigned MESSAGE_WRITES_MAX = NUM_EM_TABLES + 1;
   localparam int unsigned PLAN_STASH = 2;
   localparam int unsigned PLAN_SLOTS = NUM_EM_TABLES + PLAN_STASH;
   localparam int unsigned PLAN_PTR_W = $clog2(PLAN_SLOTS);
-  localparam int unsigned CLASS_COUNT_W = EM_LIMIT_W;
 
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
 
@@ -115,15 +113,12 @@ module ar_cuckoo_insert
   logic ret_valid_q;
   em_entry_t [NUM_EM_TABLES-1:0] ret_entry_q;
   logic [NUM_EM_TABLES-1:0] ret_dbe_q;
-  logic [TABLE_IDX_W-1:0] ret_member_q;
-  logic [2:0] capture_count_q;
 
   // Queries of the pending list, the locks and the path
   slot_index_t query_index;
   logic [NUM_EM_TABLES-1:0] listed_hit;
   em_entry_t [NUM_EM_TABLES-1:0] listed_entry;
   logic [NUM_EM_TABLES-1:0] lock_hit;
-  logic [NUM_EM_TABLES-1:0] path_hit;
 
   // Home evaluation
   em_entry_t [NUM_EM_TABLES-1:0] home_effective;
@@ -140,41 +135,20 @@ module ar_cuckoo_insert
   logic [NUM_EM_TABLES-1:0] movable_q;
 
   // Walk
-  logic [NUM_EM_TABLES-1:0] frontier_valid_q;
-  em_entry_t [NUM_EM_TABLES-1:0] frontier_entry_q;
-  slot_index_t frontier_index_q;
-  slot_index_t [NUM_EM_TABLES-1:0] member_hash_q;
-  logic [NUM_EM_TABLES-1:0] issued_q;
-  logic [NUM_EM_TABLES-1:0][TABLE_IDX_W-1:0] order_q;
-  logic [2:0] issue_count_q;
-  logic [2:0] evaluated_q;
-  logic [TABLE_IDX_W-1:0] issue_member_q;
-  logic [TABLE_IDX_W-1:0] chosen_q;
+  logic walking;
   logic [TABLE_IDX_W-1:0] rotate_q;
-  logic [PATH_PTR_W-1:0] depth_q;
   logic [PATH_PTR_W:0] bound;
+  slot_index_t walk_query_index;
+  logic [NUM_EM_TABLES-1:0] issue_pending;
+  logic [EM_HALF_W-1:0] issue_key;
+  logic step_done;
+  logic end_found_q;
+  logic [NUM_EM_TABLES-1:0] next_valid_q;
+  logic [PATH_PTR_W-1:0] depth_q;
   logic reserved_valid_q;
   logic [EM_TABLE_W-1:0] reserved_table_q;
-  logic [NUM_EM_TABLES-1:0] issue_pending;
-  logic [TABLE_IDX_W-1:0] issue_next;
-
-  logic eval_valid_q;
-  logic walking;
-
-  logic end_found_q;
-  logic [TABLE_IDX_W-1:0] end_member_q;
-  logic [EM_TABLE_W-1:0] end_table_q;
-  logic [EM_LOG2-1:0] end_index_q;
-  logic [NUM_EM_TABLES-1:0] next_valid_q;
-  em_entry_t [NUM_EM_TABLES-1:0] next_entry_q;
-  slot_index_t next_index_q;
 
   // Path and moves
-  logic path_clear;
-  logic path_push;
-  em_entry_t path_push_entry;
-  logic [EM_TABLE_W-1:0] path_push_table;
-  logic [EM_LOG2-1:0] path_push_index;
   logic [PATH_PTR_W-1:0] move_ptr_q;
   em_entry_t path_entry;
   logic [EM_TABLE_W-1:0] path_table;
@@ -200,23 +174,19 @@ module ar_cuckoo_insert
   em_entry_t pend_write_entry;
   logic pend_write_abort;
   logic pend_clear;
-  logic [STASH_DEPTH-1:0] stash_listed;
   logic [STASH_DEPTH-1:0] stash_listed_bit;
   logic [PEND_PTR_W-1:0] list_ptr_q;
   logic read_stash;
   logic [EM_TABLE_W-1:0] read_table;
   logic [EM_LOG2-1:0] read_index;
-  em_entry_t read_entry;
   logic read_abort_clear;
   logic [PEND_COUNT_W-1:0] pend_count;
-  logic pend_overflow;
-  logic publish_clear_q;
+  logic list_clear_late;
   logic [PEND_COUNT_W-1:0] list_count;
   logic list_overflow;
   logic [STASH_DEPTH-1:0] list_stash;
 
   // Locks and commits
-  logic lock_push;
   logic [LOCK_COUNT_W-1:0] lock_count;
   logic [SEQ_W-1:0] commit_seq_q;
   logic [SEQ_W-1:0] landed_seq_q;
@@ -233,9 +203,6 @@ module ar_cuckoo_insert
   logic [STASH_INDEX_W-1:0] stash_write_index;
 
   // Classes and outcomes
-  em_limit_t [NUM_EM_CLASSES-1:0] limit_q;
-  logic [NUM_EM_CLASSES-1:0][CLASS_COUNT_W-1:0] class_live_q;
-  logic [NUM_EM_CLASSES-1:0][CLASS_COUNT_W-1:0] class_done_q;
   logic class_full;
   logic outcome_ok;
   logic outcome_fail;
@@ -268,25 +235,8 @@ module ar_cuckoo_insert
     end
   end
 
-  // Class limits
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit_q <= '0;
-    end else if (req_take && req.kind == EMR_LIMIT) begin
-      for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
-        if (EM_CLASS_W'(c) >= req.addr[EM_CLASS_W-1:0] && EM_CLASS_W'(c) <= req.limit_last) begin
-          limit_q[c] <= req.limit;
-        end
-      end
-    end
-  end
-
-  assign class_full = limit_q[req_class_q].enable &&
-      class_live_q[req_class_q] >= limit_q[req_class_q].limit;
-
   // Hashes of the message key, or of the walk member being issued
-  assign hash_key = state_q == S_HASH ? req_key_q :
-      {frontier_entry_q[issue_member_q].key, EM_SINGLE_LSB'(0)};
+  assign hash_key = state_q == S_HASH ? req_key_q : {issue_key, EM_SINGLE_LSB'(0)};
 
   ar_cuckoo_hash #(
       .INDEX_W(INDEX_W)
@@ -338,29 +288,9 @@ module ar_cuckoo_insert
     write_op.data = NODE_W'(entry);
   endfunction
 
-  // Quad read returns
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-      capture_count_q <= '0;
-    end else begin
-      ret_valid_q <= emq.valid;
-      if (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT}) capture_count_q <= '0;
-      else if (emq.valid) capture_count_q <= capture_count_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emq.valid) begin
-      ret_entry_q  <= emq.entry;
-      ret_dbe_q    <= emq.dbe;
-      ret_member_q <= order_q[capture_count_q[TABLE_IDX_W-1:0]];
-    end
-  end
-
   // The home step queries the key's own slots, a walk step the member's slots
   assign query_index = (state_q == S_HOME_WAIT || state_q == S_HOME_EVAL) ? home_q :
-      member_hash_q[ret_member_q];
+      walk_query_index;
 
   ar_cuckoo_home u_home (
       .key         (req_key_q),
@@ -391,69 +321,15 @@ module ar_cuckoo_insert
     end
   end
 
-  ar_cuckoo_walk u_walk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .walking       (walking),
-      .restart       (state_q == S_DECIDE || state_q == S_WALK_NEXT),
-      .ret_valid     (ret_valid_q),
-      .ret_member    (ret_member_q),
-      .ret_entry     (ret_entry_q),
-      .ret_dbe       (ret_dbe_q),
-      .query_index   (query_index),
-      .listed_hit    (listed_hit),
-      .lock_hit      (lock_hit),
-      .path_hit      (path_hit),
-      .home          (home_q),
-      .frontier_valid(frontier_valid_q),
-      .frontier_index(frontier_index_q),
-      .chosen        (chosen_q),
-      .eval_valid_q  (eval_valid_q),
-      .evaluated_q   (evaluated_q),
-      .end_found_q   (end_found_q),
-      .end_member_q  (end_member_q),
-      .end_table_q   (end_table_q),
-      .end_index_q   (end_index_q),
-      .next_valid_q  (next_valid_q),
-      .next_entry_q  (next_entry_q),
-      .next_index_q  (next_index_q)
-  );
-
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
-
-  // Next member to issue
-  assign issue_pending = frontier_valid_q & ~issued_q;
-
-  always_comb begin
-    issue_next = '0;
-    for (int t = NUM_EM_TABLES - 1; t >= 0; t--) begin
-      if (issue_pending[t]) issue_next = TABLE_IDX_W'(t);
-    end
-  end
 
   // The kick-out bound counts moved entries and the path holds at most MAX_KICK
   assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
       (PATH_PTR_W + 1)'(kick_bound);
 
-  ar_cuckoo_path u_path (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (path_clear),
-      .push       (path_push),
-      .push_entry (path_push_entry),
-      .push_table (path_push_table),
-      .push_index (path_push_index),
-      .read_ptr   (move_ptr_q),
-      .read_entry (path_entry),
-      .read_table (path_table),
-      .read_index (path_index),
-      .query_index(query_index),
-      .query_hit  (path_hit)
-  );
-
-  ar_cuckoo_pending #(
-      .DEPTH(MAX_WAVE)
-  ) u_pending (
+  ar_cuckoo_batch #(
+      .SEQ_W(SEQ_W)
+  ) u_batch (
       .clk              (clk),
       .rst_n            (rst_n),
       .write            (pend_write),
@@ -464,35 +340,35 @@ module ar_cuckoo_insert
       .write_abort_clear(pend_write_abort),
       .clear            (pend_clear),
       .query_index      (query_index),
-      .query_hit        (listed_hit),
-      .query_entry      (listed_entry),
-      .stash_listed     (stash_listed),
-      .stash_bit        (stash_listed_bit),
+      .listed_hit       (listed_hit),
+      .listed_entry     (listed_entry),
+      .lock_hit         (lock_hit),
       .read_ptr         (list_ptr_q),
       .read_stash       (read_stash),
       .read_table       (read_table),
       .read_index       (read_index),
-      .read_entry       (read_entry),
       .read_abort_clear (read_abort_clear),
-      .count            (pend_count),
-      .overflow         (pend_overflow)
-  );
-
-  ar_cuckoo_locks #(
-      .DEPTH(LOCK_DEPTH),
-      .SEQ_W(SEQ_W)
-  ) u_locks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (lock_push),
-      .push_table (read_table),
-      .push_index (read_index),
-      .push_seq   (commit_seq_q),
-      .landed     (landed),
-      .landed_seq (landed_seq_q),
-      .query_index(query_index),
-      .query_hit  (lock_hit),
-      .count      (lock_count)
+      .idle             (state_q == S_IDLE),
+      .batch_end        (req.batch_end),
+      .aborted          (req.aborted),
+      .landed           (landed),
+      .flush            (state_q == S_FLUSH),
+      .publish          (batch_publish),
+      .clear_late       (list_clear_late),
+      .commit_seq       (commit_seq_q),
+      .landed_seq       (landed_seq_q),
+      .pend_count       (pend_count),
+      .list_count       (list_count),
+      .list_overflow    (list_overflow),
+      .list_stash       (list_stash),
+      .stash_bit        (stash_listed_bit),
+      .lock_count       (lock_count),
+      .part_valid       (part_valid),
+      .part_index       (part_index),
+      .part_table       (part_table),
+      .part_addr        (part_addr),
+      .part_data        (part_data),
+      .part_stage       (part_stage)
   );
 
   ar_cuckoo_stash #(
@@ -533,53 +409,12 @@ module ar_cuckoo_insert
     stash.wr_entry.result = req_result_q;
   end
 
-  // Commit bookkeeping
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_seq_q <= '0;
-      landed_seq_q <= '0;
-    end else begin
-      if (req.batch_end) commit_seq_q <= commit_seq_q + 1'b1;
-      if (landed) landed_seq_q <= landed_seq_q + 1'b1;
-    end
-  end
-
-  assign batch_publish = state_q == S_IDLE && req.batch_end && !req.aborted;
-
-  // The list is cleared in the cycle after a publish, to keep the parser's
-  // consume decision off the list registers. Until then its count, overflow
-  // and stash bits read as empty. Nothing queries the list in that cycle,
-  // because the engine stays idle after a batch end.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      publish_clear_q <= 1'b0;
-    end else begin
-      publish_clear_q <= batch_publish;
-    end
-  end
-
-  assign list_count = publish_clear_q ? '0 : pend_count;
-  assign list_overflow = pend_overflow && !publish_clear_q;
-  assign list_stash = publish_clear_q ? '0 : stash_listed;
-
-  // Commit parts
-  assign part_valid = state_q == S_FLUSH;
-  assign part_index = list_ptr_q;
-  assign part_table = read_stash ? TBL_STASH : TBL_EM;
-  assign part_addr = read_stash ? ADDR_W'(read_index[STASH_INDEX_W-1:0]) :
-      ADDR_W'({read_table, read_index});
-  assign part_data = read_stash ? NODE_W'(read_entry.key[0]) : NODE_W'(read_entry);
-  assign part_stage = read_stash ? STAGE_W'(ST_STASH) : STAGE_W'(ST_EM);
-  assign lock_push = state_q == S_FLUSH && !read_stash;
-
   // Main sequence
   logic [NUM_EM_TABLES-1:0] lowest_free;
   logic [NUM_EM_TABLES-1:0] second_free;
   logic [2:0] free_count;
   logic [TABLE_IDX_W-1:0] first_free_table;
   logic [TABLE_IDX_W-1:0] second_free_table;
-  logic [TABLE_IDX_W-1:0] rotate_pick;
-  logic [TABLE_IDX_W-1:0] next_pick;
 
   always_comb begin
     free_count = '0;
@@ -598,27 +433,10 @@ module ar_cuckoo_insert
     second_free[second_free_table] = free_count > 3'd1;
   end
 
-  // Rotating pointer: first valid member at or after the pointer
-  function automatic logic [TABLE_IDX_W-1:0] pick(logic [NUM_EM_TABLES-1:0] valid,
-                                                  logic [TABLE_IDX_W-1:0] start);
-    pick = start;
-    for (int step = NUM_EM_TABLES - 1; step >= 0; step--) begin
-      if (valid[TABLE_IDX_W'(32'(start)+32'(step))]) pick = TABLE_IDX_W'(32'(start) + 32'(step));
-    end
-  endfunction
-
-  assign rotate_pick = pick(movable_q, rotate_q);
-  assign next_pick   = pick(next_valid_q, rotate_q + 1'b1);
-
   always_comb begin
     op_load = 1'b0;
     op_d = '0;
     op_lanes_d = '0;
-    path_clear = 1'b0;
-    path_push = 1'b0;
-    path_push_entry = frontier_entry_q[end_member_q];
-    path_push_table = EM_TABLE_W'(end_member_q);
-    path_push_index = frontier_index_q[end_member_q];
     pend_write = 1'b0;
     pend_write_stash = 1'b0;
     pend_write_table = '0;
@@ -637,17 +455,6 @@ module ar_cuckoo_insert
         op_load = op_free;
         op_d = quad_op(hash_slots);
         op_lanes_d = NUM_LANES'(1);
-      end
-      S_DECIDE: path_clear = 1'b1;
-      S_WALK_NEXT: begin
-        if (end_found_q) begin
-          path_push = 1'b1;
-        end else begin
-          path_push = 1'b1;
-          path_push_entry = frontier_entry_q[chosen_q];
-          path_push_table = EM_TABLE_W'(chosen_q);
-          path_push_index = frontier_index_q[chosen_q];
-        end
       end
       S_MOVE: begin
         op_load = op_free;
@@ -678,8 +485,8 @@ module ar_cuckoo_insert
             (PEND_COUNT_W'(list_ptr_q) == pend_count - 1'b1 && (op_free || read_stash ||
             !read_abort_clear));
       end
-      S_IDLE:   pend_clear = publish_clear_q;
-      default:  ;
+      S_IDLE:  pend_clear = list_clear_late;
+      default: ;
     endcase
   end
 
@@ -725,7 +532,7 @@ module ar_cuckoo_insert
           else state_q <= S_WALK_READ;
         end
         S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
-        S_WALK_WAIT: if (evaluated_q == issue_count_q && !eval_valid_q) state_q <= S_WALK_NEXT;
+        S_WALK_WAIT: if (step_done) state_q <= S_WALK_NEXT;
         S_WALK_NEXT: begin
           if (end_found_q) begin
             state_q <= S_MOVE;
@@ -769,71 +576,57 @@ module ar_cuckoo_insert
     end
   end
 
-  // Key slots and walk state
+  // Key slots
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frontier_valid_q <= '0;
-      issued_q <= '0;
-      issue_count_q <= '0;
-      depth_q <= '0;
-      chosen_q <= '0;
-      issue_member_q <= '0;
-      move_ptr_q <= '0;
-      reserved_valid_q <= 1'b0;
-    end else begin
-      case (state_q)
-        S_HASH: begin
-          for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-            home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
-          end
-        end
-        S_DECIDE: begin
-          frontier_valid_q <= movable_q;
-          frontier_entry_q <= raw_q;
-          frontier_index_q <= home_q;
-          issued_q <= '0;
-          issue_count_q <= '0;
-          depth_q <= '0;
-          chosen_q <= rotate_pick;
-          reserved_valid_q <= req_wide_q;
-          reserved_table_q <= first_free_table;
-        end
-        S_WALK_HASH: issue_member_q <= issue_next;
-        S_WALK_READ: begin
-          member_hash_q[issue_member_q] <= hash_slots;
-          if (op_free) begin
-            issued_q[issue_member_q] <= 1'b1;
-            order_q[issue_count_q[TABLE_IDX_W-1:0]] <= issue_member_q;
-            issue_count_q <= issue_count_q + 1'b1;
-          end
-        end
-        S_WALK_NEXT: begin
-          if (end_found_q) begin
-            move_ptr_q   <= depth_q;
-            dest_table_q <= end_table_q;
-            dest_index_q <= end_index_q;
-          end else begin
-            frontier_valid_q <= next_valid_q;
-            frontier_entry_q <= next_entry_q;
-            frontier_index_q <= next_index_q;
-            issued_q <= '0;
-            issue_count_q <= '0;
-            depth_q <= depth_q + 1'b1;
-            chosen_q <= next_pick;
-          end
-        end
-        S_MOVE: begin
-          if (op_free) begin
-            dest_table_q <= path_table;
-            dest_index_q <= path_index;
-            if (move_ptr_q != '0) move_ptr_q <= move_ptr_q - 1'b1;
-          end
-        end
-        default: ;
-      endcase
+    if (state_q == S_HASH) begin
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+      end
     end
   end
 
+  ar_cuckoo_frontier u_frontier (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .decide          (state_q == S_DECIDE),
+      .walk_hash       (state_q == S_WALK_HASH),
+      .walk_read       (state_q == S_WALK_READ),
+      .walking         (walking),
+      .walk_next       (state_q == S_WALK_NEXT),
+      .move            (state_q == S_MOVE),
+      .capture_clear   (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT}),
+      .op_free         (op_free),
+      .emq_valid       (emq.valid),
+      .emq_entry       (emq.entry),
+      .emq_dbe         (emq.dbe),
+      .ret_valid_q     (ret_valid_q),
+      .ret_entry_q     (ret_entry_q),
+      .ret_dbe_q       (ret_dbe_q),
+      .home            (home_q),
+      .movable         (movable_q),
+      .raw             (raw_q),
+      .rotate          (rotate_q),
+      .wide            (req_wide_q),
+      .first_free_table(first_free_table),
+      .hash_slots      (hash_slots),
+      .query_index     (walk_query_index),
+      .listed_hit      (listed_hit),
+      .lock_hit        (lock_hit),
+      .issue_pending   (issue_pending),
+      .issue_key       (issue_key),
+      .step_done       (step_done),
+      .end_found_q     (end_found_q),
+      .next_valid_q    (next_valid_q),
+      .depth_q         (depth_q),
+      .move_ptr_q      (move_ptr_q),
+      .dest_table_q    (dest_table_q),
+      .dest_index_q    (dest_index_q),
+      .path_entry      (path_entry),
+      .path_table      (path_table),
+      .path_index      (path_index),
+      .reserved_valid_q(reserved_valid_q),
+      .reserved_table_q(reserved_table_q)
+  );
 
   ar_cuckoo_plan #(
       .INDEX_W(INDEX_W)
@@ -892,42 +685,31 @@ module ar_cuckoo_insert
 
   assign dbe_now = ret_valid_q && (walking || state_q == S_HOME_WAIT) && ret_dbe_q != '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      em_insert_ok <= 1'b0;
-      em_insert_fail <= 1'b0;
-      em_delete <= 1'b0;
-      insert_ok_count <= '0;
-      insert_fail_count <= '0;
-      delete_count <= '0;
-      dbe_count <= 1'b0;
-      class_live_q <= '0;
-      class_done_q <= '0;
-    end else begin
-      em_insert_ok <= outcome_ok;
-      em_insert_fail <= outcome_fail;
-      em_delete <= outcome_delete;
-      if (req.batch_end) begin
-        insert_ok_count <= '0;
-        insert_fail_count <= '0;
-        delete_count <= '0;
-        dbe_count <= 1'b0;
-        if (req.aborted) class_live_q <= class_done_q;
-        else class_done_q <= class_live_q;
-      end else begin
-        if (outcome_ok && insert_ok_count != 8'(COUNT_MAX))
-          insert_ok_count <= insert_ok_count + 1'b1;
-        if (outcome_fail && insert_fail_count != 8'(COUNT_MAX)) begin
-          insert_fail_count <= insert_fail_count + 1'b1;
-        end
-        if (outcome_delete && delete_count != 8'(COUNT_MAX)) delete_count <= delete_count + 1'b1;
-        if (dbe_now) dbe_count <= 1'b1;
-        if (class_add) class_live_q[req_class_q] <= class_live_q[req_class_q] + 1'b1;
-        if (class_sub && class_live_q[class_sub_class] != '0) begin
-          class_live_q[class_sub_class] <= class_live_q[class_sub_class] - 1'b1;
-        end
-      end
-    end
-  end
+  ar_cuckoo_counts u_counts (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .limit_write      (req_take && req.kind == EMR_LIMIT),
+      .limit_first      (req.addr[EM_CLASS_W-1:0]),
+      .limit_last       (req.limit_last),
+      .limit            (req.limit),
+      .key_class        (req_class_q),
+      .class_full       (class_full),
+      .batch_end        (req.batch_end),
+      .aborted          (req.aborted),
+      .outcome_ok       (outcome_ok),
+      .outcome_fail     (outcome_fail),
+      .outcome_delete   (outcome_delete),
+      .class_add        (class_add),
+      .class_sub        (class_sub),
+      .class_sub_class  (class_sub_class),
+      .dbe_now          (dbe_now),
+      .insert_ok_count  (insert_ok_count),
+      .insert_fail_count(insert_fail_count),
+      .delete_count     (delete_count),
+      .dbe_count        (dbe_count),
+      .em_insert_ok     (em_insert_ok),
+      .em_insert_fail   (em_insert_fail),
+      .em_delete        (em_delete)
+  );
 
 endmodule

@@ -12,6 +12,9 @@ rtl/em/ar_cuckoo_locks.sv
 rtl/em/ar_cuckoo_stash.sv
 rtl/em/ar_cuckoo_plan.sv
 rtl/em/ar_cuckoo_walk.sv
+rtl/em/ar_cuckoo_frontier.sv
+rtl/em/ar_cuckoo_batch.sv
+rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/check/ar_cuckoo_insert_chk.sv
 dv/unit/cuckoo/ar_cuckoo_tb_pkg.sv
