@@ -7,38 +7,10 @@ package ar_cuckoo_tb_pkg;
   localparam int unsigned TB_DEPTH = 1 << TB_INDEX_W;
   localparam int unsigned TB_SLOTS = NUM_EM_TABLES * TB_DEPTH;
 
-  // Random numbers, the same sequence in every simulator
-  class prng;
-    logic [63:0] state;
-
+  // Random numbers with this bench's salt
+  class prng extends ar_tb_prng_pkg::prng;
     function new(int unsigned seed);
-      state = {32'h51ed270b, seed} ^ 64'h2545f4914f6cdd1d;
-      if (state == '0) state = 64'd1;
-      void'(next());
-    endfunction
-
-    function logic [63:0] next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
-    endfunction
-
-    // Uniform in [low, high]
-    function int unsigned range(int unsigned low, int unsigned high);
-      logic [63:0] span;
-      span = 64'(high) - 64'(low) + 64'd1;
-      return low + int'(next() % span);
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return range(0, 99) < percent;
-    endfunction
-
-    function logic [KEY_W-1:0] key();
-      logic [KEY_W-1:0] value;
-      for (int unsigned part = 0; part < 5; part++) value[64*part+:64] = 64'(next());
-      return value;
+      super.new(seed, 32'h51ed270b);
     endfunction
   endclass
 

@@ -17,5 +17,6 @@ rtl/em/ar_cuckoo_batch.sv
 rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/check/ar_cuckoo_insert_chk.sv
+dv/unit/update/ar_tb_prng_pkg.sv
 dv/unit/cuckoo/ar_cuckoo_tb_pkg.sv
 dv/unit/cuckoo/ar_cuckoo_tb.sv

@@ -3,6 +3,7 @@
 module ar_upd_em_tb;
   import ar_pkg::*;
   import ar_cuckoo_tb_pkg::*;
+  import ar_upd_tb_pkg::header;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAX_REPORTS = 20;
@@ -84,18 +85,11 @@ module ar_upd_em_tb;
   end
   assign stash.valid = stash_valid;
 
-  assign stat.kick_bound = 8'd10;
-  assign stat.init_done = init_done;
-  assign stat.ecc_sbe = '0;
-  assign stat.ecc_dbe = '0;
-  assign stat.ecc_table = '0;
-  assign stat.ecc_addr = '0;
-  assign stat.key_accepted = '0;
-  assign stat.result_sent = '0;
-  assign stat.wave_slot = '0;
-  assign stat.default_answer = '0;
-  assign stat.error_punt = '0;
-  assign stat.scrub_interval = '0;
+  ar_upd_tb_stat u_stat (
+      .init_done(init_done),
+      .stat     (stat)
+  );
+
   assign stat.ind_valid = 1'b0;
   assign stat.ind_lane = 1'b0;
   assign stat.ind_table = TBL_VRF_BIND;
@@ -138,12 +132,6 @@ module ar_upd_em_tb;
   function automatic void check(bit condition, string message);
     checks++;
     if (!condition) fail(message);
-  endfunction
-
-  function automatic logic [63:0] header(int unsigned kind, int unsigned table_id,
-                                         int unsigned beats_m1, int unsigned addr,
-                                         int unsigned count, int unsigned aux);
-    return {4'(kind), 5'(table_id), 3'(beats_m1), 20'(addr), 16'(count), 16'(aux)};
   endfunction
 
   function automatic void beat(logic [63:0] data, bit last);

@@ -54,32 +54,10 @@ package ar_upd_tb_pkg;
   // Returned by the model where the planned beats end inside a message
   localparam int unsigned SEGMENT_END = 99;
 
-  // Random numbers, the same sequence in every simulator
-  class prng;
-    logic [63:0] state;
-
+  // Random numbers with this bench's salt
+  class prng extends ar_tb_prng_pkg::prng;
     function new(int unsigned seed);
-      state = {32'h9e3779b9, seed} ^ 64'h2545f4914f6cdd1d;
-      if (state == '0) state = 64'd1;
-      void'(next());
-    endfunction
-
-    function logic [63:0] next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
-    endfunction
-
-    // Uniform in [low, high]
-    function int unsigned range(int unsigned low, int unsigned high);
-      logic [63:0] span;
-      span = 64'(high) - 64'(low) + 64'd1;
-      return low + int'(next() % span);
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return range(0, 99) < percent;
+      super.new(seed, 32'h9e3779b9);
     endfunction
   endclass
 

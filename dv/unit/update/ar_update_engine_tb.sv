@@ -77,18 +77,10 @@ module ar_update_engine_tb;
   end
 
   // Status signals that belong to other units
-  assign stat.kick_bound = 8'd10;
-  assign stat.init_done = init_done;
-  assign stat.ecc_sbe = '0;
-  assign stat.ecc_dbe = '0;
-  assign stat.ecc_table = '0;
-  assign stat.ecc_addr = '0;
-  assign stat.key_accepted = '0;
-  assign stat.result_sent = '0;
-  assign stat.wave_slot = '0;
-  assign stat.default_answer = '0;
-  assign stat.error_punt = '0;
-  assign stat.scrub_interval = '0;
+  ar_upd_tb_stat u_stat (
+      .init_done(init_done),
+      .stat     (stat)
+  );
 
   // Test state
   prng random;
