@@ -373,14 +373,23 @@ engine writes zero, with ordinary writes in both lanes, into every publish
 slot that a move had vacated, because that slot still holds the old copy of
 the moved entry.
 
+Two searches are kept out of the cycles that use their answers. The list and
+the locks answer for the key's own slots from registers that are loaded while
+the quad read is out. That is exact, because nothing is listed or locked
+during the home step and a lock released in the loading cycle is already left
+out. The stash lookup registers its 64 hits in the cycle after the key and the
+lowest hit's index a cycle later, well before the decision reads it, and the
+pending list keeps its stash bits decoded in registers of their own.
+
 The engine is split into the main sequence (``ar_cuckoo_insert``), the
 message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
 (``ar_cuckoo_home``), the walk with its frontier, issue order and path
 (``ar_cuckoo_frontier`` around ``ar_cuckoo_walk`` and ``ar_cuckoo_path``), the
 batch bookkeeping with the pending list, the landing locks and the commit parts
 (``ar_cuckoo_batch``), the class limits and outcome counts
-(``ar_cuckoo_counts``) and the stash view. Only single-width entries move,
-and a double-width key takes at most one walk, for its second half. At the top level the parser still
+(``ar_cuckoo_counts``) and the stash view. The list, the locks and the path
+share one slot match (``ar_cuckoo_slot_query``). Only single-width entries
+move, and a double-width key takes at most one walk, for its second half. At the top level the parser still
 counts exact-match messages as unsupported (``EM_UPDATES`` in ``ar_top``)
 until the table memory performs quad reads, because an insert waits for its
 quad read.

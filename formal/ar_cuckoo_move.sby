@@ -12,7 +12,7 @@ cover: depth 32
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+read_slang -U SYNTHESIS --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 prep -top ar_cuckoo_move_fv
 # Slot indices are free values, which the moves must be safe for anyway
 cutpoint w:u_dut.hash_out
@@ -27,6 +27,7 @@ rtl/if/ar_stash_if.sv
 rtl/if/ar_em_req_if.sv
 rtl/search/ar_crc16.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv

@@ -63,6 +63,7 @@ rtl/result/ar_result_builder.sv
 rtl/result/ar_frr_selector.sv
 rtl/result/ar_fib_resolver.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv

@@ -23,11 +23,16 @@ module ar_cuckoo_batch
     input logic                       write_abort_clear,
     input logic                       clear,
 
-    // slot queries, one index per table
-    input  logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] query_index,
-    output logic      [NUM_EM_TABLES-1:0]              listed_hit,
-    output em_entry_t [NUM_EM_TABLES-1:0]              listed_entry,
-    output logic      [NUM_EM_TABLES-1:0]              lock_hit,
+    // slot queries of the walk, one index per table
+    input  logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] query_index,
+    output logic [NUM_EM_TABLES-1:0]              listed_hit,
+    output logic [NUM_EM_TABLES-1:0]              lock_hit,
+
+    // queries of the message's own slots, answered a cycle later
+    input  logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home_index,
+    output logic      [NUM_EM_TABLES-1:0]              home_listed_q,
+    output em_entry_t [NUM_EM_TABLES-1:0]              home_entry_q,
+    output logic      [NUM_EM_TABLES-1:0]              home_locked_q,
 
     // one list entry by position
     input  logic [PEND_PTR_W-1:0] read_ptr,
@@ -83,7 +88,9 @@ module ar_cuckoo_batch
       .clear            (clear),
       .query_index      (query_index),
       .query_hit        (listed_hit),
-      .query_entry      (listed_entry),
+      .home_index       (home_index),
+      .home_hit_q       (home_listed_q),
+      .home_entry_q     (home_entry_q),
       .stash_listed     (stash_listed),
       .stash_bit        (stash_bit),
       .read_ptr         (read_ptr),
@@ -110,6 +117,8 @@ module ar_cuckoo_batch
       .landed_seq (landed_seq),
       .query_index(query_index),
       .query_hit  (lock_hit),
+      .home_index (home_index),
+      .home_hit_q (home_locked_q),
       .count      (lock_count)
   );
 

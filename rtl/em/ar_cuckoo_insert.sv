@@ -114,11 +114,12 @@ module ar_cuckoo_insert
   em_entry_t [NUM_EM_TABLES-1:0] ret_entry_q;
   logic [NUM_EM_TABLES-1:0] ret_dbe_q;
 
-  // Queries of the pending list, the locks and the path
-  slot_index_t query_index;
+  // Queries of the pending list and the locks
   logic [NUM_EM_TABLES-1:0] listed_hit;
-  em_entry_t [NUM_EM_TABLES-1:0] listed_entry;
   logic [NUM_EM_TABLES-1:0] lock_hit;
+  logic [NUM_EM_TABLES-1:0] home_listed_q;
+  em_entry_t [NUM_EM_TABLES-1:0] home_entry_q;
+  logic [NUM_EM_TABLES-1:0] home_locked_q;
 
   // Home evaluation
   em_entry_t [NUM_EM_TABLES-1:0] home_effective;
@@ -288,10 +289,9 @@ module ar_cuckoo_insert
     write_op.data = NODE_W'(entry);
   endfunction
 
-  // The home step queries the key's own slots, a walk step the member's slots
-  assign query_index = (state_q == S_HOME_WAIT || state_q == S_HOME_EVAL) ? home_q :
-      walk_query_index;
-
+  // The list and the locks answer for the key's own slots from registers.
+  // Nothing is listed or locked between S_HASH and S_DECIDE, and lock
+  // releases are applied before the register, so the answer is current.
   ar_cuckoo_home u_home (
       .key         (req_key_q),
       .wide        (req_wide_q),
@@ -299,9 +299,9 @@ module ar_cuckoo_insert
       .index       (home_q),
       .entry       (ret_entry_q),
       .dbe         (ret_dbe_q),
-      .listed      (listed_hit),
-      .listed_entry(listed_entry),
-      .locked      (lock_hit),
+      .listed      (home_listed_q),
+      .listed_entry(home_entry_q),
+      .locked      (home_locked_q),
       .effective   (home_effective),
       .single_match(home_single),
       .pair_match  (home_pair),
@@ -339,10 +339,13 @@ module ar_cuckoo_insert
       .write_entry      (pend_write_entry),
       .write_abort_clear(pend_write_abort),
       .clear            (pend_clear),
-      .query_index      (query_index),
+      .query_index      (walk_query_index),
       .listed_hit       (listed_hit),
-      .listed_entry     (listed_entry),
       .lock_hit         (lock_hit),
+      .home_index       (home_q),
+      .home_listed_q    (home_listed_q),
+      .home_entry_q     (home_entry_q),
+      .home_locked_q    (home_locked_q),
       .read_ptr         (list_ptr_q),
       .read_stash       (read_stash),
       .read_table       (read_table),

@@ -22,18 +22,24 @@ module ar_cuckoo_locks
     input  logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] query_index,
     output logic [NUM_EM_TABLES-1:0]              query_hit,
 
+    // the message's own slots, as the ring stands after this cycle's release
+    input  logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home_index,
+    output logic [NUM_EM_TABLES-1:0]              home_hit_q,
+
     output logic [RING_COUNT_W-1:0] count
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  logic [       DEPTH-1:0]                 valid_q;
-  logic [       DEPTH-1:0][EM_TABLE_W-1:0] table_q;
-  logic [       DEPTH-1:0][   EM_LOG2-1:0] index_q;
-  logic [       DEPTH-1:0][     SEQ_W-1:0] seq_q;
-  logic [       PTR_W-1:0]                 write_ptr;
-  logic [       DEPTH-1:0]                 release_now;
-  logic [RING_COUNT_W-1:0]                 released;
+  logic [        DEPTH-1:0]                 valid_q;
+  logic [        DEPTH-1:0][EM_TABLE_W-1:0] table_q;
+  logic [        DEPTH-1:0][   EM_LOG2-1:0] index_q;
+  logic [        DEPTH-1:0][     SEQ_W-1:0] seq_q;
+  logic [        PTR_W-1:0]                 write_ptr;
+  logic [        DEPTH-1:0]                 release_now;
+  logic [ RING_COUNT_W-1:0]                 released;
+  logic [NUM_EM_TABLES-1:0][     DEPTH-1:0] query_match;
+  logic [NUM_EM_TABLES-1:0][     DEPTH-1:0] home_match;
 
   // Entries of the commit that landed
   always_comb begin
@@ -67,17 +73,36 @@ module ar_cuckoo_locks
     end
   end
 
-  // Slot queries, one index per table
-  always_comb begin
-    query_hit = '0;
+  // Slot queries
+  ar_cuckoo_slot_query #(
+      .DEPTH(DEPTH)
+  ) u_query (
+      .valid      (valid_q),
+      .table_sel  (table_q),
+      .index      (index_q),
+      .query_index(query_index),
+      .match      (query_match)
+  );
+
+  ar_cuckoo_slot_query #(
+      .DEPTH(DEPTH)
+  ) u_home_query (
+      .valid      (valid_q & ~release_now),
+      .table_sel  (table_q),
+      .index      (index_q),
+      .query_index(home_index),
+      .match      (home_match)
+  );
+
+  // The home step pushes nothing, so this equals a query of the next cycle
+  always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        if (valid_q[entry] && table_q[entry] == EM_TABLE_W'(t) &&
-            index_q[entry] == query_index[t]) begin
-          query_hit[t] = 1'b1;
-        end
-      end
+      home_hit_q[t] <= |home_match[t];
     end
+  end
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hit
+    assign query_hit[t] = |query_match[t];
   end
 
 endmodule

@@ -24,11 +24,12 @@ module ar_cuckoo_path
     output logic [NUM_EM_TABLES-1:0]              query_hit
 );
 
-  logic      [MAX_KICK-1:0]                 valid_q;
-  em_entry_t [MAX_KICK-1:0]                 entry_q;
-  logic      [MAX_KICK-1:0][EM_TABLE_W-1:0] table_q;
-  logic      [MAX_KICK-1:0][   EM_LOG2-1:0] index_q;
-  logic      [     PTR_W:0]                 length_q;
+  logic      [     MAX_KICK-1:0]                 valid_q;
+  em_entry_t [     MAX_KICK-1:0]                 entry_q;
+  logic      [     MAX_KICK-1:0][EM_TABLE_W-1:0] table_q;
+  logic      [     MAX_KICK-1:0][   EM_LOG2-1:0] index_q;
+  logic      [          PTR_W:0]                 length_q;
+  logic      [NUM_EM_TABLES-1:0][  MAX_KICK-1:0] query_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,16 +56,18 @@ module ar_cuckoo_path
   assign read_table = table_q[read_ptr];
   assign read_index = index_q[read_ptr];
 
-  always_comb begin
-    query_hit = '0;
-    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      for (int unsigned entry = 0; entry < MAX_KICK; entry++) begin
-        if (valid_q[entry] && table_q[entry] == EM_TABLE_W'(t) &&
-            index_q[entry] == query_index[t]) begin
-          query_hit[t] = 1'b1;
-        end
-      end
-    end
+  ar_cuckoo_slot_query #(
+      .DEPTH(MAX_KICK)
+  ) u_query (
+      .valid      (valid_q),
+      .table_sel  (table_q),
+      .index      (index_q),
+      .query_index(query_index),
+      .match      (query_match)
+  );
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hit
+    assign query_hit[t] = |query_match[t];
   end
 
 endmodule

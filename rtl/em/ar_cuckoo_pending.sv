@@ -24,10 +24,14 @@ module ar_cuckoo_pending
 
     input logic clear,
 
-    // table slot queries, one index per table
-    input  logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] query_index,
-    output logic      [NUM_EM_TABLES-1:0]              query_hit,
-    output em_entry_t [NUM_EM_TABLES-1:0]              query_entry,
+    // table slot queries of the walk, one index per table
+    input  logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] query_index,
+    output logic [NUM_EM_TABLES-1:0]              query_hit,
+
+    // the message's own slots, answered a cycle later
+    input  logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home_index,
+    output logic      [NUM_EM_TABLES-1:0]              home_hit_q,
+    output em_entry_t [NUM_EM_TABLES-1:0]              home_entry_q,
 
     // stash entries with a listed valid bit
     output logic [STASH_DEPTH-1:0] stash_listed,
@@ -45,15 +49,18 @@ module ar_cuckoo_pending
     output logic                    overflow
 );
 
-  logic      [DEPTH-1:0]                 valid_q;
-  logic      [DEPTH-1:0]                 stash_q;
-  logic      [DEPTH-1:0][EM_TABLE_W-1:0] table_q;
-  logic      [DEPTH-1:0][   EM_LOG2-1:0] index_q;
-  em_entry_t [DEPTH-1:0]                 entry_q;
-  logic      [DEPTH-1:0]                 abort_clear_q;
-  logic      [DEPTH-1:0]                 same_slot;
-  logic                                  merge;
-  logic                                  full;
+  logic      [        DEPTH-1:0]                 valid_q;
+  logic      [        DEPTH-1:0]                 stash_q;
+  logic      [        DEPTH-1:0][EM_TABLE_W-1:0] table_q;
+  logic      [        DEPTH-1:0][   EM_LOG2-1:0] index_q;
+  em_entry_t [        DEPTH-1:0]                 entry_q;
+  logic      [        DEPTH-1:0]                 abort_clear_q;
+  logic      [        DEPTH-1:0]                 same_slot;
+  logic      [NUM_EM_TABLES-1:0][     DEPTH-1:0] query_match;
+  logic      [NUM_EM_TABLES-1:0][     DEPTH-1:0] home_match;
+  em_entry_t [NUM_EM_TABLES-1:0]                 home_entry;
+  logic                                          merge;
+  logic                                          full;
 
   // Slot already listed
   always_comb begin
@@ -102,29 +109,58 @@ module ar_cuckoo_pending
     end
   end
 
-  // Queries
+  // Slot queries, stash entries left out
+  ar_cuckoo_slot_query #(
+      .DEPTH(DEPTH)
+  ) u_query (
+      .valid      (valid_q & ~stash_q),
+      .table_sel  (table_q),
+      .index      (index_q),
+      .query_index(query_index),
+      .match      (query_match)
+  );
+
+  ar_cuckoo_slot_query #(
+      .DEPTH(DEPTH)
+  ) u_home_query (
+      .valid      (valid_q & ~stash_q),
+      .table_sel  (table_q),
+      .index      (index_q),
+      .query_index(home_index),
+      .match      (home_match)
+  );
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hit
+    assign query_hit[t] = |query_match[t];
+  end
+
+  // A slot is listed at most once, so the home entry is an OR over the
+  // one-hot match instead of a priority chain through the list
   always_comb begin
-    query_hit   = '0;
-    query_entry = '0;
+    home_entry = '0;
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        if (valid_q[entry] && !stash_q[entry] && table_q[entry] == EM_TABLE_W'(t) &&
-            index_q[entry] == query_index[t]) begin
-          query_hit[t]   = 1'b1;
-          query_entry[t] = entry_q[entry];
-        end
+        home_entry[t] = home_entry[t] | (entry_q[entry] & {EM_ENTRY_W{home_match[t][entry]}});
       end
     end
   end
 
-  always_comb begin
-    stash_listed = '0;
-    stash_bit    = '0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (valid_q[entry] && stash_q[entry]) begin
-        stash_listed[index_q[entry][STASH_INDEX_W-1:0]] = 1'b1;
-        stash_bit[index_q[entry][STASH_INDEX_W-1:0]]    = entry_q[entry].key[0];
-      end
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      home_hit_q[t] <= |home_match[t];
+    end
+    home_entry_q <= home_entry;
+  end
+
+  // Stash bits are kept decoded beside the list, so that the stash lookup
+  // starts at a register instead of behind a decoder per list entry
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stash_listed <= '0;
+      stash_bit    <= '0;
+    end else if (write && write_stash && (merge || !full)) begin
+      stash_listed[write_index[STASH_INDEX_W-1:0]] <= 1'b1;
+      stash_bit[write_index[STASH_INDEX_W-1:0]]    <= write_entry.key[0];
     end
   end
 

@@ -24,7 +24,7 @@ module ar_cuckoo_stash
     input logic             landed,
     input logic [SEQ_W-1:0] landed_seq,
 
-    // key lookup, one cycle after the key
+    // key lookup; the match is ready one cycle after it, the index two
     input  logic                     lookup,
     input  logic [        KEY_W-1:0] lookup_key,
     input  logic                     lookup_wide,
@@ -91,18 +91,31 @@ module ar_cuckoo_stash
   end
 
   // The lowest hit is isolated as a one-hot word and the index and listed bit are OR trees
-  // over it. A priority loop here became a 64-deep chain behind the pending list.
-  logic [  STASH_DEPTH-1:0] hit;
+  // over it. A priority loop here became a 64-deep chain behind the pending list. The hits
+  // are registered first, which is safe because the engine reads the index only at its
+  // decision, and neither the list nor the stash view changes before then.
+  logic                     lookup_q;
+  logic [  STASH_DEPTH-1:0] hit_q;
   logic [  STASH_DEPTH-1:0] first_hit;
   logic [STASH_INDEX_W-1:0] first_index;
 
-  assign hit = key_equal & present;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_q <= 1'b0;
+    end else begin
+      lookup_q <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) hit_q <= key_equal & present;
+  end
 
   for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_first_hit
     if (index == 0) begin : g_lowest
-      assign first_hit[index] = hit[index];
+      assign first_hit[index] = hit_q[index];
     end else begin : g_upper
-      assign first_hit[index] = hit[index] && !(|hit[index-1:0]);
+      assign first_hit[index] = hit_q[index] && !(|hit_q[index-1:0]);
     end
   end
 
@@ -114,7 +127,7 @@ module ar_cuckoo_stash
   end
 
   always_ff @(posedge clk) begin
-    if (lookup) begin
+    if (lookup_q) begin
       match_index  <= first_index;
       match_listed <= |(first_hit & listed);
     end

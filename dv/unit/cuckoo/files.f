@@ -5,6 +5,7 @@ rtl/if/ar_stash_if.sv
 rtl/if/ar_em_req_if.sv
 rtl/search/ar_crc16.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv

@@ -9,6 +9,7 @@ rtl/mem/ar_ram_1r1w.sv
 rtl/search/ar_crc16.sv
 rtl/update/ar_upd_pkg.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv
