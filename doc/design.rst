@@ -379,7 +379,9 @@ the quad read is out. That is exact, because nothing is listed or locked
 during the home step and a lock released in the loading cycle is already left
 out. The stash lookup registers its 64 hits in the cycle after the key and the
 lowest hit's index a cycle later, well before the decision reads it, and the
-pending list keeps its stash bits decoded in registers of their own.
+pending list keeps its stash bits decoded in registers of their own. The
+class limit check is a register as well, because the class, the counts and the
+limits stay put between a message's intake and its decision.
 
 The engine is split into the main sequence (``ar_cuckoo_insert``), the
 message decision (``ar_cuckoo_plan``), the slot view of the key's own slots

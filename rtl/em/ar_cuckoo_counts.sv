@@ -56,8 +56,17 @@ module ar_cuckoo_counts
     end
   end
 
-  assign class_full = limit_q[key_class].enable &&
-      class_live_q[key_class] >= limit_q[key_class].limit;
+  // The limit check reads registers only. Neither the message's class nor the
+  // counts and limits change between its intake and its decision, so the
+  // registered answer is current by then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_full <= 1'b0;
+    end else begin
+      class_full <= limit_q[key_class].enable &&
+          class_live_q[key_class] >= limit_q[key_class].limit;
+    end
+  end
 
   // Counts
   always_ff @(posedge clk) begin
