@@ -65,6 +65,7 @@ rtl/result/ar_result_builder.sv
 rtl/result/ar_frr_selector.sv
 rtl/result/ar_fib_resolver.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv
@@ -72,6 +73,9 @@ rtl/em/ar_cuckoo_locks.sv
 rtl/em/ar_cuckoo_stash.sv
 rtl/em/ar_cuckoo_plan.sv
 rtl/em/ar_cuckoo_walk.sv
+rtl/em/ar_cuckoo_frontier.sv
+rtl/em/ar_cuckoo_batch.sv
+rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv

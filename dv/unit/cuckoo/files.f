@@ -5,6 +5,7 @@ rtl/if/ar_stash_if.sv
 rtl/if/ar_em_req_if.sv
 rtl/search/ar_crc16.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv
@@ -12,7 +13,11 @@ rtl/em/ar_cuckoo_locks.sv
 rtl/em/ar_cuckoo_stash.sv
 rtl/em/ar_cuckoo_plan.sv
 rtl/em/ar_cuckoo_walk.sv
+rtl/em/ar_cuckoo_frontier.sv
+rtl/em/ar_cuckoo_batch.sv
+rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/check/ar_cuckoo_insert_chk.sv
+dv/unit/update/ar_tb_prng_pkg.sv
 dv/unit/cuckoo/ar_cuckoo_tb_pkg.sv
 dv/unit/cuckoo/ar_cuckoo_tb.sv

@@ -9,6 +9,7 @@ rtl/mem/ar_ram_1r1w.sv
 rtl/search/ar_crc16.sv
 rtl/update/ar_upd_pkg.sv
 rtl/em/ar_cuckoo_hash.sv
+rtl/em/ar_cuckoo_slot_query.sv
 rtl/em/ar_cuckoo_home.sv
 rtl/em/ar_cuckoo_path.sv
 rtl/em/ar_cuckoo_pending.sv
@@ -16,6 +17,9 @@ rtl/em/ar_cuckoo_locks.sv
 rtl/em/ar_cuckoo_stash.sv
 rtl/em/ar_cuckoo_plan.sv
 rtl/em/ar_cuckoo_walk.sv
+rtl/em/ar_cuckoo_frontier.sv
+rtl/em/ar_cuckoo_batch.sv
+rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv
@@ -25,5 +29,7 @@ rtl/update/ar_completion.sv
 rtl/update/ar_update_engine.sv
 rtl/check/ar_cuckoo_insert_chk.sv
 rtl/check/ar_update_engine_chk.sv
+dv/unit/update/ar_tb_prng_pkg.sv
 dv/unit/update/ar_upd_tb_pkg.sv
+dv/unit/update/ar_upd_tb_stat.sv
 dv/unit/update/ar_update_engine_tb.sv
