@@ -3,6 +3,8 @@
 #include "ar_acl_builder.h"
 
 #include <algorithm>
+#include <bitset>
+#include <cmath>
 #include <functional>
 #include <stdexcept>
 
@@ -79,11 +81,14 @@ AclWalk acl_walk(const AclImage& image, const AclKey& key, const Geometry& geome
 
 AclSpace::AclSpace(int rows_per_bank, int row_bits) : rows_(rows_per_bank), row_bits_(row_bits) {
   used_.assign(kBanks, std::vector<uint8_t>(rows_per_bank, 0));
+  words_.assign(kBanks, 0);
+  low_.assign(kBanks, 0);
 }
 
+// Rows below low_ are all in use, so the search starts there
 int AclSpace::find(int bank, int size) const {
   const auto& used = used_[bank];
-  for (int row = 0; row + size <= rows_; row += size) {
+  for (int row = low_[bank] / size * size; row + size <= rows_; row += size) {
     bool free = true;
     for (int i = 0; i < size && free; i++) free = !used[row + i];
     if (free) return row;
@@ -98,11 +103,13 @@ int AclSpace::allocate(int size) {
     if ((banks_ >> bank) & 1) order.push_back(bank);
   }
   std::stable_sort(order.begin(), order.end(),
-                   [this](int a, int b) { return bank_words(a) < bank_words(b); });
+                   [this](int a, int b) { return words_[a] < words_[b]; });
   for (int bank : order) {
     int row = find(bank, size);
     if (row < 0) continue;
     for (int i = 0; i < size; i++) used_[bank][row + i] = 1;
+    words_[bank] += size;
+    while (low_[bank] < rows_ && used_[bank][low_[bank]]) low_[bank]++;
     return (bank << row_bits_) | row;
   }
   return -1;
@@ -115,6 +122,8 @@ void AclSpace::release(int addr, int size) {
     if (!used_[bank][row + i]) throw std::runtime_error("ACL builder: block freed twice");
     used_[bank][row + i] = 0;
   }
+  words_[bank] -= size;
+  low_[bank] = std::min(low_[bank], row);
 }
 
 bool AclSpace::fits(std::vector<int> sizes) const {
@@ -126,11 +135,7 @@ bool AclSpace::fits(std::vector<int> sizes) const {
   return true;
 }
 
-int AclSpace::bank_words(int bank) const {
-  int words = 0;
-  for (uint8_t used : used_[bank]) words += used;
-  return words;
-}
+int AclSpace::bank_words(int bank) const { return words_[bank]; }
 
 int AclSpace::used_words() const {
   int words = 0;
@@ -149,7 +154,7 @@ int AclSpace::capacity() const {
 namespace {
 
 constexpr int kDims = 5;  // fields A to E
-constexpr int kMaxHashLog2 = 6;
+constexpr int kMaxHashLog2 = 7;
 const u128 kAll = ~static_cast<u128>(0);
 
 // A region of the key space, one closed interval per field
@@ -164,26 +169,56 @@ struct Compiled {
   std::array<u128, kDims - 1> lo{};
   std::array<u128, kDims - 1> hi{};
   std::array<int, 257> e_before{};  // matching E values below v
+  std::bitset<256> e_match;
 };
+
+// Copies of rules over all children of a cut, per rule of the parent, above
+// which the cut is a last resort. The banks have room for far more words than
+// 8K rules need, so a cut may spend copies to leave smaller children.
+constexpr double kSpread = 2.0;
+
+// Penalties of a cut whose largest child is past what the levels below can
+// still split, and of one past the copy bound
+constexpr double kOverCap = 1000;
+constexpr double kOverSpread = 1e6;
+
+// Regions small enough to try other fields for their children when a
+// subtree runs out of columns, and the tries allowed per compile
+constexpr size_t kRetryRules = 16;
+constexpr int kRetries = 20000;
 
 struct Option {
   bool compare = true;
-  int count = 0;                      // boundaries, or log2 of the hash block
-  std::vector<u128> bounds;           // field values of the boundaries
-  std::vector<Box> boxes;             // per child
+  int count = 0;             // boundaries, or log2 of the hash block
+  std::vector<u128> bounds;  // field values of the boundaries
+  std::vector<Box> boxes;    // per child
   std::vector<std::vector<int>> lists;
-  int worst = 0;
-  long total = 0;
   int block = 1;
+  size_t largest = 0;
+  double copies = 0;
 
-  bool better(const Option& other) const {
-    int mine = std::max(worst, kAclCandidates);
-    int theirs = std::max(other.worst, kAclCandidates);
-    if (mine != theirs) return mine < theirs;
-    if (total != other.total) return total < other.total;
-    return block < other.block;
+  void rate() {
+    largest = 0;
+    copies = 0;
+    for (const auto& child : lists) {
+      largest = std::max(largest, child.size());
+      copies += static_cast<double>(child.size());
+    }
   }
 };
+
+// Cost of a cut of `count` rules: its largest child, with the penalties.
+// `cap` is the largest child the levels below can still bring down to leaves.
+double cost_of(size_t largest, double copies, int block, size_t count, double cap) {
+  double cost = static_cast<double>(largest) + 0.001 * copies;
+  if (static_cast<double>(largest) > cap) cost += kOverCap * (static_cast<double>(largest) - cap);
+  if (copies > kSpread * static_cast<double>(count) + block) cost += kOverSpread + copies;
+  return cost;
+}
+
+double cost_of(const Option& option, size_t count, double cap) {
+  return cost_of(option.largest, option.copies, option.block, count, cap);
+}
 
 struct Node {
   int kind = 0;  // 0 empty, 1 compare, 2 hash, 3 leaf
@@ -193,9 +228,10 @@ struct Node {
   std::vector<u128> bounds;
   std::vector<int> candidates;
   std::vector<std::unique_ptr<Node>> children;  // one per block word, null is empty
-  int depth = 0;
+  int height = 0;  // levels of blocks below this node
+  int column = 0;  // own column, 0 for the root
+  int below = 0;   // column of the block
   int base = 0;
-  int skip = 0;
 };
 
 class Compiler {
@@ -218,10 +254,11 @@ class Compiler {
       for (int v = 0; v < 256; v++) {
         bool match = (v & rule.e_mask) == (rule.e_value & rule.e_mask);
         item.e_before[v + 1] = item.e_before[v] + (match ? 1 : 0);
+        item.e_match[v] = match;
       }
       rules_.push_back(item);
     }
-    for (int offset : {0, 4, 8, 12}) {
+    for (int offset = 0; offset <= 12; offset += 2) {
       selectors_.push_back({false, offset});
       selectors_.push_back({false, 16 + offset});
     }
@@ -237,11 +274,10 @@ class Compiler {
     std::vector<int> all(rules_.size());
     for (size_t i = 0; i < rules_.size(); i++) all[i] = static_cast<int>(i);
     std::vector<int> list = relevant(box, all);
-    FieldSel root = choose_field({box}, {list});
-    return build(box, list, root, 0, failure);
+    std::vector<Option> options;
+    FieldSel root = choose_field({box}, {list}, kColumns, options);
+    return build(box, list, root, options[0], 0, failure);
   }
-
-  int number(int index) const { return rules_[index].number; }
 
  private:
   bool overlaps(const Compiled& item, const Box& box) const {
@@ -274,7 +310,37 @@ class Compiler {
       result.push_back(index);
       if (covers(item, box)) break;
     }
+    if (result.size() > static_cast<size_t>(kAclCandidates) && result.size() <= 64) {
+      result = unshadowed(box, result);
+    }
     return result;
+  }
+
+  // Drops a rule that an earlier valid rule matches wherever it matches in
+  // the box, because no key of the box can have it as first match
+  std::vector<int> unshadowed(const Box& box, const std::vector<int>& list) const {
+    std::bitset<256> in_box;
+    for (int v = static_cast<int>(box.lo[4]); v <= static_cast<int>(box.hi[4]); v++) in_box[v] = true;
+    std::vector<int> kept;
+    for (int index : list) {
+      const Compiled& item = rules_[index];
+      bool shadowed = false;
+      for (int earlier : kept) {
+        const Compiled& other = rules_[earlier];
+        if (!other.rule.valid) continue;
+        bool inside = ((item.e_match & in_box) & ~other.e_match).none();
+        for (int d = 0; d < kDims - 1 && inside; d++) {
+          inside = other.lo[d] <= std::max(item.lo[d], box.lo[d]) &&
+                   other.hi[d] >= std::min(item.hi[d], box.hi[d]);
+        }
+        if (inside) {
+          shadowed = true;
+          break;
+        }
+      }
+      if (!shadowed) kept.push_back(index);
+    }
+    return kept;
   }
 
   // The field a selector cuts, and where a boundary sits in the selected bits
@@ -283,6 +349,7 @@ class Compiler {
     int low_bits = 0;  // field bits below the window, or the shift up into it when negative
     int limit = 0;     // boundaries per instruction
     bool wide = false;
+    u128 high = 0;     // window bits above the field, constant in the box
   };
 
   Cut cut_of(FieldSel sel, const Box& box) const {
@@ -297,8 +364,15 @@ class Compiler {
       if (k > 0 && (box.lo[dim] >> (128 - 8 * k)) != (box.hi[dim] >> (128 - 8 * k))) return cut;
       return {dim, 8 * (12 - k), 7, false};
     }
-    if (sel.offset == 32) return {2, -16, 7, false};
-    if (sel.offset == 34) return {3, -16, 7, false};
+    // A window over two fields cuts the lower one once the upper one is fixed
+    if (sel.offset == 32) {
+      if (box.lo[2] == box.hi[2]) return {3, 0, 7, false, box.lo[2] << 16};
+      return {2, -16, 7, false};
+    }
+    if (sel.offset == 34) {
+      if (box.lo[3] == box.hi[3]) return {4, -8, 7, false, box.lo[3] << 16};
+      return {3, -16, 7, false};
+    }
     if (sel.offset == 36) return {4, -24, 7, false};
     return cut;
   }
@@ -306,8 +380,8 @@ class Compiler {
   // Field value of a boundary at `x` of the cut's field
   static u128 field_value(const Cut& cut, u128 x) {
     if (cut.wide) return x;
-    if (cut.low_bits >= 0) return (x >> cut.low_bits) & 0xFFFFFFFFULL;
-    return x << -cut.low_bits;
+    if (cut.low_bits >= 0) return ((x >> cut.low_bits) & 0xFFFFFFFFULL) | cut.high;
+    return (x << -cut.low_bits) | cut.high;
   }
 
   // Fixed field bytes of a rule, when every key it matches has the same field
@@ -335,59 +409,77 @@ class Compiler {
     return true;
   }
 
-  static void score(Option& option) {
-    option.worst = 0;
-    option.total = 0;
-    for (const auto& child : option.lists) {
-      option.worst = std::max(option.worst, static_cast<int>(child.size()));
-      option.total += static_cast<long>(child.size());
-    }
-  }
-
-  bool compare_option(const Box& box, const std::vector<int>& list, FieldSel sel,
-                      Option& option) const {
+  // Compare cuts: boundaries where rule ranges start or end inside the box,
+  // spread evenly by position and by the rules each piece holds
+  bool compare_option(const Box& box, const std::vector<int>& list, FieldSel sel, double cap,
+                      Option& best) const {
     Cut cut = cut_of(sel, box);
     if (cut.dim < 0) return false;
     int dim = cut.dim;
     u128 align = cut.low_bits > 0 ? ((static_cast<u128>(1) << cut.low_bits) - 1) : 0;
 
-    // Where a rule's range starts or ends inside the box
-    std::vector<u128> marks;
-    auto add = [&](u128 x) {
+    std::vector<std::pair<u128, int>> events;  // rules entering (+1) and leaving (-1)
+    auto add = [&](u128 x, int step) {
       x &= ~align;
-      if (x > box.lo[dim] && x <= box.hi[dim]) marks.push_back(x);
+      if (x > box.lo[dim] && x <= box.hi[dim]) events.push_back({x, step});
     };
+    int open = 0;
     for (int index : list) {
       const Compiled& item = rules_[index];
       if (dim < 4) {
-        add(item.lo[dim]);
-        if (item.hi[dim] < box.hi[dim]) add(item.hi[dim] + 1);
+        u128 first = item.lo[dim] & ~align;
+        if (first <= box.lo[dim]) {
+          open++;
+        } else {
+          add(first, 1);
+        }
+        if (item.hi[dim] < box.hi[dim]) add((item.hi[dim] | align) + 1, -1);
       } else {
         int lo = static_cast<int>(box.lo[4]);
         int hi = static_cast<int>(box.hi[4]);
+        if (item.e_before[lo + 1] - item.e_before[lo] > 0) open++;
         for (int v = lo + 1; v <= hi; v++) {
           bool now = item.e_before[v + 1] - item.e_before[v] > 0;
           bool before = item.e_before[v] - item.e_before[v - 1] > 0;
-          if (now != before) add(static_cast<u128>(v));
+          if (now != before) add(static_cast<u128>(v), now ? 1 : -1);
         }
       }
     }
-    std::sort(marks.begin(), marks.end());
-    marks.erase(std::unique(marks.begin(), marks.end()), marks.end());
-    if (marks.empty()) return false;
+    if (events.empty()) return false;
+    std::sort(events.begin(), events.end());
 
-    // The fewest boundaries that leave only leaves, or else all of them
-    int most = std::min(cut.limit, static_cast<int>(marks.size()));
-    for (int wanted = 1; wanted <= most; wanted++) {
-      std::vector<u128> chosen;
-      for (int i = 0; i < wanted; i++) {
-        chosen.push_back(marks[(static_cast<size_t>(i) + 1) * marks.size() / (wanted + 1)]);
+    // Pieces between marks: the rules open in each and the rules starting at
+    // its mark. Piece 0 starts at the box's own low end.
+    std::vector<u128> marks = {box.lo[dim]};
+    std::vector<int> opened = {open};
+    std::vector<int> starts = {0};
+    for (size_t i = 0; i < events.size(); i++) {
+      if (events[i].first != marks.back()) {
+        marks.push_back(events[i].first);
+        opened.push_back(opened.back());
+        starts.push_back(0);
       }
-      chosen.erase(std::unique(chosen.begin(), chosen.end()), chosen.end());
-      split(box, list, cut, chosen, option);
-      if (option.worst <= kAclCandidates) break;
+      opened.back() += events[i].second;
+      if (events[i].second > 0) starts.back()++;
     }
-    return true;
+    int pieces = static_cast<int>(marks.size());
+
+    std::vector<u128> chosen;
+    bool found = false;
+
+    // Fewer boundaries, spread evenly over the marks, copy fewer rules
+    for (int wanted = 1; wanted <= std::min(cut.limit, pieces - 1); wanted++) {
+      chosen.clear();
+      for (int i = 0; i < wanted; i++) chosen.push_back(marks[1 + i * (pieces - 1) / wanted]);
+      chosen.erase(std::unique(chosen.begin(), chosen.end()), chosen.end());
+      Option option;
+      split(box, list, cut, chosen, option);
+      if (!found || cost_of(option, list.size(), cap) < cost_of(best, list.size(), cap)) {
+        best = std::move(option);
+        found = true;
+      }
+    }
+    return found;
   }
 
   void split(const Box& box, const std::vector<int>& list, const Cut& cut,
@@ -396,128 +488,166 @@ class Compiler {
 
     // Neighbours with the same rules share one child
     std::vector<u128> kept;
-    std::vector<int> previous;
+    std::vector<std::vector<int>> lists;
+    std::vector<Box> boxes;
     u128 start = box.lo[dim];
     for (size_t i = 0; i <= chosen.size(); i++) {
       Box child = box;
       child.lo[dim] = start;
       child.hi[dim] = i < chosen.size() ? chosen[i] - 1 : box.hi[dim];
       std::vector<int> rules = relevant(child, list);
-      if (i > 0 && rules != previous) kept.push_back(start);
-      previous = rules;
+      if (i > 0 && rules == lists.back()) {
+        boxes.back().hi[dim] = child.hi[dim];
+      } else {
+        if (i > 0) kept.push_back(start);
+        lists.push_back(std::move(rules));
+        boxes.push_back(child);
+      }
       if (i < chosen.size()) start = chosen[i];
     }
 
     option = Option();
     option.compare = true;
     option.count = static_cast<int>(kept.size());
-    start = box.lo[dim];
-    for (size_t i = 0; i <= kept.size(); i++) {
-      Box child = box;
-      child.lo[dim] = start;
-      child.hi[dim] = i < kept.size() ? kept[i] - 1 : box.hi[dim];
-      if (i < kept.size()) {
-        option.bounds.push_back(field_value(cut, kept[i]));
-        start = kept[i];
-      }
-      option.boxes.push_back(child);
-      option.lists.push_back(relevant(child, list));
-    }
+    for (u128 bound : kept) option.bounds.push_back(field_value(cut, bound));
+    option.boxes = std::move(boxes);
+    option.lists = std::move(lists);
     while (option.block < option.count + 1) option.block *= 2;
-    score(option);
+    option.rate();
   }
 
-  bool hash_option(const Box& box, const std::vector<int>& list, FieldSel sel,
-                   Option& option) const {
-    std::vector<std::pair<int, uint16_t>> fixed;
+  // Hash cuts: a rule that fixes the field goes to its own child, any other to all
+  bool hash_option(const Box& box, const std::vector<int>& list, FieldSel sel, double cap,
+                   Option& best) const {
+    std::vector<int> hashes(list.size(), -1);
     std::vector<uint8_t> bytes;
-    for (int index : list) {
-      if (fixed_bytes(rules_[index], sel, bytes)) {
-        fixed.push_back({index, crc16(kPolyAcl, bytes.data(), static_cast<int>(bytes.size()))});
+    int fixed = 0;
+    for (size_t i = 0; i < list.size(); i++) {
+      if (fixed_bytes(rules_[list[i]], sel, bytes)) {
+        hashes[i] = crc16(kPolyAcl, bytes.data(), static_cast<int>(bytes.size()));
+        fixed++;
       }
     }
-    if (fixed.size() < 6) return false;
-    int log2 = 1;
-    while (log2 < kMaxHashLog2 && (1 << log2) < static_cast<int>(fixed.size()) / 2) log2++;
+    if (fixed < kAclCandidates) return false;
+    int loose = static_cast<int>(list.size()) - fixed;
 
-    option = Option();
+    // Child sizes by count, then the lists for the best count
+    int best_log2 = 0;
+    double best_score = 0;
+    for (int log2 = 1; log2 <= kMaxHashLog2; log2++) {
+      std::vector<int> sizes(1 << log2, loose);
+      for (int hash : hashes) {
+        if (hash >= 0) sizes[hash & ((1 << log2) - 1)]++;
+      }
+      double copies = 0;
+      size_t largest = 0;
+      for (int size : sizes) {
+        copies += size;
+        largest = std::max(largest, static_cast<size_t>(size));
+      }
+      double score = cost_of(largest, copies, 1 << log2, list.size(), cap);
+      if (best_log2 == 0 || score < best_score) {
+        best_log2 = log2;
+        best_score = score;
+      }
+    }
+
+    Option option;
     option.compare = false;
-    option.count = log2;
-    option.block = 1 << log2;
+    option.count = best_log2;
+    option.block = 1 << best_log2;
     option.lists.assign(option.block, {});
-    size_t next = 0;
-    for (int index : list) {
-      if (next < fixed.size() && fixed[next].first == index) {
-        option.lists[fixed[next].second & (option.block - 1)].push_back(index);
-        next++;
+    for (size_t i = 0; i < list.size(); i++) {
+      if (hashes[i] >= 0) {
+        option.lists[hashes[i] & (option.block - 1)].push_back(list[i]);
       } else {
-        for (auto& child : option.lists) child.push_back(index);
+        for (auto& child : option.lists) child.push_back(list[i]);
       }
     }
     for (auto& child : option.lists) {
       child = relevant(box, child);
       option.boxes.push_back(box);
     }
-    score(option);
+    option.rate();
+    best = std::move(option);
     return true;
   }
 
-  bool best_option(const Box& box, const std::vector<int>& list, FieldSel sel,
+  // The better cut on a field, if it does better than the list as it is
+  bool best_option(const Box& box, const std::vector<int>& list, FieldSel sel, double cap,
                    Option& best) const {
-    bool found = false;
+    bool found = compare_option(box, list, sel, cap, best);
     Option option;
-    if (compare_option(box, list, sel, option)) {
-      best = option;
-      found = true;
-    }
-    if (hash_option(box, list, sel, option) && (!found || option.better(best))) {
-      best = option;
+    if (hash_option(box, list, sel, cap, option) &&
+        (!found || cost_of(option, list.size(), cap) < cost_of(best, list.size(), cap))) {
+      best = std::move(option);
       found = true;
     }
     if (!found) return false;
-
-    // A hash keeps the box, so it helps only when every child loses a rule
-    if (!best.compare) return best.worst < static_cast<int>(list.size());
-    for (const auto& child : best.lists) {
-      if (child.size() < list.size()) return true;
-    }
-    return false;
+    size_t largest = 0;
+    for (const auto& child : best.lists) largest = std::max(largest, child.size());
+    return largest < list.size();
   }
 
-  // One field for every child that still needs cutting
-  FieldSel choose_field(const std::vector<Box>& boxes,
-                        const std::vector<std::vector<int>>& lists) const {
-    FieldSel best = selectors_[0];
-    long best_score = -1;
-    long best_total = 0;
-    for (FieldSel sel : selectors_) {
-      long score = 0;
-      long total = 0;
-      for (size_t i = 0; i < boxes.size(); i++) {
-        if (static_cast<int>(lists[i].size()) <= kAclCandidates) continue;
-        Option option;
-        if (best_option(boxes[i], lists[i], sel, option)) {
-          score += std::max(option.worst, kAclCandidates);
-          total += option.total;
-        } else {
-          score += static_cast<long>(lists[i].size()) + 1;
-          total += static_cast<long>(lists[i].size()) * 8;
-        }
+  // One field for every child of a block, and each child's cut on it
+  // Each child's cut on one field, or none where the field does not help
+  std::vector<Option> options_on(const std::vector<Box>& boxes,
+                                 const std::vector<std::vector<int>>& lists, int levels,
+                                 FieldSel sel) const {
+    std::vector<Option> found(boxes.size());
+    double cap = kAclCandidates * std::pow(3.0, levels - 1);
+    for (size_t i = 0; i < boxes.size(); i++) {
+      if (lists[i].size() <= static_cast<size_t>(kAclCandidates) || levels <= 0 ||
+          !best_option(boxes[i], lists[i], sel, cap, found[i])) {
+        found[i] = Option();
       }
-      if (best_score < 0 || score < best_score || (score == best_score && total < best_total)) {
+    }
+    return found;
+  }
+
+  // Fields for the block in order of preference, when `ranked` is given
+  FieldSel choose_field(const std::vector<Box>& boxes, const std::vector<std::vector<int>>& lists,
+                        int levels, std::vector<Option>& options,
+                        std::vector<FieldSel>* ranked = nullptr) const {
+    FieldSel best = selectors_[0];
+    double best_score = -1;
+    std::vector<std::pair<double, int>> scores;
+    for (size_t choice = 0; choice < selectors_.size(); choice++) {
+      FieldSel sel = selectors_[choice];
+      double score = 0;
+      std::vector<Option> found(boxes.size());
+      for (size_t i = 0; i < boxes.size(); i++) {
+        if (lists[i].size() <= static_cast<size_t>(kAclCandidates)) continue;
+        double cap = kAclCandidates * std::pow(3.0, levels - 1);
+        if (levels > 0 && best_option(boxes[i], lists[i], sel, cap, found[i])) {
+          score += cost_of(found[i], lists[i].size(), cap);
+        } else {
+          // A child that passes the key on keeps all its rules for a level
+          found[i] = Option();
+          double count = static_cast<double>(lists[i].size());
+          score += cost_of(lists[i].size(), count, 1, lists[i].size(), cap) + 0.5 * count;
+        }
+        if (!ranked && best_score >= 0 && score >= best_score) break;
+      }
+      scores.push_back({score, static_cast<int>(choice)});
+      if (best_score < 0 || score < best_score) {
         best = sel;
         best_score = score;
-        best_total = total;
+        options = std::move(found);
       }
+    }
+    if (ranked) {
+      std::stable_sort(scores.begin(), scores.end());
+      ranked->clear();
+      for (const auto& entry : scores) ranked->push_back(selectors_[entry.second]);
     }
     return best;
   }
 
   std::unique_ptr<Node> build(const Box& box, const std::vector<int>& list, FieldSel own,
-                              int depth, std::string& failure) {
+                              Option& option, int depth, std::string& failure) {
     auto node = std::make_unique<Node>();
     node->own = own;
-    node->depth = depth;
     if (list.empty()) {
       node->kind = 0;
       return node;
@@ -534,8 +664,7 @@ class Compiler {
     }
 
     // A node with no useful cut on its field passes the key on unchanged
-    Option option;
-    if (!best_option(box, list, own, option)) {
+    if (option.lists.empty()) {
       option = Option();
       option.compare = true;
       option.count = 0;
@@ -546,18 +675,37 @@ class Compiler {
     node->kind = option.compare ? 1 : 2;
     node->count = option.count;
     node->bounds = option.bounds;
-    node->child_field = choose_field(option.boxes, option.lists);
-    node->children.resize(option.block);
-    for (size_t i = 0; i < option.lists.size(); i++) {
-      node->children[i] = build(option.boxes[i], option.lists[i], node->child_field, depth + 1,
-                                failure);
-      if (!node->children[i]) return nullptr;
+
+    // Children on the best field for the block. A small region whose
+    // subtree does not fit in the columns left tries the other fields.
+    int levels = kColumns - depth - 1;
+    bool retry = list.size() <= kRetryRules;
+    std::vector<FieldSel> ranked;
+    std::vector<Option> options;
+    node->child_field = choose_field(option.boxes, option.lists, levels, options,
+                                     retry ? &ranked : nullptr);
+    for (size_t attempt = 1;; attempt++) {
+      node->children.clear();
+      node->children.resize(option.block);
+      node->height = 0;
+      bool built = true;
+      for (size_t i = 0; i < option.lists.size() && built; i++) {
+        node->children[i] = build(option.boxes[i], option.lists[i], node->child_field, options[i],
+                                  depth + 1, failure);
+        built = node->children[i] != nullptr;
+        if (built) node->height = std::max(node->height, node->children[i]->height + 1);
+      }
+      if (built) return node;
+      if (!retry || attempt >= ranked.size() || retries_ <= 0) return nullptr;
+      retries_--;
+      node->child_field = ranked[attempt];
+      options = options_on(option.boxes, option.lists, levels, node->child_field);
     }
-    return node;
   }
 
   std::vector<Compiled> rules_;
   std::vector<FieldSel> selectors_;
+  int retries_ = kRetries;
 };
 
 }  // namespace
@@ -580,63 +728,44 @@ bool AclBuilder::compile(const AclRuleList& rules, AclProgram& program) {
   std::unique_ptr<Node> root = compiler.compile(failure_);
   if (!root) return false;
 
-  // Nodes by depth, and the blocks each depth needs
-  std::vector<std::vector<Node*>> levels(1, {root.get()});
-  while (true) {
-    std::vector<Node*> next;
-    for (Node* node : levels.back()) {
-      for (auto& child : node->children) {
-        if (child) next.push_back(child.get());
-      }
-    }
-    if (next.empty()) break;
-    levels.push_back(next);
-  }
-  int height = static_cast<int>(levels.size()) - 1;
-  std::vector<std::vector<int>> sizes(height + 1);
-  for (int depth = 0; depth < height; depth++) {
-    for (Node* node : levels[depth]) {
-      if (!node->children.empty()) {
-        sizes[depth + 1].push_back(static_cast<int>(node->children.size()));
-      }
+  // Nodes with a block, parents before children
+  std::vector<Node*> parents;
+  std::vector<Node*> queue = {root.get()};
+  for (size_t i = 0; i < queue.size(); i++) {
+    Node* node = queue[i];
+    if (node->children.empty()) continue;
+    parents.push_back(node);
+    for (auto& child : node->children) {
+      if (child) queue.push_back(child.get());
     }
   }
+  std::stable_sort(parents.begin(), parents.end(),
+                   [](const Node* a, const Node* b) { return a->height > b->height; });
 
-  // Columns for depths 1..height, the deepest levels in the largest columns
-  std::vector<int> column_of(height + 1, 0);
-  std::function<bool(int, int)> place = [&](int depth, int below) -> bool {
-    if (depth == 0) return true;
-    for (int column = below - 1; column >= depth; column--) {
-      if (!spaces_[column - 1].fits(sizes[depth])) continue;
-      column_of[depth] = column;
-      if (place(depth - 1, column)) return true;
-    }
-    return false;
-  };
-  if (!place(height, kColumns + 1)) {
-    failure_ = "no room for a tree of height " + std::to_string(height) + " in the ACL banks";
-    return false;
-  }
-
-  // Blocks, the largest first
+  // Each block in the deepest column that leaves room for the levels below
+  // it, so that the small columns hold only the top of the tree
   program = AclProgram();
-  program.height = height;
-  for (int depth = 0; depth < height; depth++) {
-    std::vector<Node*> parents;
-    for (Node* node : levels[depth]) {
-      if (!node->children.empty()) parents.push_back(node);
+  program.height = root->height;
+  for (Node* node : parents) {
+    int size = static_cast<int>(node->children.size());
+    int base = -1;
+    int column = kColumns + 1 - node->height;
+    for (; column > node->column && base < 0; column--) {
+      base = spaces_[column - 1].allocate(size);
     }
-    std::stable_sort(parents.begin(), parents.end(), [](const Node* a, const Node* b) {
-      return a->children.size() > b->children.size();
-    });
-    int column = column_of[depth + 1];
-    for (Node* node : parents) {
-      int size = static_cast<int>(node->children.size());
-      int base = spaces_[column - 1].allocate(size);
-      if (base < 0) throw std::runtime_error("ACL builder: column space ran out after a fit");
-      program.blocks.push_back({column, base, size});
-      node->base = base;
-      node->skip = column - column_of[depth] - 1;
+    if (base < 0) {
+      release(program);
+      program = AclProgram();
+      failure_ = "no room for a block of " + std::to_string(size) + " words below column " +
+                 std::to_string(node->column) + " in the ACL banks";
+      return false;
+    }
+    column++;
+    program.blocks.push_back({column, base, size});
+    node->base = base;
+    node->below = column;
+    for (auto& child : node->children) {
+      if (child) child->column = column;
     }
   }
 
@@ -659,7 +788,7 @@ bool AclBuilder::compile(const AclRuleList& rules, AclProgram& program) {
       }
     } else if (node.kind == 1 || node.kind == 2) {
       word.set(2, 3, node.count);
-      word.set(5, 3, node.skip);
+      word.set(5, 3, node.below - node.column - 1);
       word.set(8, 16, node.base);
       word.set(24, 7, node.child_field.code());
       if (node.kind == 1) {
@@ -679,23 +808,25 @@ bool AclBuilder::compile(const AclRuleList& rules, AclProgram& program) {
     return word;
   };
 
-  for (int depth = 0; depth < height; depth++) {
-    for (Node* node : levels[depth]) {
-      if (node->children.empty()) continue;
-      int column = column_of[depth + 1];
-      for (size_t i = 0; i < node->children.size(); i++) {
-        const Node* child = node->children[i].get();
-        Word word = child ? encode(*child) : Word();
-        image->nodes[{column, node->base | static_cast<int>(i)}] = word;
-        program.words++;
-        if (child && child->kind == 3) program.leaves++;
-        if (child && child->kind == 2) program.hashes++;
+  for (Node* node : parents) {
+    for (size_t i = 0; i < node->children.size(); i++) {
+      const Node* child = node->children[i].get();
+      Word word = child ? encode(*child) : Word();
+      image->nodes[{node->below, node->base | static_cast<int>(i)}] = word;
+      program.words++;
+      if (child && child->kind == 3) {
+        program.leaves++;
+        program.candidates += static_cast<long>(child->candidates.size());
       }
+      if (child && child->kind == 2) program.hashes++;
     }
   }
   image->root = encode(*root);
   image->root.set(504, 7, root->own.code());
-  if (root->kind == 3) program.leaves++;
+  if (root->kind == 3) {
+    program.leaves++;
+    program.candidates += static_cast<long>(root->candidates.size());
+  }
   if (root->kind == 2) program.hashes++;
   program.image = image;
   return true;

@@ -61,6 +61,7 @@ struct AclProgram {
   int words = 0;
   int leaves = 0;
   int hashes = 0;
+  long candidates = 0;  // rule slots over all leaves
 };
 
 // Aligned blocks in the banks of one column that are carved to the ACL
@@ -84,6 +85,8 @@ class AclSpace {
   int row_bits_;
   int banks_ = 0;
   std::vector<std::vector<uint8_t>> used_;
+  std::vector<int> words_;
+  std::vector<int> low_;
 };
 
 class AclBuilder {

@@ -3,6 +3,7 @@
 #include "ar_acl_gen.h"
 
 #include <algorithm>
+#include <iterator>
 
 namespace ar {
 
@@ -157,6 +158,37 @@ AclRule related_acl_rule(std::mt19937_64& rng, const AclShape& shape, const AclR
   rule.action = below(rng, 4);
   rule.value = rule.action == kAclRedirect ? below(rng, shape.paths) : below(rng, 0x10000);
   return rule;
+}
+
+AclRuleList random_acl_list(std::mt19937_64& rng, const AclShape& shape,
+                            const std::vector<int>& numbers, double related) {
+  // A valid rule that matches every key hides all rules after it, so only
+  // the last rule may be one
+  auto everything = [](const AclRule& rule) {
+    return rule.valid && rule.a_len == 0 && rule.b_len == 0 && rule.c_low == 0 &&
+           rule.c_high == 0xFFFF && rule.d_low == 0 && rule.d_high == 0xFFFF && rule.e_mask == 0;
+  };
+  AclRuleList rules;
+  for (int number : numbers) {
+    AclRule rule;
+    do {
+      if (rules.empty() || below(rng, 1000) >= static_cast<int>(1000 * related)) {
+        rule = random_acl_rule(rng, shape);
+      } else {
+        auto it = rules.begin();
+        std::advance(it, below(rng, static_cast<int>(rules.size())));
+        rule = related_acl_rule(rng, shape, it->second);
+      }
+    } while (everything(rule));
+    rules[number] = rule;
+  }
+  if (!rules.empty() && chance(rng, 40)) {
+    AclRule& last = rules.rbegin()->second;
+    last = AclRule();
+    last.action = below(rng, 4);
+    last.value = last.action == kAclRedirect ? below(rng, shape.paths) : below(rng, 0x10000);
+  }
+  return rules;
 }
 
 AclKey acl_key_in(std::mt19937_64& rng, const AclRule& rule) {

@@ -23,6 +23,11 @@ AclRule random_acl_rule(std::mt19937_64& rng, const AclShape& shape);
 // A rule that overlaps `base`: some fields wider, some narrower, a new action
 AclRule related_acl_rule(std::mt19937_64& rng, const AclShape& shape, const AclRule& base);
 
+// Rules on the given numbers, some overlapping one drawn before so that the
+// order matters, and now and then a catch-all as the last rule
+AclRuleList random_acl_list(std::mt19937_64& rng, const AclShape& shape,
+                            const std::vector<int>& numbers, double related);
+
 // A key that the rule matches, often at an edge of one of its fields
 AclKey acl_key_in(std::mt19937_64& rng, const AclRule& rule);
 
