@@ -370,19 +370,8 @@ AclRuleList draw_rules(Bench& bench, AclPlane& plane, const AclUniverse& univers
     if (plane.number_free(number)) numbers.push_back(number);
   }
   std::shuffle(numbers.begin(), numbers.end(), bench.rng());
-  AclRuleList rules;
-  for (int i = 0; i < count && i < static_cast<int>(numbers.size()); i++) {
-    rules[numbers[i]] = new_rule(bench, universe, rules, related);
-  }
-  // A catch-all at the end of the list, as most ACLs have
-  if (!rules.empty() && bench.chance(0.4)) {
-    AclRule& last = rules.rbegin()->second;
-    last = AclRule();
-    last.action = static_cast<int>(bench.random(4));
-    last.value = last.action == kAclRedirect ? static_cast<int>(bench.random(kPaths))
-                                             : static_cast<int>(bench.random(0x10000));
-  }
-  return rules;
+  numbers.resize(std::min(numbers.size(), static_cast<size_t>(count)));
+  return random_acl_list(bench.rng(), universe.shape, numbers, related);
 }
 
 // Draws until a list compiles. The compiler cannot fit a whole table of
@@ -1047,6 +1036,170 @@ void test_acl_carve(Bench& bench) {
   acl_close(bench, plane);
 }
 
+// Full-size tests: 8K rules in one set, 8K rules over 16 sets, and 8K rules
+// over 16 sets beside 128K IPv4 prefixes
+
+constexpr int kCapacityVrf = 77;
+constexpr int kCapacityPrefixes = 131072;
+
+// Counters of rules the model saw hit, and some it did not, on both lanes
+void expect_hit_counters(Bench& bench, std::shared_ptr<AclPlane> plane, int hit, int missed) {
+  bench.then_do([&bench, plane, hit, missed]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      std::vector<int> hits;
+      std::vector<int> misses;
+      for (int set = 0; set < kRuleSets; set++) {
+        for (const auto& entry : plane->rules(set)) {
+          (bench.model().acl_hits(lane, entry.first) ? hits : misses).push_back(entry.first);
+        }
+      }
+      std::shuffle(hits.begin(), hits.end(), bench.rng());
+      std::shuffle(misses.begin(), misses.end(), bench.rng());
+      hits.resize(std::min(hits.size(), static_cast<size_t>(hit)));
+      misses.resize(std::min(misses.size(), static_cast<size_t>(missed)));
+      hits.insert(hits.end(), misses.begin(), misses.end());
+      if (hits.empty()) bench.fail("acl: no rule to read a counter of");
+      bench.log("acl: lane " + std::to_string(lane) + " counters read back: " +
+                std::to_string(hits.size()));
+      for (int rule : hits) expect_counter(bench, lane, [rule]() { return rule; }, false);
+    }
+  });
+}
+
+// Keys on both ends of every interval of the capacity VRF, shuffled, every
+// other one replaced by a key aimed at a rule
+Bench::KeySource capacity_source(Bench& bench, std::shared_ptr<AclPlane> plane,
+                                 std::shared_ptr<std::vector<u128>> addresses,
+                                 std::shared_ptr<size_t> next) {
+  auto aimed = acl_source(bench, plane, all_profiles(), 1.0);
+  return [&bench, aimed, addresses, next](int lane, Key& key) {
+    if (*next >= 2 * addresses->size()) return false;
+    size_t index = (*next)++;
+    if (index & 1) {
+      aimed(lane, key);
+    } else {
+      bench.random_key(lane, key);
+      key.profile = 0;
+      bench.place_address(key, 16, false, (*addresses)[index / 2]);
+    }
+    key.vrf = kCapacityVrf;
+    key.port = 0;
+    return true;
+  };
+}
+
+enum class FullTest { kOneSet, kSpread, kCapacity };
+
+void test_acl_full(Bench& bench, FullTest kind) {
+  auto plane = std::make_shared<AclPlane>(bench);
+  auto universe = std::make_shared<AclUniverse>(bench);
+  const int rules_total = bench.geometry().depth(kTabAclRule);
+  const int sets = kind == FullTest::kOneSet ? 1 : kRuleSets;
+  const int per_set = rules_total / sets;
+  auto addresses = std::make_shared<std::vector<u128>>();
+  auto next = std::make_shared<size_t>(0);
+  if (bench.geometry().shift != 0) throw std::runtime_error("acl: this test runs at full size");
+
+  bench.set_max_cycles(4000000);
+  bench.set_update_gaps(0.05);
+  if (kind == FullTest::kCapacity) {
+    bench.set_active_vrfs({kCapacityVrf});
+    bench.set_rate(1.0, 256);
+    bench.set_key_source(capacity_source(bench, plane, addresses, next));
+  } else {
+    bench.set_active_vrfs({3, 4000});
+    bench.set_min_results(20000);
+    bench.set_rate(0.9, 64);
+    bench.set_backpressure(0.9, 8);
+    bench.set_key_source(acl_source(bench, plane, all_profiles(), 0.9));
+  }
+
+  // The LPM keeps bank 0 of columns 4 to 6 and banks 0 and 1 of columns 7
+  // and 8, which hold the 128K-prefix tree with room to spare
+  for (int column = 1; column <= kColumns; column++) {
+    plane->give_banks(column, column <= 3 ? 0xF : column <= 6 ? 0xE : 0xC);
+  }
+  acl_open(bench, [&bench, plane, universe, kind, sets, per_set]() {
+    fib_setup(bench);
+    write_carve(bench, *plane, false);
+    for (int profile = 0; profile < kProfiles; profile++) {
+      AclProfile spec = random_acl_profile(bench, profile % sets);
+      if (kind == FullTest::kCapacity) {
+        spec = AclProfile();
+        spec.lpm_offset = 16;
+        spec.acl_set = profile;
+        spec.precedence = {kSrcAcl, kSrcLpm, 0};
+      }
+      write_acl_profile(bench, profile, spec, false);
+    }
+    if (kind == FullTest::kCapacity) {
+      while (!bench.builder().prefixes(kCapacityVrf, false) ||
+             bench.builder().prefixes(kCapacityVrf, false)->size() < kCapacityPrefixes) {
+        u128 addr = ((static_cast<u128>(bench.next()) << 64) | bench.next()) & 0xFFFFFFFFULL;
+        int len = 12 + static_cast<int>(bench.random(21));
+        bench.route_add(kCapacityVrf, false, addr, len, random_route_result(bench));
+      }
+    } else {
+      for (int vrf : {3, 4000}) {
+        for (int i = 0; i < 20; i++) add_route(bench, vrf, bench.chance(0.5));
+      }
+    }
+    for (int set = 0; set < sets; set++) {
+      load_set(bench, *plane, *universe, set, set * per_set, per_set, per_set);
+    }
+    bench.log("acl: " + std::to_string(per_set) + " rules in each of " + std::to_string(sets) +
+              " rule sets, " + std::to_string(plane->attempts()) + " compiles");
+    for (int column = 1; column <= kColumns; column++) {
+      const AclSpace& space = plane->builder().space(column);
+      bench.log("acl: column " + std::to_string(column) + " holds " +
+                std::to_string(space.used_words()) + " ACL words of " +
+                std::to_string(space.capacity()));
+    }
+  });
+
+  if (kind == FullTest::kCapacity) {
+    // Interval ends of the whole table, in an order that mixes the banks
+    bench.then_do([&bench, addresses]() {
+      Intervals intervals = make_intervals(*bench.builder().prefixes(kCapacityVrf, false), 32);
+      addresses->push_back(0);
+      for (u128 bound : intervals.bounds) {
+        addresses->push_back(bound);
+        addresses->push_back(bound - 1);
+      }
+      std::shuffle(addresses->begin(), addresses->end(), bench.rng());
+      bench.set_min_results(2 * addresses->size());
+      bench.log("capacity: " + std::to_string(kCapacityPrefixes) + " IPv4 prefixes, " +
+                std::to_string(intervals.results.size()) + " intervals, " +
+                std::to_string(2 * addresses->size()) + " keys");
+      for (int column = 1; column <= kColumns; column++) {
+        bench.log("capacity: column " + std::to_string(column) + " holds " +
+                  std::to_string(bench.builder().column_space(column).used_words()) +
+                  " LPM words");
+      }
+    });
+    bench.then([addresses, next]() { return *next >= 2 * addresses->size(); });
+    bench.wait_drained();
+  } else {
+    bench.wait_cycles(8000);
+
+    // A few rules change in two sets, and the whole program of each is
+    // written again beside the old one
+    bench.then_do([&bench, plane, universe, sets, per_set]() {
+      for (int i = 0; i < 2; i++) {
+        int set = static_cast<int>(bench.random(sets));
+        if (!edit_set(bench, *plane, *universe, set, set * per_set, per_set, 3)) {
+          bench.fail("acl: no edit of set " + std::to_string(set) + " compiled in 10 tries");
+        }
+      }
+      bench.commit();
+    });
+    bench.wait_cycles(8000);
+    bench.wait_drained();
+  }
+  expect_hit_counters(bench, plane, 120, 40);
+  acl_close(bench, plane);
+}
+
 }  // namespace
 
 bool run_acl_test(Bench& bench, const std::string& name) {
@@ -1064,6 +1217,18 @@ bool run_acl_test(Bench& bench, const std::string& name) {
   }
   if (name == "acl_carve") {
     test_acl_carve(bench);
+    return true;
+  }
+  if (name == "acl_8k") {
+    test_acl_full(bench, FullTest::kOneSet);
+    return true;
+  }
+  if (name == "acl_spread") {
+    test_acl_full(bench, FullTest::kSpread);
+    return true;
+  }
+  if (name == "acl_capacity") {
+    test_acl_full(bench, FullTest::kCapacity);
     return true;
   }
   return false;

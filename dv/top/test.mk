@@ -29,28 +29,44 @@ endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 
-# Capacity at full table size, outside CI
-top_capacity_FILES := dv/top/tb_capacity.f
-top_capacity_TOP := tb_top
-top_capacity_DUT := ar_top
-top_capacity_CXX := $(TOP_CXX)
-top_capacity_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
-top_capacity_PLUSARGS := +test=capacity $(EXACT_ENGINE)
+# Tests at full table size, outside CI: each takes well over ten minutes
+define full_size_test
+top_$(1)_FILES := dv/top/tb_capacity.f
+top_$(1)_TOP := tb_top
+top_$(1)_DUT := ar_top
+top_$(1)_CXX := $(TOP_CXX)
+top_$(1)_CXX_INCLUDES := $(TOP_CXX_INCLUDES)
+top_$(1)_PLUSARGS := +test=$(1) $(EXACT_ENGINE)
+top_$(1)_TIMEOUT = $(CAPACITY_TIMEOUT)
+endef
+
 CAPACITY_TIMEOUT ?= 14400
-# For a Verilator run by name, make TESTS=top_capacity test-verilator
+CAPACITY_RUNS := capacity acl_capacity
+FULL_SIZE_TESTS := $(CAPACITY_RUNS) acl_8k acl_spread
+$(foreach test,$(FULL_SIZE_TESTS),$(eval $(call full_size_test,$(test))))
+top_acl_8k_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_8k.seeds)
+# No draw of 8K rules in one set compiles within the eight columns yet
+KNOWN_FAIL += top_acl_8k
+top_acl_spread_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_spread.seeds)
+
+# make capacity: the LPM alone (128K IPv4, then 32K IPv6 prefixes), and 8K
+# ACL rules over 16 rule sets beside the 128K IPv4 prefixes, seed 1 each
 top_capacity_SEEDS := 1
-top_capacity_TIMEOUT = $(CAPACITY_TIMEOUT)
-CAPACITY_DIR = $(BUILD)/top_capacity/sim
+top_acl_capacity_SEEDS := 1
+CAPACITY_DIR = $(BUILD)/capacity
 
 .PHONY: capacity
-capacity:
-	@mkdir -p $(CAPACITY_DIR)
-	@rm -f $(CAPACITY_DIR)/seed1.status
+capacity: $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result)
+	@for run in $(CAPACITY_RUNS); do grep -q '^PASS' $(CAPACITY_DIR)/$$run.result || echo "capacity: $$run failed, see $(CAPACITY_DIR)/$$run.log"; done
+	@! grep -L '^PASS' $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result) | grep -q .
+
+$(CAPACITY_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(CAPACITY_DIR)/$*.status
 	@TEST_TIMEOUT=$(CAPACITY_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
-	  BUILD_ERROR_FILE=$(CAPACITY_DIR)/seed1.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
-	  $(RUN_TEST) 'top_capacity seed 1' $(CAPACITY_DIR)/seed1.result $(CAPACITY_DIR)/seed1.log -- \
-	  $(call sim_test_command,top_capacity,1,$(CAPACITY_DIR)/seed1.status)
-	@grep -q '^PASS' $(CAPACITY_DIR)/seed1.result
+	  BUILD_ERROR_FILE=$(CAPACITY_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
+	  $(RUN_TEST) 'top_$* seed 1' $@ $(CAPACITY_DIR)/$*.log -- \
+	  $(call sim_test_command,top_$*,1,$(CAPACITY_DIR)/$*.status) || true
 
 # Fast-reroute bound with 128K prefixes behind one pair at full table size, outside CI
 top_frr_capacity_FILES := dv/top/tb_capacity.f
@@ -108,3 +124,17 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
 	  $(RUN_TEST) 'top_em_fill_$* TABLE_SHIFT $(EM_FILL_SHIFT)' $@ $(EM_FILL_DIR)/$*.log -- \
 	  $(call sim_test_command,top_em_fill_$*,1,$(EM_FILL_DIR)/$*.status) || true
+
+# ACL compiler figures over seeds of rule sets at full size, outside CI
+ACL_STATS_SEEDS ?= 20
+ACL_STATS_DIR = $(BUILD)/acl_stats
+ACL_STATS_CXX := dv/stats/ar_acl_stats.cpp dv/harness/ar_acl_builder.cpp dv/harness/ar_acl_gen.cpp \
+  dv/harness/ar_builder.cpp dv/harness/ar_msg.cpp $(wildcard dv/model/*.cpp)
+
+$(ACL_STATS_DIR)/ar_acl_stats: $(ACL_STATS_CXX) $(wildcard dv/harness/*.h dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CXX) -O2 -std=c++17 $(addprefix -I,$(TOP_CXX_INCLUDES)) $(ACL_STATS_CXX) -o $@
+
+.PHONY: acl-compile-stats
+acl-compile-stats: $(ACL_STATS_DIR)/ar_acl_stats
+	$(ACL_STATS_DIR)/ar_acl_stats $(ACL_STATS_SEEDS) | tee $(ACL_STATS_DIR)/stats.txt
