@@ -1066,21 +1066,20 @@ void expect_hit_counters(Bench& bench, std::shared_ptr<AclPlane> plane, int hit,
   });
 }
 
-// Keys on both ends of every interval of the capacity VRF, shuffled, every
-// other one replaced by a key aimed at a rule
+// Keys on both ends of every interval of the capacity VRF, shuffled, and
+// between them on either lane keys aimed at the rules
 Bench::KeySource capacity_source(Bench& bench, std::shared_ptr<AclPlane> plane,
                                  std::shared_ptr<std::vector<u128>> addresses,
                                  std::shared_ptr<size_t> next) {
   auto aimed = acl_source(bench, plane, all_profiles(), 1.0);
   return [&bench, aimed, addresses, next](int lane, Key& key) {
-    if (*next >= 2 * addresses->size()) return false;
-    size_t index = (*next)++;
-    if (index & 1) {
+    if (*next >= addresses->size()) return false;
+    if (bench.chance(0.5)) {
       aimed(lane, key);
     } else {
       bench.random_key(lane, key);
       key.profile = 0;
-      bench.place_address(key, 16, false, (*addresses)[index / 2]);
+      bench.place_address(key, 16, false, (*addresses)[(*next)++]);
     }
     key.vrf = kCapacityVrf;
     key.port = 0;
@@ -1167,17 +1166,17 @@ void test_acl_full(Bench& bench, FullTest kind) {
         addresses->push_back(bound - 1);
       }
       std::shuffle(addresses->begin(), addresses->end(), bench.rng());
-      bench.set_min_results(2 * addresses->size());
+      bench.set_min_results(addresses->size());
       bench.log("capacity: " + std::to_string(kCapacityPrefixes) + " IPv4 prefixes, " +
                 std::to_string(intervals.results.size()) + " intervals, " +
-                std::to_string(2 * addresses->size()) + " keys");
+                std::to_string(addresses->size()) + " interval keys");
       for (int column = 1; column <= kColumns; column++) {
         bench.log("capacity: column " + std::to_string(column) + " holds " +
                   std::to_string(bench.builder().column_space(column).used_words()) +
                   " LPM words");
       }
     });
-    bench.then([addresses, next]() { return *next >= 2 * addresses->size(); });
+    bench.then([addresses, next]() { return *next >= addresses->size(); });
     bench.wait_drained();
   } else {
     bench.wait_cycles(8000);
