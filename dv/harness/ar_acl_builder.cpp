@@ -743,30 +743,41 @@ bool AclBuilder::compile(const AclRuleList& rules, AclProgram& program) {
                    [](const Node* a, const Node* b) { return a->height > b->height; });
 
   // Each block in the deepest column that leaves room for the levels below
-  // it, so that the small columns hold only the top of the tree
-  program = AclProgram();
-  program.height = root->height;
-  for (Node* node : parents) {
-    int size = static_cast<int>(node->children.size());
-    int base = -1;
-    int column = kColumns + 1 - node->height;
-    for (; column > node->column && base < 0; column--) {
-      base = spaces_[column - 1].allocate(size);
+  // it, so that the small columns hold only the top of the tree. When the
+  // deep columns are full, the inner blocks move up a column or two, so
+  // that the leaves below them can take the columns they leave.
+  for (int slack = 0; slack < 3; slack++) {
+    failure_.clear();
+    program = AclProgram();
+    program.height = root->height;
+    bool placed = true;
+    for (Node* node : parents) {
+      int size = static_cast<int>(node->children.size());
+      int base = -1;
+      int column = kColumns + 1 - node->height - (node->height > 1 ? slack : 0);
+      for (; column > node->column && base < 0; column--) {
+        base = spaces_[column - 1].allocate(size);
+      }
+      if (base < 0) {
+        release(program);
+        failure_ = "no room for a block of " + std::to_string(size) + " words below column " +
+                   std::to_string(node->column) + " in the ACL banks";
+        placed = false;
+        break;
+      }
+      column++;
+      program.blocks.push_back({column, base, size});
+      node->base = base;
+      node->below = column;
+      for (auto& child : node->children) {
+        if (child) child->column = column;
+      }
     }
-    if (base < 0) {
-      release(program);
-      program = AclProgram();
-      failure_ = "no room for a block of " + std::to_string(size) + " words below column " +
-                 std::to_string(node->column) + " in the ACL banks";
-      return false;
-    }
-    column++;
-    program.blocks.push_back({column, base, size});
-    node->base = base;
-    node->below = column;
-    for (auto& child : node->children) {
-      if (child) child->column = column;
-    }
+    if (placed) break;
+  }
+  if (!failure_.empty()) {
+    program = AclProgram();
+    return false;
   }
 
   // Instruction words
