@@ -21,23 +21,29 @@ column words a key reads, and whether the walk runs into a carved bank.
 The harness also mirrors every word written through the update stream, which
 gives the expected data of indirect reads.
 
-The model keeps each ACL rule set as an ordered list of rules and answers by
-a sequential first match over it, counting every hit per lane and rule. The
-harness holds the ACL compiler. It cuts the key space on the field that
-separates the rules of a region best, by compare instructions on 32-bit
-windows or 128-bit prefix fields, by ranges of ports and protocol, or by a
-hash when many rules fix a field, and stops when a region has four rules or
-fewer up to the first one that covers it. All children of a block share one
-field, which the compiler picks for the block as a whole. Levels go to
-columns deepest first, in the banks the carve map gives to the ACL. For
-every key the harness walks the committed program as the specification
-decodes it and checks that the leaf holds the model's first match, so a
-compiler fault is not reported as a design fault. A rule set that does not
-compile within eight columns and the free banks is drawn again, and the test
-logs how often. With the rule shapes of the tests, a full table of 512
-rules in one set compiles in about half of the draws, 2K rules in one set at
-full size in one draw of three, and 8K in none, so ``make capacity`` does not
-load rules yet.
+The model keeps each ACL rule set as an ordered list of rules and answers by a
+sequential first match over it, counting every hit per lane and rule. The
+harness holds the ACL compiler, which the model never uses. For each region of
+the key space it keeps the rules that can match there, up to the first one
+that covers the region, and drops a rule that an earlier valid rule matches
+wherever it does. A region of four rules or fewer becomes a leaf. Any other
+region is cut on the field its block shares, either by a compare or by a hash
+into up to 128 children when many rules fix the field. A compare takes one to
+seven boundaries spread over the rule edges, and the count whose largest child
+is smallest. It works on a 32-bit window once the bytes above it are fixed in
+the region, on a 128-bit prefix field, on the ports, or on the protocol once
+the port beside it is fixed. A cut that copies the rules of the region more
+than twice over is a last resort. The block's field is the one whose cuts
+leave the smallest children, with a penalty when a child is past what the
+columns still left can split. A small region whose subtree runs out of columns
+tries the other fields for its block. Each block then goes to the deepest
+column that leaves room for the levels below it, so skip counts save the small
+columns, in the banks the carve map gives to the ACL. For every key the
+harness walks the committed program as the specification decodes it and checks
+that the leaf holds the model's first match, so a compiler fault is not
+reported as a design fault. A rule set that does not compile is drawn again,
+and the test logs how often. How often sets of each size compile is given
+under `ACL compiler figures`_.
 
 Every top-level test checks, for every result, all fields against the model
 at the result's epoch, that epochs never decrease in a lane, that no result is
@@ -147,6 +153,15 @@ Top-level tests
        column-8 bank handed from the ACL to the LPM once the programs have
        moved out, and another from the LPM to the ACL once the trees have
        been rebuilt elsewhere, each under traffic and checked by walk counts
+   * - ``top_acl_8k``
+     - Full size: 8K rules in set 0 for every profile, keys aimed at the
+       rules, two batches that change a few rules and write the whole
+       program again beside the old one, then 160 hit counters per lane
+       (hit and not hit) read back against the model. Outside CI
+       (``make test TESTS=top_acl_8k``)
+   * - ``top_acl_spread``
+     - The same with 8K rules spread as 512 in each of the 16 sets, one
+       profile per set. Outside CI
    * - ``top_em``
      - Random exact-match inserts, rewrites, deletes of present and absent
        keys beside in-place writes, both lanes with backpressure, and the
@@ -191,6 +206,95 @@ Top-level tests
        added in one commit and removed in another (second-review case S3),
        then 32K IPv6, every interval checked after each step, and the peak
        node words per column logged (R4, outside CI, ``make capacity``)
+   * - ``acl_capacity``
+     - Full size, the second run of ``make capacity``: 128K random IPv4
+       prefixes in one VRF beside 8K rules in 16 sets of 512, keys on both
+       ends of every interval in turn with keys aimed at the rules, then
+       160 hit counters per lane read back
+
+ACL compiler figures
+--------------------
+
+``make acl-compile-stats`` draws rule sets of the shapes the top-level tests
+use (as ``ar_acl_gen`` makes them, with a catch-all only as the last rule)
+for seeds 1 to 20 at full size, compiles each, and walks 20,000 keys aimed
+at the rules through every program, which must give the sequential first
+match. Sets of 16 are compiled into one set of banks, one after another.
+The banks are either every bank of every column or the banks the full-size
+tests leave to the ACL beside the 128K-prefix IPv4 table (all four in
+columns 1 to 3, three in columns 4 to 6, two in columns 7 and 8). Words and
+replication (rule slots in leaves per rule) are averages over the sets that
+compiled, and banks is the most banks that held ACL words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 14 14 12 10 20
+
+   * - Banks
+     - Rules
+     - Compiled
+     - Words
+     - Banks
+     - Height
+     - Replication
+   * - Every
+     - 2K in one set
+     - 1 of 20
+     - 27,068
+     - 29
+     - 8
+     - 20.9
+   * - Every
+     - 4K in one set
+     - 0 of 20
+     - --
+     - --
+     - --
+     - --
+   * - Every
+     - 8K in one set
+     - 0 of 20
+     - --
+     - --
+     - --
+     - --
+   * - Every
+     - 16 sets of 512
+     - 17 of 20
+     - 46,635
+     - 31
+     - 8
+     - 9.3
+   * - Beside IPv4
+     - 8K in one set
+     - 0 of 20
+     - --
+     - --
+     - --
+     - --
+   * - Beside IPv4
+     - 16 sets of 512
+     - 15 of 20
+     - 46,085
+     - 24
+     - 8
+     - 9.2
+
+No set of 4K or 8K rules in one set compiles, so ``top_acl_8k`` fails at
+its load and is in ``KNOWN_FAIL``. Every failure of a single set is a region
+that still holds five to thirteen rules after the eighth column. Words are
+not the limit, since the 2K program that compiled used 27K of the 168K words.
+The regions left over are tangles of rules that overlap at one point, with
+prefixes around the same pool address in fields A and B, and a cut on one
+field per level frees one or two of them at a time. Whether the instruction
+format can hold these sets is still open, because the compiler is greedy. In
+a trial with the protocol cut at the root, the destination port below it and
+four times as many copies allowed per cut, five of six 2K sets compiled, but
+still no 4K or 8K set.
+
+The tests draw a rule set again when it does not compile, up to 40 times, so
+``top_acl_spread`` and ``acl_capacity`` load all 16 sets even where a draw of
+all 16 in the table fails.
 
 Unit tests
 ----------
