@@ -292,6 +292,8 @@ a trial with the protocol cut at the root, the destination port below it and
 four times as many copies allowed per cut, five of six 2K sets compiled, but
 still no 4K or 8K set.
 
+Beside the IPv4 table, two of the five 16-set draws that failed ran out of
+room in the banks, and the other three left a region of five to eleven rules.
 The tests draw a rule set again when it does not compile, up to 40 times, so
 ``top_acl_spread`` and ``acl_capacity`` load all 16 sets even where a draw of
 all 16 in the table fails.
