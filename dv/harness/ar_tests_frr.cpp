@@ -154,7 +154,8 @@ void test_frr_bound(Bench& bench) {
   auto before_down = std::make_shared<std::map<int, uint64_t>>();
   auto prefixes = std::make_shared<std::vector<uint32_t>>();
 
-  bench.set_min_results(full ? 200000 : 20000);
+  // Keys flow only during the clear rounds, whose length does not depend on the table size
+  bench.set_min_results(20000);
   bench.set_max_cycles(full ? 4000000 : 400000);
   bench.set_rate(1.0, 1 << 20);
   bench.set_backpressure(1.0, 1);
