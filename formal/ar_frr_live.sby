@@ -3,6 +3,7 @@ prove
 
 [options]
 mode prove
+# Unbounded proof, by k-induction of 2 steps
 depth 2
 
 [engines]

@@ -3,6 +3,7 @@ prove
 
 [options]
 mode prove
+# Unbounded proof, by k-induction of 3 steps
 depth 3
 
 [engines]

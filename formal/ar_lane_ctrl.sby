@@ -6,6 +6,7 @@ release
 
 [options]
 mode prove
+# Unbounded proof, by k-induction of 3 steps
 depth 3
 
 [engines]

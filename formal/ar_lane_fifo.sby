@@ -6,6 +6,7 @@ depth128
 
 [options]
 mode prove
+# Unbounded proof, by k-induction of 3 steps
 depth 3
 
 [engines]

@@ -3,6 +3,7 @@ prove
 
 [options]
 mode prove
+# Unbounded proof, by k-induction of 4 steps
 depth 4
 
 [engines]
