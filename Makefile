@@ -99,12 +99,23 @@ TEST_PASS_LINE := TEST PASSED
 TEST_FAIL_LINE := TEST FAILED
 VERILATOR_FAIL_PATTERN := ^%(Error|Fatal)
 VERILATOR_BUILD_JOBS ?= 2
+# A build is timed apart from its runs, because a coverage build of the top
+# takes over ten minutes on a loaded machine
+VERILATOR_BUILD_TIMEOUT ?= 3600
 VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS)
 # Set by the coverage target: line, branch and user cover points, one data file per run
 COVERAGE ?=
-VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+# The model of a coverage build is compiled at -O0, because the top's build at the default -Os,
+# and still at -O1, took well over an hour on a loaded machine. Optimisation does not change
+# what a test checks.
+VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
 coverage_plusargs = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+# A coverage run is slower than a plain one, so its time limit is scaled
+COVERAGE_TIMEOUT_FACTOR ?= 3
+# The test plan's cover points are bound into the top only
+coverage_files = $(if $(COVERAGE),$(if $(filter tb_top,$($(1)_TOP)),-f dv/cover/cover.f))
 
 -include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
 
@@ -119,6 +130,7 @@ TEST_SUMMARY := scripts/test_summary.sh
 export TEST_PASS_LINE TEST_FAIL_LINE
 
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+verilator_timeout = $(if $(COVERAGE),$(shell expr $(call test_timeout,$(1)) \* $(COVERAGE_TIMEOUT_FACTOR)),$(call test_timeout,$(1)))
 sim_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/sim/seed$(seed).result))
 verilator_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/verilator/seed$(seed).result))
 
@@ -148,7 +160,7 @@ verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1
 define verilator_run
 $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FORCE | test-definitions
 	@mkdir -p $$(@D)
-	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(VERILATOR_FAIL_PATTERN)' \
+	@TEST_TIMEOUT=$(call verilator_timeout,$(1)) FAIL_PATTERN='$(VERILATOR_FAIL_PATTERN)' \
 	  BUILD_ERROR_FILE=$(BUILD)/verilator/$(3)/build.status BUILD_ERROR_PATTERN='^failed' \
 	  $(RUN_TEST) '$(1) seed $(2)' $$@ $$(@D)/seed$(2).log -- \
 	  $(BUILD)/verilator/$(3)/obj/sim +verilator+seed+$(2) +verilator+rand+reset+2 $($(1)_PLUSARGS) \
@@ -158,10 +170,10 @@ endef
 define verilator_build
 $(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
 	@mkdir -p $$(@D)
-	@if timeout $(call test_timeout,$(1)) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
 	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
-	    $(addprefix -f ,$($(1)_FILES)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
+	    $(addprefix -f ,$($(1)_FILES)) $(call coverage_files,$(1)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
 	  then echo ok > $$@; \
 	  else echo failed > $$@; echo "Verilator build for $(1) failed, see $$(@D)/build.log"; fi
 endef
@@ -182,13 +194,18 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 
+# The summary is written even when a test fails, and the target then fails after it. Data
+# files of an earlier run are removed first, so that every figure comes from this run.
 coverage: | test-definitions
-	$(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1
-	@files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
+	@rm -f $$(find $(COVERAGE_BUILD) -name 'seed*.dat' 2>/dev/null) $(COVERAGE_BUILD)/merged.dat
+	@status=0; $(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1 || status=$$?; \
+	files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
 	test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
-	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files
+	echo "coverage: $$(echo $$files | wc -w) data files of $(words $(verilator_results)) runs"; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files; \
 	python3 scripts/coverage_summary.py $(COVERAGE_BUILD)/merged.dat $(COVERAGE_EXCLUSIONS) \
-	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt
+	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt; \
+	if [ $$status -ne 0 ]; then echo "coverage: a test failed, see above"; exit 1; fi
 
 # Murphi models, outside CI
 MODEL_TIMEOUT ?= 300
