@@ -52,7 +52,6 @@ def main():
     excluded = {rule: {} for rule in rules}
     seen = {}
     covers = planned_covers()
-    instances = collections.Counter()
     for fields, count in points(data):
         name = fields.get("f", "")
         kind = fields.get("t", "")
@@ -61,7 +60,6 @@ def main():
             if key not in covers:
                 sys.exit(f"coverage: cover point {key[1]} in {name} is not a planned label")
             covers[key] += count
-            instances[key] += 1
             continue
         if not name.startswith("rtl/") or kind not in ("line", "branch"):
             continue
@@ -96,7 +94,7 @@ def main():
         failed = True
     for (name, label), count in sorted(covers.items()):
         verdict = "hit" if count else "NOT HIT"
-        print(f"cover {label}: {count} ({instances[(name, label)]} instances) {verdict}")
+        print(f"cover {label}: {count} {verdict}")
         failed |= count == 0
 
     by_file = collections.defaultdict(lambda: [0, 0])
@@ -104,6 +102,9 @@ def main():
         name = where.split(":", 1)[0]
         by_file[name][0] += count > 0
         by_file[name][1] += 1
+    missed = sorted(by_file.items(), key=lambda item: item[1][0] - item[1][1])
+    print("most points missed: " + ", ".join(
+        f"{name} {all_points - hit}" for name, (hit, all_points) in missed[:8] if hit < all_points))
     for name, (hit, all_points) in sorted(by_file.items()):
         print(f"  {100.0 * hit / all_points:5.1f}%  {hit:5d} / {all_points:5d}  {name}")
     sys.exit(1 if failed else 0)
