@@ -8,7 +8,10 @@ and log, and the insert engine's moves. Every proof except the insert engine's
 is an unbounded k-induction at the sizes that ``ar_pkg`` gives, so no depth
 limits what it says. The insert engine proof is bounded, and its depth is
 given with it. Each property also exists as a concurrent assertion in a bound
-checker, which every simulation runs.
+checker, which every simulation runs. The exceptions are the inductive
+invariants, which are lemmas of the proofs, and the insert engine's
+``f_idle_drained``, as the tables below say. The twins are in ``rtl/check``
+and in the ``formal/ar_*_sva.sv`` modules, which ``rtl/ar_top_chk.f`` lists.
 
 A harness (``formal/ar_*_fv.sv``) instantiates one unit, drives its inputs from
 free values under the interface contract, and states each property as a
@@ -357,55 +360,91 @@ invariants are lemmas of the proofs, so they have no simulation twins.
 Runs
 ----
 
-.. list-table:: Proof runs, ``make formal`` on 8 cores
+The depth of each run is stated in its ``.sby`` file. For a k-induction it is
+the length of the induction step and bounds nothing. The earlier times were
+taken on a machine shared with other jobs. The last column is the one run of
+``make formal-ci`` on this tree, two proofs at a time, while the machine ran
+at a load average of 35 to 70 on its 8 cores, with a limit of 3,600 s per
+run.
+
+.. list-table:: Proof runs
    :header-rows: 1
-   :widths: 34 30 18 18
+   :widths: 26 24 14 12 24
 
    * - Run
      - Sizes
-     - Induction depth
-     - Time (s)
+     - Depth
+     - Earlier run (s)
+     - ``formal-ci`` on this tree, loaded
    * - ``ar_lane_ctrl-issue``
      - Package sizes
      - 3
      - 18
+     - PASS, 119
    * - ``ar_lane_ctrl-context``
      - Package sizes
      - 3
      - 329
+     - Time-out at 3,600
    * - ``ar_lane_ctrl-mark``
      - Package sizes
      - 3
      - 61
+     - PASS, 587
    * - ``ar_lane_ctrl-release``
      - Package sizes
      - 3
      - 381
+     - Time-out at 3,600 (stopped after 3,895)
    * - ``ar_lane_fifo-depth4``, ``-depth32``, ``-depth64``, ``-depth128``
      - Depth 4, 32, 64 and 128, two data bits
      - 3
      - 2, 5, 27, 139
+     - PASS, 4, 23, 192, 2,116
    * - ``ar_tmem_wave-prove``
      - Package sizes, any stage up to 63
      - 4
      - 378
+     - Time-out at 3,600
    * - ``ar_frr_live-prove``
      - Package sizes (4,096 map bits, 16 reads per lane)
      - 2
      - 489
+     - PASS, 1,469
    * - ``ar_frr_log-prove``
      - Depth 64, one picked bit of the 45-bit entry
      - 3
      - 62
+     - PASS, 342
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
      - Bounded at 20, passed
      - 1090
+     - Not in the CI set, not run
    * - ``ar_cuckoo_move-cover``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 32, not finished with the earlier harness, not rerun
+     - Bounded at 32, not finished with the earlier harness
      - Over 900
+     - Own target, not run
 
+CI set
+~~~~~~
+
+``make formal-ci`` runs the eleven k-inductions, longest first, and leaves
+out the insert engine's bounded run and its cover task. In the earlier runs
+the eleven took 1,891 s together, and the longest took 489 s, so with four
+runs at a time the work is about 500 s per run slot, which leaves room within
+half an hour beside the tests on a machine that is not overloaded.
+
+The one run of the set on this tree does not show that. It took 7,984 s of
+wall clock with two runs at a time, and eight proofs passed while
+``ar_tmem_wave-prove``, ``ar_lane_ctrl-context`` and
+``ar_lane_ctrl-release`` reached the limit of 3,600 s that the target had
+when the run started, so the run failed. The proofs that passed took 2 to 15
+times as long as before, and none of the three that ran out of time gave a
+counterexample. Until the set has passed on a machine with spare cores, a
+proof that runs out of time in CI must be treated as unproved, as the target
+does.
 The lane, FIFO and wave runs go in parallel, and together they took 383 s of
 wall-clock time on a machine shared with other jobs. The failover and insert
 engine runs were timed one at a time, beside other jobs.
@@ -475,7 +514,15 @@ are not compared.
 Running
 -------
 
-``make formal`` runs every task of every ``formal/*.sby`` file, each in its own
-folder under ``build/formal``, and prints one line per run. The target fails
-unless every run ends in PASS, so a failed, undecided or timed-out proof
-(``FORMAL_TIMEOUT``, 3600 s by default) fails it. The target is outside CI.
+``make formal`` runs every task of every ``formal/*.sby`` file except the
+insert engine's cover task, each in its own folder under ``build/formal``, and
+prints one line per run. The target fails unless every run ends in PASS, so a
+failed, undecided or timed-out proof (``FORMAL_TIMEOUT``, 3600 s by default)
+fails it. ``make formal-ci`` runs the CI set (see Runs) with a limit of 1,800 s per
+run (``FORMAL_CI_TIMEOUT``) and fails in the same way.
+
+The insert engine's cover task has a target of its own,
+``make formal-cuckoo-cover``, which is outside ``make formal`` and outside CI.
+It did not finish at its depth of 32 with the earlier harness and has not
+been run with the current one, and the target fails until it ends in PASS. Until then ``c_move_replace`` has not been
+reached, so ``f_move_before_break`` has not been shown to be more than vacuous.

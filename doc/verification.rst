@@ -48,8 +48,8 @@ watchdog fails a test that stops making progress, and a test passes only after
 a stated minimum of results has been checked.
 
 Tests run in the simulator with the DUT's registers started from random
-values and every bound checker on (``make test``), and in Verilator, which
-also measures coverage (``make test-verilator``).
+values and every bound checker on (``make test``), and in Verilator
+(``make test-verilator``), which ``make coverage`` uses to measure coverage.
 
 Top-level tests
 ---------------
@@ -263,12 +263,158 @@ Unit tests
      - The same as ``ram_map`` and ``table_mem`` on the macro models that
        synthesis uses
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test-verilator`` with line,
+branch and user coverage on, merges the data files of all runs and writes the
+summary of ``scripts/coverage_summary.py`` to ``build/coverage/summary.txt``.
+A line or branch point counts once per source place and is hit when any
+instance hit it. The target fails when lines or branches stay below 90%
+(``COVERAGE_MIN``), when a cover point below has a count of zero, and when a
+test fails. The summary is still written in each case.
+
+A coverage build differs from a ``make test-verilator`` build in four ways,
+none of which changes what a test checks:
+
+* The generated C++ is compiled at ``-O0``. On the loaded machine a
+  top-level build at the default ``-Os``, and again at ``-O1``, was still
+  compiling after an hour, because Verilator puts the whole top into three
+  very large files.
+* A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
+  apart from the runs, and a run gets three times its test's limit
+  (``COVERAGE_TIMEOUT_FACTOR``).
+* The top-level builds add the cover modules (``dv/cover/cover.f``).
+* Data files of an earlier run are removed first.
+
+Tests that share sources and a top share one build, so the top-level tests
+need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
+
+.. list-table:: Coverage exclusions (``dv/coverage_exclusions.txt``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pattern
+     - Reason
+   * - ``rtl/check/*``
+     - The bound checkers are simulation code outside the design, and their
+       failure branches never run in a passing test. The summary still
+       reports their points.
+   * - ``rtl/search/ar_crc16.sv:*``
+     - The tap matrix is a constant function evaluated at elaboration, and
+       the rest of the file is continuous assignments.
+
+The full ``make coverage`` has not run to completion on this tree. The
+machine ran at a load average of 35 to 70 on its 8 cores, and a top-level
+coverage run took 329 to 2,608 s, so we ran the first seed of ten top-level
+tests and every seed of three unit tests (22 of the 111 runs, all passing)
+with the commands of the target, and merged their data. The figures below are
+from those runs. The ``csr`` unit test did not build in Verilator, because
+its front end grows past 5.6 GB on that testbench, where it was stopped by
+the kernel for lack of memory.
+
+.. list-table:: Coverage of 22 runs
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Result
+   * - Runs
+     - ``top_random``, ``top_reset``, ``top_upd_commit16``, ``top_ecc``,
+       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``,
+       ``top_acl_batch``, ``top_em_batch`` and ``top_em_moves`` at seed 1,
+       and ``lane_ctrl``, ``lpm`` and ``acl`` at every seed
+   * - Lines
+     - 615 of 662 points, 92.9%
+   * - Branches
+     - 819 of 870 points, 94.1%
+   * - Excluded
+     - 265 checker points (229 hit) and 3 points of ``ar_crc16``
+   * - Most points missed
+     - ``ar_csr`` 18, ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11,
+       ``ar_upd_parser`` 11, ``ar_upd_header_check`` 9
+
 Cover points
 ------------
 
-Each point below is driven by the named test on purpose. The coverage target,
-which will count them from Verilator's coverage data, is not built yet, so
-today nothing counts them.
+The corner cases of the requirements are written as SVA ``cover property``
+statements in ``dv/cover``. Each cover module is bound into ``ar_top`` or
+into a unit and only reads signals. ``make coverage`` adds them to the
+Verilator builds of the top-level tests and counts them with
+``--coverage-user``. A point inside a per-lane generate block is counted once
+per lane, and the summary adds the lanes.
+
+Some corners are changes of the route set, which the lanes never see as
+such. The LPM tables hold range trees, so a prefix length is not visible in
+the RTL. These points are written as the event that the corner must cause
+in the hardware, and the table says how.
+
+.. list-table:: Test plan cover points
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Corner
+     - Property
+     - What is counted
+   * - /0 and /128 in one VRF
+     - ``c_v6_host_and_default`` (``ar_lpm_cover``)
+     - An IPv6 key whose walk ends in a leaf interval one address wide that
+       holds a route, between two intervals of one other route. In the
+       root word or in any column.
+   * - Delete of a more specific prefix
+     - ``c_root_switch_under_keys``
+     - A commit wave rewrites an IPv4 or IPv6 root word while a result is
+       presented. The lanes cannot tell a delete from other tree changes, so
+       the model checks the delete itself.
+   * - Insert at the kick-out bound while both lanes look up the moved keys
+     - ``c_insert_at_bound``
+     - An insert succeeds after as many moves as ``KICK_BOUND`` allows (the
+       ordinary exact-match writes since the previous insert or delete),
+       while both lanes had exact-match hits. Which keys hit is not checked.
+   * - Primary and backup both down
+     - ``c_both_down``
+     - A result with reason both down, per lane
+   * - A flap inside a commit
+     - ``c_flap_in_commit``
+     - One liveness bit goes down and up, or up and down, while one commit
+       is open in lane 0 (from its first wave operation to the wave's last
+       slot)
+   * - ECMP group shrinking from 64 to 1
+     - ``c_ecmp_64_to_1``
+     - A group word rewritten from 16 member rows to one, or a path-list
+       entry moved from a group of 16 rows to a group of one row
+   * - An ACL rule and a route change in one batch
+     - ``c_acl_and_route_batch``
+     - A commit whose batch wrote an ACL rule and a route table (a root,
+       a column, the path list, a group, member rows, a pair or an
+       adjacency)
+   * - Stash full
+     - ``c_stash_full``
+     - ``stash_used`` at 64
+   * - Scrub write-back race
+     - ``c_scrub_race``, ``c_scrub_write_back`` (``ar_scrub_cover``)
+     - A corrected word whose write-back is dropped because its RAM was
+       written after the scrub read, and a write-back that is made
+   * - A wave of 16 writes
+     - ``c_wave_of_16``
+     - A wave slot with index 15 that is the wave's last, per lane
+   * - Reset under traffic
+     - ``c_reset_under_traffic``
+     - Reset asserted in the cycle after a key was accepted or a result was
+       presented
+
+In the 22 runs above every point was hit except ``c_flap_in_commit``,
+``c_scrub_race`` and ``c_scrub_write_back``, which stayed at zero, so the
+summary fails. ``top_frr_policy`` queues its flaps beside commits, but the
+point asks for both events on one bit inside the short window between the
+commit's first wave operation and its last wave slot, with no other event in
+between. No test run here made the scrubber find a corrected word.
+
+Unless named, the property is in ``ar_top_cover``. The summary fails when a
+planned point has a count of zero, including a point that is missing from the
+coverage data.
+
+Other corners are driven by the named tests on purpose but not counted:
 
 .. list-table::
    :header-rows: 1
