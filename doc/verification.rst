@@ -306,14 +306,14 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
 
 The full ``make coverage`` has not run to completion on this tree. The
 machine ran at a load average of 35 to 70 on its 8 cores, and a top-level
-coverage run took 329 to 2,608 s, so we ran the first seed of ten top-level
-tests and every seed of three unit tests (22 of the 111 runs, all passing)
+coverage run took 329 to 2,608 s, so we ran the first seed of eleven top-level
+tests and every seed of three unit tests (23 of the 111 runs, all passing)
 with the commands of the target, and merged their data. The figures below are
 from those runs. The ``csr`` unit test did not build in Verilator, because
 its front end grows past 5.6 GB on that testbench, where it was stopped by
 the kernel for lack of memory.
 
-.. list-table:: Coverage of 22 runs
+.. list-table:: Coverage of 23 runs
    :header-rows: 1
    :widths: 40 60
 
@@ -321,18 +321,18 @@ the kernel for lack of memory.
      - Result
    * - Runs
      - ``top_random``, ``top_reset``, ``top_upd_commit16``, ``top_ecc``,
-       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``,
+       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``, ``top_frr_events``,
        ``top_acl_batch``, ``top_em_batch`` and ``top_em_moves`` at seed 1,
        and ``lane_ctrl``, ``lpm`` and ``acl`` at every seed
    * - Lines
-     - 615 of 662 points, 92.9%
+     - 619 of 662 points, 93.5%
    * - Branches
-     - 819 of 870 points, 94.1%
+     - 824 of 870 points, 94.7%
    * - Excluded
-     - 265 checker points (229 hit) and 3 points of ``ar_crc16``
+     - 265 checker points (230 hit) and 3 points of ``ar_crc16``
    * - Most points missed
-     - ``ar_csr`` 18, ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11,
-       ``ar_upd_parser`` 11, ``ar_upd_header_check`` 9
+     - ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11, ``ar_upd_parser``
+       11, ``ar_csr`` 9, ``ar_upd_header_check`` 9
 
 Cover points
 ------------
@@ -341,8 +341,8 @@ The corner cases of the requirements are written as SVA ``cover property``
 statements in ``dv/cover``. Each cover module is bound into ``ar_top`` or
 into a unit and only reads signals. ``make coverage`` adds them to the
 Verilator builds of the top-level tests and counts them with
-``--coverage-user``. A point inside a per-lane generate block is counted once
-per lane, and the summary adds the lanes.
+``--coverage-user``. The summary adds the counts of every instance, so a
+point of a per-lane block counts both lanes.
 
 Some corners are changes of the route set, which the lanes never see as
 such. The LPM tables hold range trees, so a prefix length is not visible in
@@ -403,7 +403,7 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the 22 runs above every point was hit except ``c_flap_in_commit``,
+In the 23 runs above every point was hit except ``c_flap_in_commit``,
 ``c_scrub_race`` and ``c_scrub_write_back``, which stayed at zero, so the
 summary fails. ``top_frr_policy`` queues its flaps beside commits, but the
 point asks for both events on one bit inside the short window between the
