@@ -307,13 +307,14 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
 The full ``make coverage`` has not run to completion on this tree. The
 machine ran at a load average of 35 to 70 on its 8 cores, and a top-level
 coverage run took 329 to 2,608 s, so we ran the first seed of eleven top-level
-tests and every seed of three unit tests (23 of the 111 runs, all passing)
-with the commands of the target, and merged their data. The figures below are
-from those runs. The ``csr`` unit test did not build in Verilator, because
-its front end grows past 5.6 GB on that testbench, where it was stopped by
-the kernel for lack of memory.
+tests and the unit tests that fitted in the time, 40 of the 111 runs, with the
+target's builds and run commands, and merged the data of the 38 that passed.
+``update`` seed 3 and ``update_full`` seed 5 failed in Verilator with "lane 1:
+read op wrong" near cycle 100, which was not looked into. The ``csr`` unit
+test did not build in Verilator, because its front end grows past 5.6 GB on
+that testbench, where it was stopped by the kernel for lack of memory.
 
-.. list-table:: Coverage of 23 runs
+.. list-table:: Coverage of 38 passing runs
    :header-rows: 1
    :widths: 40 60
 
@@ -321,18 +322,20 @@ the kernel for lack of memory.
      - Result
    * - Runs
      - ``top_random``, ``top_reset``, ``top_upd_commit16``, ``top_ecc``,
-       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``, ``top_frr_events``,
-       ``top_acl_batch``, ``top_em_batch`` and ``top_em_moves`` at seed 1,
-       and ``lane_ctrl``, ``lpm`` and ``acl`` at every seed
+       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``,
+       ``top_frr_events``, ``top_acl_batch``, ``top_em_batch`` and
+       ``top_em_moves`` at seed 1, every seed of ``lane_ctrl``, ``lpm``,
+       ``acl``, ``table_mem``, ``fib``, ``fib_merge``, ``fib_live`` and
+       ``fib_frr``, ``update`` seeds 1, 2 and 4, ``update_full`` seed 6
    * - Lines
-     - 619 of 662 points, 93.5%
+     - 632 of 662 points, 95.5%
    * - Branches
-     - 824 of 870 points, 94.7%
+     - 842 of 870 points, 96.8%
    * - Excluded
-     - 265 checker points (230 hit) and 3 points of ``ar_crc16``
+     - 265 checker points (233 hit) and 3 points of ``ar_crc16``
    * - Most points missed
-     - ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11, ``ar_upd_parser``
-       11, ``ar_csr`` 9, ``ar_upd_header_check`` 9
+     - ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11, ``ar_csr`` 9,
+       ``ar_upd_header_check`` 9, ``ar_secded_dec`` 5
 
 Cover points
 ------------
@@ -403,7 +406,7 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the 23 runs above every point was hit except ``c_flap_in_commit``,
+In the runs above every point was hit except ``c_flap_in_commit``,
 ``c_scrub_race`` and ``c_scrub_write_back``, which stayed at zero, so the
 summary fails. ``top_frr_policy`` queues its flaps beside commits, but the
 point asks for both events on one bit inside the short window between the
