@@ -19,7 +19,7 @@ gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7)
 
 # Proof that a synthesized or routed netlist equals its RTL module.
 #
-# $(call eqcheck_netlist,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS)
+# $(call equivalence_check,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS)
 #   TOP            module name, the same in the RTL and in the netlist
 #   NETLIST        the netlist of TOP (synthesized, or routed without power pins)
 #   WORK_DIR       a folder for this check alone; it is emptied first
@@ -39,7 +39,7 @@ gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7)
 # no don't-care. Only exit 0 of the checker passes. WORK_DIR/result gets one
 # line: PASS or FAIL, the top, the exit code (or "reference" or "ports" when
 # the RTL reference or the netlist copy was not written) and the seconds taken.
-define eqcheck_netlist
+define equivalence_check
 rm -rf $(3) && mkdir -p $(3)/in && \
 work=$$(realpath $(3)) && start=$$(date +%s) && \
 $(if $(strip $(8)),cp -r $(8) $$work/in/stages &&) \
