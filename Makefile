@@ -309,9 +309,9 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR
 # given back for the input bits that the layout left without a pin
 $(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.py
 	@rm -f $@
-	@$(if $(value eqcheck_netlist),true,false) || { echo "pnr: no equivalence check of $*, the make function eqcheck_netlist is missing"; exit 1; }
+	@$(if $(value equivalence_check),true,false) || { echo "pnr: no equivalence check of $*, the make function equivalence_check is missing"; exit 1; }
 	python3 syn/pnr/restore_ports.py $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/routed.v
-	$(call eqcheck_netlist,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
+	$(call equivalence_check,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
 	@touch $@
 
 # Mutants: one-line RTL faults, each run against its catching test
@@ -341,42 +341,42 @@ mutants-draw:
 # Equivalence and netlist simulation
 include tools/gate.mk
 
-.PHONY: eqcheck-units eqcheck-netlist eqcheck-gate gate-sim
+.PHONY: equiv-units equiv-netlist equiv-gate gate-sim
 
 SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
 
 # Each unit is synthesized on its own at full size and proved equal to its RTL
-EQCHECK_DIR := $(BUILD)/eqcheck
-EQCHECK_UNITS ?= ar_result_builder ar_fib_resolver ar_csr ar_acl_count ar_lane_ctrl \
+EQUIV_DIR := $(BUILD)/equiv
+EQUIV_UNITS ?= ar_result_builder ar_fib_resolver ar_csr ar_acl_count ar_lane_ctrl \
   ar_live_map ar_frr_selector ar_key_builder ar_em_stash ar_em_engine ar_acl_pipe \
   ar_tmem_quad ar_tmem_scrub ar_update_engine ar_cuckoo_insert ar_lpm_pipe ar_table_mem
 
-eqcheck-units: $(patsubst %,$(EQCHECK_DIR)/%.result,$(EQCHECK_UNITS))
+equiv-units: $(patsubst %,$(EQUIV_DIR)/%.result,$(EQUIV_UNITS))
 	@cat $^
 	@! grep -L '^PASS' $^ | grep -q .
 
-$(EQCHECK_DIR)/%.result: FORCE
+$(EQUIV_DIR)/%.result: FORCE
 	$(need_flow_home)
-	@rm -rf $(EQCHECK_DIR)/$* $@ && mkdir -p $(EQCHECK_DIR)/$*/synth
+	@rm -rf $(EQUIV_DIR)/$* $@ && mkdir -p $(EQUIV_DIR)/$*/synth
 	@start=$$(date +%s); \
-	if $(call gate_synth_command,$*,$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/synth/$*.stat,$(EQCHECK_DIR)/$*/synth/stages,) \
-	    > $(EQCHECK_DIR)/$*/synth/synth.log 2>&1; \
+	if $(call gate_synth_command,$*,$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(EQUIV_DIR)/$*/synth/$*.v,$(EQUIV_DIR)/$*/synth/$*.stat,$(EQUIV_DIR)/$*/synth/stages,) \
+	    > $(EQUIV_DIR)/$*/synth/synth.log 2>&1; \
 	then echo "$* synthesized in $$(( $$(date +%s) - start )) s"; \
-	else echo "FAIL $* synthesis, see $(EQCHECK_DIR)/$*/synth/synth.log" | tee $@; exit 0; fi
-	@$(call eqcheck_netlist,$*,$(EQCHECK_DIR)/$*/synth/$*.v,$(EQCHECK_DIR)/$*/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),,$(EQCHECK_DIR)/$*/synth/stages,) || true
-	@cp $(EQCHECK_DIR)/$*/check/result $@
+	else echo "FAIL $* synthesis, see $(EQUIV_DIR)/$*/synth/synth.log" | tee $@; exit 0; fi
+	@$(call equivalence_check,$*,$(EQUIV_DIR)/$*/synth/$*.v,$(EQUIV_DIR)/$*/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),,$(EQUIV_DIR)/$*/synth/stages,) || true
+	@cp $(EQUIV_DIR)/$*/check/result $@
 
-# One netlist by hand, such as a routed one. EQCHECK_PARAMETERS (NAME=VALUE),
-# EQCHECK_STAGES and EQCHECK_DROPPED_CELLS are optional.
-# make eqcheck-netlist EQCHECK_TOP=ar_csr EQCHECK_NETLIST=path/to/6_final.v
-eqcheck-netlist:
+# One netlist by hand, such as a routed one. EQUIV_PARAMETERS (NAME=VALUE),
+# EQUIV_STAGES and EQUIV_DROPPED_CELLS are optional.
+# make equiv-netlist EQUIV_TOP=ar_csr EQUIV_NETLIST=path/to/6_final.v
+equiv-netlist:
 	$(need_flow_home)
-	@test -n '$(EQCHECK_TOP)' -a -n '$(EQCHECK_NETLIST)' || { echo "eqcheck-netlist: set EQCHECK_TOP and EQCHECK_NETLIST"; exit 1; }
-	@$(call eqcheck_netlist,$(EQCHECK_TOP),$(EQCHECK_NETLIST),$(EQCHECK_DIR)/netlist/$(EQCHECK_TOP),$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$(EQCHECK_PARAMETERS),$(EQCHECK_STAGES),$(EQCHECK_DROPPED_CELLS))
+	@test -n '$(EQUIV_TOP)' -a -n '$(EQUIV_NETLIST)' || { echo "equiv-netlist: set EQUIV_TOP and EQUIV_NETLIST"; exit 1; }
+	@$(call equivalence_check,$(EQUIV_TOP),$(EQUIV_NETLIST),$(EQUIV_DIR)/netlist/$(EQUIV_TOP),$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$(EQUIV_PARAMETERS),$(EQUIV_STAGES),$(EQUIV_DROPPED_CELLS))
 
 # The whole top at the top tests' reduced size, synthesized flat, runs one
 # top-level test in the simulator from unknown register values. The same
-# netlist is proved equal to the RTL by eqcheck-gate.
+# netlist is proved equal to the RTL by equiv-gate.
 GATE_TABLE_SHIFT ?= 4
 GATE_TEST ?= top_smoke
 GATE_SEED ?= $(firstword $($(GATE_TEST)_SEEDS))
@@ -417,8 +417,8 @@ gate-sim: $(GATE_SIM_DIR)/tb.f
 	@grep -h '$(GATE_RESET_LINE)' $(GATE_SIM_DIR)/$(GATE_TEST).log || { echo "gate-sim: the reset check did not finish"; exit 1; }
 	@grep -q '^PASS' $(GATE_SIM_DIR)/$(GATE_TEST).result
 
-eqcheck-gate: $(GATE_NETLIST)
-	$(call eqcheck_netlist,$(TOP),$(GATE_NETLIST),$(GATE_DIR)/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),TABLE_SHIFT=$(GATE_TABLE_SHIFT),,)
+equiv-gate: $(GATE_NETLIST)
+	$(call equivalence_check,$(TOP),$(GATE_NETLIST),$(GATE_DIR)/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),TABLE_SHIFT=$(GATE_TABLE_SHIFT),,)
 
 # Every command the checks call must be on PATH
 tools-check:

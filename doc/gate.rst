@@ -11,7 +11,7 @@ listed in ``tools/README.rst``.
 Equivalence
 -----------
 
-``make eqcheck-units`` synthesizes each unit of ``EQCHECK_UNITS`` on its own,
+``make equiv-units`` synthesizes each unit of ``EQUIV_UNITS`` on its own,
 as its own top and at full size, with the libraries, SDC and settings of
 ``make synth``. Each netlist is then proved equal to the RTL of that unit. The
 proof compares outputs, not register names, so synthesis may merge, copy or
@@ -22,7 +22,7 @@ don't-care. A unit passes only when the checker says the two are equivalent.
 A counterexample, a refused input and a run that ends without an answer (for
 example at its time budget, ``EQ_BUDGET_S``, one hour by default) all fail.
 
-The same check is a make function, ``eqcheck_netlist`` in ``tools/gate.mk``,
+The same check is a make function, ``equivalence_check`` in ``tools/gate.mk``,
 so layout can prove its routed netlists with it. Its arguments are described
 where it is defined. A routed netlist is checked like a synthesized one, with
 the tap, fill and decap cells named in the last argument, because they carry
@@ -34,9 +34,9 @@ checks a copy of the netlist in which ``dv/gate/restore_ports.py`` has put
 every missing input bit back, unconnected and at the RTL's width. An RTL that
 reads such a bit still fails the proof.
 
-Each run writes ``build/eqcheck/<unit>.result`` with one line: PASS or FAIL,
+Each run writes ``build/equiv/<unit>.result`` with one line: PASS or FAIL,
 the unit, the exit code of the checker and the seconds taken. The logs are in
-``build/eqcheck/<unit>/synth`` and ``build/eqcheck/<unit>/check``.
+``build/equiv/<unit>/synth`` and ``build/equiv/<unit>/check``.
 
 Netlist simulation
 ------------------
@@ -84,7 +84,7 @@ on presented results also stays on for the whole test.
 Results
 -------
 
-Each unit, from ``make JOBS=1 eqcheck-units``, on the shared machine under
+Each unit, from ``make JOBS=1 equiv-units``, on the shared machine under
 heavy load. Cells and registers are those of the unit's own synthesis at full
 size, and the check time covers the reference and the proof.
 
@@ -209,12 +209,12 @@ state that the RTL cannot reach. That was not tried in the time available.
 
 The first proof of ``ar_live_map`` was stopped by hand after 26 minutes,
 when the machine ran out of memory. The unit was then run alone with
-``make JOBS=1 eqcheck-units EQCHECK_UNITS=ar_live_map EQ_BUDGET_S=3300`` and
+``make JOBS=1 equiv-units EQUIV_UNITS=ar_live_map EQ_BUDGET_S=3300`` and
 proved equal after 51 minutes, close to that budget, so its budget must stay
 at an hour or more.
 
-Routed netlists are checked by hand with ``make eqcheck-netlist
-EQCHECK_TOP=<unit> EQCHECK_NETLIST=<final netlist>``. The routed netlists that
+Routed netlists are checked by hand with ``make equiv-netlist
+EQUIV_TOP=<unit> EQUIV_NETLIST=<final netlist>``. The routed netlists that
 the layout flow had written for seven units at the time were checked this way,
 without hints and with one thread each. Cells count the instances of the
 routed netlist, macros included.
@@ -285,7 +285,7 @@ The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
 Not run
 -------
 
-``make eqcheck-gate``, the proof of the ``gate-sim`` netlist as a whole, was
+``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole, was
 not run. At 1.7 million cells it is far past what the checker takes in one
 piece, and the machine had no memory to spare. Routed netlists of the other
 units were not checked, because layout had not written them.

@@ -34,7 +34,7 @@ For each unit the target takes these steps:
    missing file, a missing figure, a line it cannot parse, or a figure out
    of bounds. It writes ``build/pnr/UNIT/signoff.summary``.
 #. The equivalence check of the routed netlist against the unit's RTL, by
-   the make function ``eqcheck_netlist`` (see ``doc/gate.rst``). Its verdict
+   the make function ``equivalence_check`` (see ``doc/gate.rst``). Its verdict
    is written to ``build/pnr/UNIT/equivalence/result``.
 
 The sign-off figures are taken as follows.
