@@ -15,6 +15,7 @@ module ar_update_engine_tb;
     int unsigned addr;
     int unsigned lower;
     int unsigned upper;
+    bit          clear;
   } pending_read_t;
 
   logic clk = 1'b0;
@@ -123,12 +124,14 @@ module ar_update_engine_tb;
   logic ind_lane_q;
   table_e ind_table_q;
   logic [ADDR_W-1:0] ind_addr_q;
+  logic ind_clear_q;
 
   assign stat.comp_pop  = comp_pop_q;
   assign stat.ind_valid = ind_valid_q;
   assign stat.ind_lane  = ind_lane_q;
   assign stat.ind_table = ind_table_q;
   assign stat.ind_addr  = ind_addr_q;
+  assign stat.ind_clear = ind_clear_q;
 
   // Some simulators stop at the first $error, so the verdict comes first
   function automatic void fail(string message);
@@ -167,7 +170,17 @@ module ar_update_engine_tb;
       expected.kind = OP_READ;
       expected.table_id = table_e'(read.table_id);
       expected.addr = ADDR_W'(read.addr);
-      check(operation == expected, $sformatf("lane %0d: read op wrong", lane));
+      expected.data[0] = read.clear;
+      check(operation == expected, $sformatf(
+            "lane %0d: read op table %0d addr %0h clear %0b, expected table %0d addr %0h clear %0b",
+            lane,
+            operation.table_id,
+            operation.addr,
+            operation.data[0],
+            expected.table_id,
+            expected.addr,
+            expected.data[0]
+            ));
       check(matched[lane] >= read.lower && matched[lane] <= read.upper, $sformatf(
             "lane %0d: read after %0d ops, expected %0d to %0d",
             lane,
@@ -318,12 +331,14 @@ module ar_update_engine_tb;
     end else if (!ind_valid_q && read_enable && init_done && random.chance(read_percent)) begin
       read_request.table_id = random.range(0, 25);
       read_request.addr = random.range(0, 32'hfffff);
+      read_request.clear = random.chance(50);
       read_request.lower = ops_before(sent);
       ind_valid_q <= 1'b1;
       read_wait = 0;
       ind_lane_q  <= random.chance(50);
       ind_table_q <= table_e'(read_request.table_id);
       ind_addr_q  <= ADDR_W'(read_request.addr);
+      ind_clear_q <= read_request.clear;
     end
   end
 
@@ -652,6 +667,7 @@ module ar_update_engine_tb;
     ind_lane_q = 1'b0;
     ind_table_q = TBL_VRF_BIND;
     ind_addr_q = '0;
+    ind_clear_q = 1'b0;
     stream_enable = 1'b0;
     present_first = 1'b0;
     read_enable = 1'b0;
