@@ -416,7 +416,11 @@ coverage run took 329 to 2,608 s, so we ran the first seed of eleven top-level
 tests and the unit tests that fitted in the time, 40 of the 111 runs, with the
 target's builds and run commands, and merged the data of the 38 that passed.
 ``update`` seed 3 and ``update_full`` seed 5 failed in Verilator with "lane 1:
-read op wrong" near cycle 100, which was not looked into. The ``csr`` unit
+read op wrong" near cycle 100. The cause was the update testbench, which left
+the indirect-read clear flag undriven, so that it came up 1 from the random
+start. The testbench now drives it and checks it in each read operation, and
+both runs pass in Verilator, but they are not in the coverage figures below.
+The ``csr`` unit
 test did not build in Verilator, because its front end grows past 5.6 GB on
 that testbench, where it was stopped by the kernel for lack of memory.
 
