@@ -92,6 +92,25 @@ module ar_csr_errors
 
   assign any_dbe = dbe_sum != '0;
 
+  // The table error sums are registered before the 32-bit adds to keep the adder chain out of
+  // one cycle. The clear that goes with them is delayed by the same cycle, so every error
+  // still lands on its side of a clear.
+  logic             count_clear_q;
+  logic [SUM_W-1:0] sbe_sum_q;
+  logic [SUM_W-1:0] dbe_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_clear_q <= 1'b0;
+      sbe_sum_q     <= '0;
+      dbe_sum_q     <= '0;
+    end else begin
+      count_clear_q <= clear_q;
+      sbe_sum_q     <= sbe_sum;
+      dbe_sum_q     <= dbe_sum;
+    end
+  end
+
   // Counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,14 +120,15 @@ module ar_csr_errors
       sbe_count     <= '0;
       dbe_count     <= '0;
     end else begin
-      if (clear_q) begin
-        upd_err_count <= 32'(upd_error_q);
-        sbe_count     <= 32'(sbe_sum);
-        dbe_count     <= 32'(dbe_sum);
+      if (clear_q) upd_err_count <= 32'(upd_error_q);
+      else upd_err_count <= saturating_add(upd_err_count, SUM_W'(upd_error_q));
+
+      if (count_clear_q) begin
+        sbe_count <= 32'(sbe_sum_q);
+        dbe_count <= 32'(dbe_sum_q);
       end else begin
-        upd_err_count <= saturating_add(upd_err_count, SUM_W'(upd_error_q));
-        sbe_count     <= saturating_add(sbe_count, sbe_sum);
-        dbe_count     <= saturating_add(dbe_count, dbe_sum);
+        sbe_count <= saturating_add(sbe_count, sbe_sum_q);
+        dbe_count <= saturating_add(dbe_count, dbe_sum_q);
       end
       if (upd_error_q) begin
         upd_err_code <= upd_error_code_q;
