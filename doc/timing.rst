@@ -393,59 +393,101 @@ runs a second copy of the block with a 3-bit low half, so that the carry is
 taken over a thousand times, and the bound checker compares every snapshot
 with a plain 48-bit count.
 
+Repairs of the second round
+---------------------------
+
+Each of these was fixed in the RTL, and none is visible at the ports except
+where noted. The latency and the stage constants are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Unit
+     - Path
+     - Repair
+   * - ``ar_acl_count``
+     - ``forward_q`` and ``update_q`` through the 48-bit increment
+     - The count is held as a 24-bit low half, a 24-bit high half and a kept
+       carry, so the loop holds 24-bit increments only. Forwarding covers the
+       four updates in flight. From +27 ps to +253 ps or more.
+   * - ``ar_frr_selector``
+     - member read data through the scores to ``candidate_q``
+     - The slots are scored where they sit in their rows and rotated into
+       candidate order last. The flow's share of the CRC is formed a cycle
+       ahead, and the 8-bit adds and score compares are prefix and tree
+       logic. From -107 ps to +35 ps. Still below the margin.
+   * - ``ar_live_map``
+     - ``event_index`` to the failover log push
+     - An event is compared with its bit when it is accepted, with the
+       previous event forwarded. From -348 ps (one run) to +265 ps.
+   * - ``ar_cuckoo_insert``
+     - ``state_q`` to ``eff_q``, and the stash and class-limit checks
+     - The list and lock answers for the key's own slots are registers,
+       loaded while the quad read is out. The stash lookup takes two
+       registered steps and the class-limit check is registered. From
+       -289 ps to +62 ps. Still below the margin.
+   * - ``ar_table_mem``
+     - ``split_q`` to the pending registers
+     - An empty pending register copies whatever is offered in every cycle,
+       so the dispatch decision only sets its valid bit. A fill's run length
+       comes from a register, and the scrubber reserves its RAM from a
+       register. From -106 ps to -49 ps in its own runs, but the merged tree
+       shows a different path at -72 ps (below).
+   * - ``ar_csr_errors``
+     - ``ecc_dbe_q`` to ``dbe_count``
+     - The summed error counts of a cycle are registered before the 32-bit
+       saturating adds, with the clear delayed by the same cycle. This
+       repair came after the run below and has not been synthesized.
+
 Paths below the margin
 ----------------------
 
 Layout adds wire delay, so every path should keep 150 ps by ideal clocks.
-These do not yet, from the last ``make synth-units``:
+The last ``make synth-units`` run, on the tree with every repair above but the
+last, puts the whole design at +32 ps by the layout estimate (1,737,366
+cells, 326,240 registers). These units stay below the margin:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 26 12 62
 
-   * - Path
+   * - Instance
      - Slack (ps)
-     - Notes
-   * - Update parser ``in_commit_q`` to the insert engine's pending list
-     - +663
-     - It was -231 ps to the list's count, because a publish cleared the
-       list in the cycle of the commit, so the parser's consume decision
-       reached every list register. The clear now lands a cycle later from
-       ``publish_clear_q``, and the list reads as empty to the parser in that
-       cycle. The count is no longer reached from ``in_commit_q``. The worst
-       path to the count is now +841 ps, and from ``in_commit_q`` +412 ps (to
-       ``class_live_q``). These figures come from timing the unit run's
-       netlist as written, which gives the worst ``u_update`` path within
-       3 ps of the run's own report.
-   * - ``u_dispatch.split_q`` to the pending addresses of the table RAMs
-     - -106
-     - The operation load decision fans out to every RAM's pending register.
-       Registering the load per RAM is the next step.
-   * - ACL hit counter, ``ram_data_q`` or ``update_q[0]`` through the
-       increment to ``update_q[0]``
-     - +27
-     - Synthesis builds the 48-bit increment as a chain. A split counter with
-       a delayed carry, as in the register block, would take it out of the
-       loop.
-   * - Fast-reroute selector, member read data through the scores to
-       ``candidate_q``
-     - +13
-     - The score adds run as a ripple after the corrector.
-   * - Insert engine, ``state_q`` to ``eff_q`` (``home_q`` to ``pair_q`` in
-       the run before the repairs)
-     - -289
-     - The worst of ``u_update`` in the run after the pending-list change,
-       which did not change its logic (+56 ps two runs before). The pending-list
-       query and the home compare share one cycle.
-   * - Search columns of the LPM and ACL read ports
-     - +169 to +245
-     - These are above the margin by ideal clocks, and the flat build
-       rates the LPM column at +76 ps by the layout estimate.
+     - Worst path (start to end)
+   * - ``g_lane[*].u_table_mem``
+     - -72
+     - ``init_addr_q`` (the clearing address after reset) to
+       ``u_read.raw_q``. This path did not show before the second round.
+   * - ``u_csr``
+     - -31
+     - ``u_errors.ecc_dbe_q`` to ``dbe_count``, repaired since
+   * - ``g_lane[0].u_fib``
+     - +35
+     - member copy 1 read data to the selector's ``candidate_q`` (lane 1
+       +69 ps)
+   * - ``u_update``
+     - +62
+     - insert engine ``apply_ptr_q`` to the pending list's ``entry_q``
+   * - ``g_lane[*].u_acl``
+     - +149
+     - column 5 segment select of the ACL read port to ``addr_stage``
+
+The other units keep the margin in that run: ``u_lpm`` +165 ps and up,
+``u_em`` +234 ps, ``u_acl_count`` +253 ps, ``u_lane_ctrl`` +253 ps,
+``u_live`` +265 ps, ``u_stash`` +779 ps, ``u_key_builder`` +856 ps and
+``u_result_builder`` +1,474 ps.
+
+Layout of the units (``doc/layout.rst``) gives the post-route view. Seven
+units pass it at both corners, among them ``ar_frr_selector`` and
+``ar_fib_resolver`` with +198 ps and +399 ps of setup slack after routing,
+because a unit laid out alone does not carry the table memory's read path in
+front of it.
 
 Not run
 -------
 
-- Layout, so there is no post-route timing, no hold check (synthesis does not
-  time hold) and no fast corner.
-- Equivalence of the netlist with the RTL, and simulation of the netlist.
-- ``make synth`` with the scrubber's write-back gate, the last repair.
+- ``make synth`` (flat) on this tree. The figure in the README is from the
+  tree before the second round.
+- ``make synth-units`` after the register block's repair.
+- Layout of the whole block. Units are laid out one by one (``doc/layout.rst``).

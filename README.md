@@ -58,7 +58,8 @@ effect atomically in each lane between two keys.
 - ACL: 16 rule sets over 8K rules, a root range lookup per rule set, n-ary
   compare and hash instructions with skip in the ACL banks of the eight
   columns, four candidate rules per leaf checked in full from four rule
-  copies, lowest rule number wins, a 48-bit hit counter per rule and lane with
+  copies, lowest rule number wins, a 48-bit hit counter per rule and lane, with
+  check bits, with
   read and read-and-clear.
 - Precedence merge of LPM, exact match and ACL, and the default unit (hash,
   round robin or action).
@@ -77,16 +78,16 @@ effect atomically in each lane between two keys.
   AXI4-Lite registers with per-lane and shared counters, interrupts, the
   failover log, the liveness map and indirect table reads.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | The design, one module per file, with `ar_top.f` (shipped build) and `ar_top_chk.f` (bound checkers) |
-| `dv/` | Unit testbenches, the top-level testbench, the C++ reference model, table builder and ACL compiler, mutants, coverage exclusions |
-| `doc/` | Interface specification, design notes, design review, commit and cuckoo model notes, formal proofs, timing, verification |
+| `dv/` | Unit testbenches, the top-level testbench, the C++ reference model, table builder and ACL compiler, mutants, cover points and coverage exclusions, the netlist reset check |
+| `doc/` | Interface specification, design notes, design review, commit and cuckoo model notes, formal proofs, timing, layout, equivalence and netlist simulation, verification |
 | `model/` | Murphi models of the commit protocol and of cuckoo moves |
 | `formal/` | Formal proofs with their harnesses |
-| `syn/` | Clock constraints |
+| `syn/` | Clock constraints of the full design, and the layout's config, SDC and scripts (`syn/pnr/`) |
 | `sw/` | Register header for software |
 | `scripts/` | Test runner, test summary and coverage summary |
 | `tools/` | Everything specific to the team's synthesis, router, simulator and equivalence tools |
@@ -103,13 +104,24 @@ which runs Verilator and slang lint on the shipped build, every unit and
 top-level test in the simulator from a random start state with every bound
 checker on, the synthesis elaboration check, and the mutant table against its
 catching tests. `.ci/run` installs what it needs and calls the same command.
-Other targets are `make test-verilator` (the same tests in Verilator), `make
-coverage` (line and branch coverage in Verilator), `make model` (the Murphi
-models), `make formal` (the formal proofs), `make synth` and `make
-synth-units` (full-size synthesis, flat and unit by unit), `make capacity`
-(full-size LPM capacity) and `make em-fill` (exact-match fill runs). None of
-these runs in CI. Tool versions and the tool behind each step are in
-`tools/README.rst`.
+
+These targets run outside CI:
+
+| Target | What it does |
+| --- | --- |
+| `make test-verilator` | The same tests in Verilator |
+| `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
+| `make formal`, `make formal-ci`, `make formal-cuckoo-cover` | Formal proofs: all of them, the k-inductions meant for CI, and the insert engine's cover task (`doc/formal.rst`) |
+| `make model` | The Murphi models |
+| `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
+| `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone at full size from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL (`doc/layout.rst`) |
+| `make equiv-units`, `make equiv-netlist` | Equivalence of synthesized or routed unit netlists with their RTL (`doc/gate.rst`) |
+| `make gate-sim`, on the same RTL | `top_smoke` and a reset check on the synthesized netlist of the whole block at `TABLE_SHIFT` 4 (`doc/gate.rst`) |
+| `make capacity` | Full-size LPM capacity, and 8K ACL rules over 16 rule sets beside 128K IPv4 prefixes |
+| `make em-fill` | Exact-match fill runs at full size |
+| `make acl-compile-stats` | How often the harness's ACL compiler places rule sets of each size |
+
+Tool versions and the tool behind each step are in `tools/README.rst`.
 
 ## Measured results
 
@@ -122,37 +134,46 @@ with the target named beside it.
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256 | `make test` (`top_rate`) | none |
 | Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
 | IPv4 and IPv6 node bursts fed by the update stream | `make test` (`top_rate`) | 0.242 and 0.123 node writes per cycle |
-| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events) | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event |
+| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events) | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event, and keys 59 and 60 cycles before each event on the primary |
+| The same with 131,072 prefixes behind the pair, full table size | `make test TESTS=top_frr_capacity` | 14,104 keys checked, all on the backup, 29,812 results checked |
 | Flows of a dead row spread over the live members of a 64-member group | `make test` (`top_frr_spread`) | 4,485 flows of row 0 over all 60 live members, 37 to 139 flows each |
 | ACL rules in one rule set, every result checked by first match | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then 15 more sets of up to 32 rules |
+| 8K ACL rules over 16 rule sets at full size, every result and hit counter checked | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, pass, 160 counters per lane read back |
 | Hit counters under a 256-key burst on one rule, both lanes, and reads and read-and-clears racing hits | `make test` (`top_acl_count`) | every count equal to the model's |
-| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
-| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
-| LPM capacity at full size, one VRF | `make capacity`, on the tree before exact match, ACL and fast reroute were added | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, about 1.51M results checked. Not run again on this tree |
-| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers, with four of the six timing repairs (the last two were not synthesized flat) |
-| The same with every unit kept as a module | `make synth-units` | 1 ps short of the clock by the layout estimate; by ideal clocks the update engine at -289 ps, lane 0's FIB resolver at -107 ps and the ACL hit counters at -87 ps (see Known issues) |
-| Mutants | `make mutants` | 50 rows: 47 killed, 1 proved equivalent by its equivalence proof (m052), 2 waived as equivalent (m001, m020) |
-| Formal proofs | `make formal` | the commit wave, the failover bound and the failover log by k-induction, passed on this tree; the lane controller and its FIFOs passed on the tree before this release and were not run again (the lane controller is unchanged); the insert engine's moves bounded at depth 20, passed; the insert engine's cover task not finished |
+| Hit counter words with one and two flipped bits, and counter reads behind bursts of 256 to 1,024 hitting keys | `make test` (`top_acl_count_ecc`, `top_acl_count_bound`) | one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
+| Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
+| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill`, on the tree before the insert engine was split | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
+| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill`, on the same tree | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
+| LPM capacity at full size, one VRF | `make capacity`, on this tree's harness with the RTL before the second round of timing repairs | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
+| 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`), on the same tree | pass, 899,696 results and 160 counters per lane checked |
+| Full-size synthesis at 425 MHz, slow corner | `make synth`, on the tree before the second round of timing repairs | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers |
+| The same with every unit kept as a module | `make synth-units` | met with +32 ps by the layout estimate, 1,737,366 cells, 326,240 registers; by ideal clocks five units stay below the 150 ps margin, the worst at -72 ps (see Known issues) |
+| Layout unit by unit, slow and fast corners | `make pnr`, on the RTL before the second round of repairs | 7 of the 9 units run pass (routed, no DRC, no negative setup or hold slack, routed netlist equivalent): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lpm_pipe`, `ar_em_engine`, `ar_key_builder`; `ar_acl_count` and `ar_lane_ctrl` fail on DRC, five units not run (Known issues) |
+| Equivalence of synthesized unit netlists with their RTL | `make equiv-units`, on the same RTL | 16 units proved equal, `ar_table_mem` without an answer |
+| Synthesized netlist of the whole block at `TABLE_SHIFT` 4, from unknown values | `make gate-sim`, on the same RTL | `top_smoke` passes (3,050 results), every control output known for 256 cycles after reset |
+| Mutants | `make mutants` | MUTANT_RESULT |
+| Formal proofs | `make formal-ci`, on the same RTL, under heavy machine load | 8 of 11 k-inductions passed (lane controller issue and mark, lane FIFO at four depths, failover bound, failover log); the wave and two lane-controller proofs timed out at 3,600 s without an answer |
+| Coverage | `make coverage`, 38 of 111 runs, on the same RTL | 95.5% of line points and 96.8% of branch points, 9 of the 12 test-plan cover points hit |
 | Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
 
-Details are in `doc/timing.rst`, `doc/verification.rst`, `doc/formal.rst` and
-`doc/cuckoo_model.rst`.
+Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
+`doc/verification.rst`, `doc/formal.rst` and `doc/cuckoo_model.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Cuckoo move model coverage | The model leaves out double-width keys, repair messages and double-bit errors in lane 1 or arising mid-run. Its fifth counterexample (the commit hold over all four exact-match tables) is tested on the insert engine's side only, not in the table memory. |
-| Double-width exact-match fill | A walk never moves a double-width entry and a double takes at most one walk, so random double-width keys fail at 26.1% fill and a mixed table at 35.8% (`make em-fill`), against the near-50% and above that the design review case R3 asks for. |
-| Insert engine formal proof | The bounded run passes at depth 20 only, which covers one insert whose walk moves one entry. The make-before-break property is not reached at that depth, so it proves nothing yet, and the cover task did not finish, so `make formal` fails on it. The proof assumes that the update parser starts a commit only when the engine is idle and that each lane performs a wave after the operations queued before it. |
+| Double-width exact-match fill | A walk never moves a double-width entry and a double takes at most one walk, so random double-width keys fail at 26.1% fill and a mixed table at 35.8% (`make em-fill`), against the near-50% and above that the design review case R3 asks for. A half holds only 160 key bits, so a walk that moves it must first read its partner half to hash its other slots, then rewrite the partner's link in the same commit. |
+| Insert engine formal proof | The bounded run passed at depth 20 on the engine before it was split into modules and its timing repaired, and was not run again. Depth 20 covers one insert whose walk moves one entry, so the make-before-break property is not reached, and the cover task (`make formal-cuckoo-cover`, outside `make formal`) has not finished. The proof assumes that the update parser starts a commit only when the engine is idle and that each lane performs a wave after the operations queued before it. |
 | Insert waits without bound | Quad reads take lane 0's free exact-match cycles, so a key stream with an exact-match profile at one key per cycle on lane 0 stops the insert engine until the stream pauses. Damage in lane 1 never reaches the walk, because quad reads go to lane 0 only. |
-| 8K ACL rules in one rule set | The harness's rule compiler fits 512 rules in one set at `TABLE_SHIFT` 4 and about one draw in three of 2K rules at full size, and no draw of 8K rules of the test shapes, so neither `top_acl` nor `make capacity` loads 8K rules. Whether the instruction format (one shared child field per block, four candidates per leaf) can hold every 8K-rule set is not shown. |
-| ACL hit counters | The counter RAM has no check bits. A counter read waits while hits enter the counter pipeline in every cycle, so an unbroken stream of hitting keys delays it without bound. |
-| Timing margin below 150 ps | The last `make synth-units` run has the update engine at -289 ps (the insert engine's pending-list query and home compare in one cycle), lane 0's FIB resolver at -107 ps, the ACL hit counters at -87 ps and the table memory near 0 ps (operation load to the pending addresses, -106 ps in the run before), and the whole design 1 ps short of the clock by the layout estimate. The flat `make synth` met the clock by +76 ps before the last two repairs. The fast-reroute score path (+13 to +89 ps) is also below the 150 ps margin. Slack moved by up to about 250 ps between runs with no RTL change. Five paths were repaired in RTL (`doc/timing.rst`), two attempts were made at the table memory path, one at the parser path (now +412 ps), and none yet at the others. |
+| 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
+| Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
+| Timing margin below 150 ps | In the last `make synth-units` the table memory is at -72 ps (the clearing address after reset to the read register), the register block at -31 ps (repaired since, not synthesized), the FIB resolver at +35 ps (member read data to the selector), the update engine at +62 ps and the ACL column read at +149 ps. The whole design meets the clock by +32 ps by the layout estimate. The table memory has had four attempts and the insert engine and selector two each (`doc/timing.rst`). The flat `make synth` was not run on this tree. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
-| Error counting | Each lane reports one table error per cycle, so errors found together (for example two tables of one quad read) beyond the first are neither counted nor logged. |
-| Scrub write-back | A corrected word whose RAM has a busy pending register is not written back in that pass, so it can take several passes. |
-| Place and route, equivalence check, netlist simulation | Not run. They belong to a release (`make pnr` is not written yet). |
-| Coverage | `make coverage` is written but was not run to completion, and it is not in CI. |
-| Formal proofs in CI | `make formal` runs outside CI, because the proofs take over half an hour. The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
-| `make capacity` | Not run again on this tree, and it loads no ACL rules. The fast-reroute bound with 128K prefixes behind one pair (`top_frr_capacity`) was not run. |
+| Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
+| Layout | `make pnr` fails: `ar_acl_count` and `ar_lane_ctrl` leave router DRC violations on M4 between signal wires and their fakeregfile macros' supply stripes beside the edge pins, which a larger core did not clear. `ar_acl_pipe`, `ar_em_stash`, `ar_live_map`, `ar_update_engine` and `ar_table_mem` are not laid out, because they stay over 40,000 cells with no parameter that brings them under. The layout SDC times `rst_n` and puts the port delays on a virtual clock that follows the clock tree, unlike `syn/ar_top.sdc`. The units were laid out on the RTL before the second round of repairs. |
+| Equivalence and netlist simulation | `ar_table_mem` ends without an answer after about 54 minutes. The netlist of the whole block (`make equiv-gate`) was not proved, because it is too large for one run. `make gate-sim` synthesizes at the lowest effort, because the normal build ran out of memory on the shared machine. Both ran on the RTL before the second round of repairs. |
+| Coverage | `make coverage` has not run to completion and is not in CI. 38 of its 111 runs were made under heavy load (95.5% of line points, 96.8% of branch points). The `csr` unit test does not build in Verilator (its front end passed 5.6 GB). The cover points `c_flap_in_commit`, `c_scrub_race` and `c_scrub_write_back` were zero in those runs, so the target fails. |
+| Formal proofs in CI | `make formal-ci` is not in CI. In its one run, under a load of 35 to 70 on 8 cores, 8 of 11 k-inductions passed and the wave proof and the lane controller's context and release proofs timed out at 3,600 s without an answer. The liveness-map change of the second round was not proved again. The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
+| RAM wrapper models | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. |
