@@ -487,7 +487,8 @@ front of it.
 Not run
 -------
 
-- ``make synth`` (flat) on this tree. The figure in the README is from the
-  tree before the second round.
-- ``make synth-units`` after the register block's repair.
+- ``make synth-units`` after the register block's repair. The flat
+  ``make synth`` of the tree with that repair meets the clock by +102 ps by
+  the layout estimate (1,669,545 cells, 324,133 registers), and its latest
+  path is the ACL read port of search column 0 in lane 1 to ``addr_stage``.
 - Layout of the whole block. Units are laid out one by one (``doc/layout.rst``).

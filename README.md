@@ -146,7 +146,7 @@ with the target named beside it.
 | Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill`, on the same tree | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
 | LPM capacity at full size, one VRF | `make capacity`, on this tree's harness with the RTL before the second round of timing repairs | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`), on the same tree | pass, 899,696 results and 160 counters per lane checked |
-| Full-size synthesis at 425 MHz, slow corner | `make synth`, on the tree before the second round of timing repairs | met with +76 ps by the layout estimate, 1,665,814 cells, 316,779 registers |
+| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +102 ps by the layout estimate, 1,669,545 cells, 324,133 registers; the latest path is the ACL read port of search column 0 in lane 1 |
 | The same with every unit kept as a module | `make synth-units` | met with +32 ps by the layout estimate, 1,737,366 cells, 326,240 registers; by ideal clocks five units stay below the 150 ps margin, the worst at -72 ps (see Known issues) |
 | Layout unit by unit, slow and fast corners | `make pnr`, on the RTL before the second round of repairs | 7 of the 9 units run pass (routed, no DRC, no negative setup or hold slack, routed netlist equivalent): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lpm_pipe`, `ar_em_engine`, `ar_key_builder`; `ar_acl_count` and `ar_lane_ctrl` fail on DRC, five units not run (Known issues) |
 | Equivalence of synthesized unit netlists with their RTL | `make equiv-units`, on the same RTL | 16 units proved equal, `ar_table_mem` without an answer |
@@ -169,7 +169,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Insert waits without bound | Quad reads take lane 0's free exact-match cycles, so a key stream with an exact-match profile at one key per cycle on lane 0 stops the insert engine until the stream pauses. Damage in lane 1 never reaches the walk, because quad reads go to lane 0 only. |
 | 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
-| Timing margin below 150 ps | In the last `make synth-units` the table memory is at -72 ps (the clearing address after reset to the read register), the register block at -31 ps (repaired since, not synthesized), the FIB resolver at +35 ps (member read data to the selector), the update engine at +62 ps and the ACL column read at +149 ps. The whole design meets the clock by +32 ps by the layout estimate. The table memory has had four attempts and the insert engine and selector two each (`doc/timing.rst`). The flat `make synth` was not run on this tree. |
+| Timing margin below 150 ps | In the last `make synth-units` the table memory is at -72 ps (the clearing address after reset to the read register), the register block at -31 ps (repaired since, not synthesized), the FIB resolver at +35 ps (member read data to the selector), the update engine at +62 ps and the ACL column read at +149 ps. The whole design meets the clock by +32 ps by the layout estimate there, and by +102 ps in the flat `make synth`. The table memory has had four attempts and the insert engine and selector two each (`doc/timing.rst`). |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
 | Layout | `make pnr` fails: `ar_acl_count` and `ar_lane_ctrl` leave router DRC violations on M4 between signal wires and their fakeregfile macros' supply stripes beside the edge pins, which a larger core did not clear. `ar_acl_pipe`, `ar_em_stash`, `ar_live_map`, `ar_update_engine` and `ar_table_mem` are not laid out, because they stay over 40,000 cells with no parameter that brings them under. The layout SDC times `rst_n` and puts the port delays on a virtual clock that follows the clock tree, unlike `syn/ar_top.sdc`. The units were laid out on the RTL before the second round of repairs. |
