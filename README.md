@@ -142,8 +142,8 @@ with the target named beside it.
 | Hit counters under a 256-key burst on one rule, both lanes, and reads and read-and-clears racing hits | `make test` (`top_acl_count`) | every count equal to the model's |
 | Hit counter words with one and two flipped bits, and counter reads behind bursts of 256 to 1,024 hitting keys | `make test` (`top_acl_count_ecc`, `top_acl_count_bound`) | one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
 | Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
-| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill`, on the tree before the insert engine was split | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
-| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill`, on the same tree | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
+| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
+| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
 | LPM capacity at full size, one VRF | `make capacity`, on this tree's harness with the RTL before the second round of timing repairs | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`), on the same tree | pass, 899,696 results and 160 counters per lane checked |
 | Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +102 ps by the layout estimate, 1,669,545 cells, 324,133 registers; the latest path is the ACL read port of search column 0 in lane 1 |
@@ -151,7 +151,7 @@ with the target named beside it.
 | Layout unit by unit, slow and fast corners | `make pnr`, on the RTL before the second round of repairs | 7 of the 9 units run pass (routed, no DRC, no negative setup or hold slack, routed netlist equivalent): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lpm_pipe`, `ar_em_engine`, `ar_key_builder`; `ar_acl_count` and `ar_lane_ctrl` fail on DRC, five units not run (Known issues) |
 | Equivalence of synthesized unit netlists with their RTL | `make equiv-units`, on the same RTL | 16 units proved equal, `ar_table_mem` without an answer |
 | Synthesized netlist of the whole block at `TABLE_SHIFT` 4, from unknown values | `make gate-sim`, on the same RTL | `top_smoke` passes (3,050 results), every control output known for 256 cycles after reset |
-| Mutants | `make mutants` | MUTANT_RESULT |
+| Mutants | `make mutants` | 47 rows: 45 killed, 2 waived as equivalent (m001, m020). Rows m036, m049 and m052 left the table because their lines are gone |
 | Formal proofs | `make formal-ci`, on the same RTL, under heavy machine load | 8 of 11 k-inductions passed (lane controller issue and mark, lane FIFO at four depths, failover bound, failover log); the wave and two lane-controller proofs timed out at 3,600 s without an answer |
 | Coverage | `make coverage`, 38 of 111 runs, on the same RTL | 95.5% of line points and 96.8% of branch points, 9 of the 12 test-plan cover points hit |
 | Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
