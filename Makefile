@@ -422,7 +422,7 @@ equiv-gate: $(GATE_NETLIST)
 
 # Every command the checks call must be on PATH
 tools-check:
-	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys eqy rumur cc g++; do \
+	@for command in $(firstword $(SIM)) $(firstword $(SYNTH)) $(VERILATOR) $(SLANG) yosys eqy $(SBY) bitwuzla rumur cc g++; do \
 	  command -v $$command > /dev/null || { echo "tools-check: $$command is not on PATH"; exit 1; }; \
 	done
 

@@ -362,10 +362,9 @@ Runs
 
 The depth of each run is stated in its ``.sby`` file. For a k-induction it is
 the length of the induction step and bounds nothing. The earlier times were
-taken on a machine shared with other jobs. The last column is the one run of
-``make formal-ci`` on this tree, two proofs at a time, while the machine ran
-at a load average of 35 to 70 on its 8 cores, with a limit of 3,600 s per
-run.
+taken on a machine shared with other jobs. The last column is ``make
+formal-ci`` on this tree with six proofs at a time on an otherwise idle
+machine of 8 cores, which took 9 min 8 s of wall clock.
 
 .. list-table:: Proof runs
    :header-rows: 1
@@ -375,47 +374,47 @@ run.
      - Sizes
      - Depth
      - Earlier run (s)
-     - ``formal-ci`` on this tree, loaded
+     - ``formal-ci`` on this tree (s)
    * - ``ar_lane_ctrl-issue``
      - Package sizes
      - 3
      - 18
-     - PASS, 119
+     - PASS, 18
    * - ``ar_lane_ctrl-context``
      - Package sizes
      - 3
      - 329
-     - Time-out at 3,600
+     - PASS, 459
    * - ``ar_lane_ctrl-mark``
      - Package sizes
      - 3
      - 61
-     - PASS, 587
+     - PASS, 82
    * - ``ar_lane_ctrl-release``
      - Package sizes
      - 3
      - 381
-     - Time-out at 3,600 (stopped after 3,895)
+     - PASS, 548
    * - ``ar_lane_fifo-depth4``, ``-depth32``, ``-depth64``, ``-depth128``
      - Depth 4, 32, 64 and 128, two data bits
      - 3
      - 2, 5, 27, 139
-     - PASS, 4, 23, 192, 2,116
+     - PASS, 2, 5, 30, 187
    * - ``ar_tmem_wave-prove``
      - Package sizes, any stage up to 63
      - 4
      - 378
-     - Time-out at 3,600
+     - PASS, 481
    * - ``ar_frr_live-prove``
      - Package sizes (4,096 map bits, 16 reads per lane)
      - 2
      - 489
-     - PASS, 1,469
+     - PASS, 152
    * - ``ar_frr_log-prove``
      - Depth 64, one picked bit of the 45-bit entry
      - 3
      - 62
-     - PASS, 342
+     - PASS, 44
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10 (16 slots per table)
      - Bounded at 20, passed
@@ -436,15 +435,12 @@ the eleven took 1,891 s together, and the longest took 489 s, so with four
 runs at a time the work is about 500 s per run slot, which leaves room within
 half an hour beside the tests on a machine that is not overloaded.
 
-The one run of the set on this tree does not show that. It took 7,984 s of
-wall clock with two runs at a time, and eight proofs passed while
-``ar_tmem_wave-prove``, ``ar_lane_ctrl-context`` and
-``ar_lane_ctrl-release`` reached the limit of 3,600 s that the target had
-when the run started, so the run failed. The proofs that passed took 2 to 15
-times as long as before, and none of the three that ran out of time gave a
-counterexample. Until the set has passed on a machine with spare cores, a
-proof that runs out of time in CI must be treated as unproved, as the target
-does.
+The set passed on this tree, and it is part of the test command that CI
+runs. A run under heavy load (a load average of 35 to 70 on 8 cores, two
+proofs at a time) took 7,984 s and three proofs reached the limit of 3,600 s
+without an answer, so the limit of 1,800 s per proof assumes that the proofs
+get their own cores, as make's job slots give them. A proof that runs out of
+time is unproved and fails the target.
 The lane, FIFO and wave runs go in parallel, and together they took 383 s of
 wall-clock time on a machine shared with other jobs. The failover and insert
 engine runs were timed one at a time, beside other jobs.

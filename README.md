@@ -97,13 +97,15 @@ effect atomically in each lane between two keys.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal-ci
 ```
 
 which runs Verilator and slang lint on the shipped build, every unit and
 top-level test in the simulator from a random start state with every bound
-checker on, the synthesis elaboration check, and the mutant table against its
-catching tests. `.ci/run` installs what it needs and calls the same command.
+checker on, the synthesis elaboration check, the mutant table against its
+catching tests, and the eleven k-induction proofs of the CI set
+(`doc/formal.rst`). `.ci/run` installs what it needs and calls the same
+command. Coverage is not in it yet (see Known issues).
 
 These targets run outside CI:
 
@@ -111,7 +113,7 @@ These targets run outside CI:
 | --- | --- |
 | `make test-verilator` | The same tests in Verilator |
 | `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
-| `make formal`, `make formal-ci`, `make formal-cuckoo-cover` | Formal proofs: all of them, the k-inductions meant for CI, and the insert engine's cover task (`doc/formal.rst`) |
+| `make formal`, `make formal-cuckoo-cover` | Every formal proof, with the insert engine's bounded run, and the insert engine's cover task (`doc/formal.rst`) |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
 | `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone at full size from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL (`doc/layout.rst`) |
@@ -153,7 +155,7 @@ with the target named beside it.
 | Equivalence of synthesized unit netlists with their RTL | `make equiv-units`, on the same RTL | 16 units proved equal, `ar_table_mem` without an answer |
 | Synthesized netlist of the whole block at `TABLE_SHIFT` 4, from unknown values | `make gate-sim`, on the same RTL | `top_smoke` passes (3,050 results), every control output known for 256 cycles after reset |
 | Mutants | `make mutants` | 47 rows: 45 killed, 2 waived as equivalent (m001, m020). Rows m036, m049 and m052 left the table because their lines are gone |
-| Formal proofs | `make formal-ci`, on the same RTL, under heavy machine load | 8 of 11 k-inductions passed (lane controller issue and mark, lane FIFO at four depths, failover bound, failover log); the wave and two lane-controller proofs timed out at 3,600 s without an answer |
+| Formal proofs, CI set | `make formal-ci` | 11 of 11 k-inductions passed (commit wave, lane controller issue, mark, context and release, lane FIFO at four depths, failover bound, failover log) in 9 min 8 s with six at a time, the longest 548 s |
 | Coverage | `make coverage`, 38 of 111 runs, on the same RTL | 95.5% of line points and 96.8% of branch points, 9 of the 12 test-plan cover points hit |
 | Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
 
@@ -176,5 +178,5 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Layout | `make pnr` fails: `ar_acl_count` and `ar_lane_ctrl` leave router DRC violations on M4 between signal wires and their fakeregfile macros' supply stripes beside the edge pins, which a larger core did not clear. `ar_acl_pipe`, `ar_em_stash`, `ar_live_map`, `ar_update_engine` and `ar_table_mem` are not laid out, because they stay over 40,000 cells with no parameter that brings them under. The layout SDC times `rst_n` and puts the port delays on a virtual clock that follows the clock tree, unlike `syn/ar_top.sdc`. The units were laid out on the RTL before the second round of repairs. |
 | Equivalence and netlist simulation | `ar_table_mem` ends without an answer after about 54 minutes. The netlist of the whole block (`make equiv-gate`) was not proved, because it is too large for one run. `make gate-sim` synthesizes at the lowest effort, because the normal build ran out of memory on the shared machine. Both ran on the RTL before the second round of repairs. |
 | Coverage | `make coverage` has not run to completion and is not in CI. 38 of its 111 runs were made under heavy load (95.5% of line points, 96.8% of branch points). The `csr` unit test does not build in Verilator (its front end passed 5.6 GB). The cover points `c_flap_in_commit`, `c_scrub_race` and `c_scrub_write_back` were zero in those runs, so the target fails. |
-| Formal proofs in CI | `make formal-ci` is not in CI. In its one run, under a load of 35 to 70 on 8 cores, 8 of 11 k-inductions passed and the wave proof and the lane controller's context and release proofs timed out at 3,600 s without an answer. The liveness-map change of the second round was not proved again. The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
+| Formal proofs outside CI | The insert engine's bounded run and cover task stay outside CI (above). The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
 | RAM wrapper models | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. |
