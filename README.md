@@ -132,7 +132,7 @@ with the target named beside it.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, 8 cores | `.ci/run` | passes in 20 min 42 s: 115 test runs, the 36 baseline runs of the mutants' catching tests, 47 mutants |
+| The test command on a clean clone with an empty HOME, 8 cores | `.ci/run` | passes in 23 min 56 s: 115 test runs, the 36 baseline runs of the mutants' catching tests, 47 mutants and the 11 proofs of `formal-ci` |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256 | `make test` (`top_rate`) | none |
 | Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
