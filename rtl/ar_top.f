@@ -77,6 +77,7 @@ rtl/em/ar_cuckoo_frontier.sv
 rtl/em/ar_cuckoo_batch.sv
 rtl/em/ar_cuckoo_counts.sv
 rtl/em/ar_cuckoo_insert.sv
+rtl/em/ar_emq_merge.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv
 rtl/update/ar_upd_commit_sort.sv

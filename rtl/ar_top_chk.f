@@ -4,6 +4,7 @@ rtl/check/ar_csr_chk.sv
 rtl/check/ar_em_engine_chk.sv
 rtl/check/ar_em_stash_chk.sv
 rtl/check/ar_cuckoo_insert_chk.sv
+rtl/check/ar_emq_merge_chk.sv
 rtl/check/ar_fib_resolver_chk.sv
 rtl/check/ar_frr_selector_chk.sv
 rtl/check/ar_frr_live_chk.sv

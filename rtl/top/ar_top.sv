@@ -81,6 +81,7 @@ module ar_top
   ar_rdret_if rdret[NUM_LANES] ();
   ar_wave_if wave[NUM_LANES] ();
   ar_emq_if emq[NUM_LANES] ();
+  ar_emq_if emq_merged ();
   ar_stash_op_if stash_op[NUM_LANES] ();
   ar_stash_if stash ();
   ar_fo_if fo ();
@@ -115,7 +116,7 @@ module ar_top
       .upd_tlast (upd_tlast),
       .op        (op),
       .wave      (wave),
-      .emq       (emq[0]),
+      .emq       (emq_merged),
       .stash     (stash),
       .stat      (stat)
   );
@@ -169,10 +170,17 @@ module ar_top
       .stash_op(stash_op)
   );
 
-  // Quad reads go to lane 0 only
-  logic emq_unused;
-  assign emq_unused = emq[1].valid ^ (^emq[1].entry) ^ (^emq[1].dbe);
-
+  // Quad reads are queued in both lanes and the first answer of the two is used. A lane holds
+  // at most the queue's own depth of quad reads plus eight past it (two in the queue's output
+  // buffer, two at the dispatcher, one in the pending registers and three being read).
+  ar_emq_merge #(
+      .LEAD_MAX(ar_upd_pkg::QUEUE_DEPTH + 8)
+  ) u_emq_merge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lane_emq(emq),
+      .emq     (emq_merged)
+  );
 
   // lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
