@@ -452,12 +452,12 @@ module ar_cuckoo_insert
       S_HOME_READ: begin
         op_load = op_free;
         op_d = quad_op(home_q);
-        op_lanes_d = NUM_LANES'(1);
+        op_lanes_d = '1;
       end
       S_WALK_READ: begin
         op_load = op_free;
         op_d = quad_op(hash_slots);
-        op_lanes_d = NUM_LANES'(1);
+        op_lanes_d = '1;
       end
       S_MOVE: begin
         op_load = op_free;
