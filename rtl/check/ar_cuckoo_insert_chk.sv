@@ -54,8 +54,8 @@ module ar_cuckoo_insert_chk
   a_op_held :
   assert property (op_valid && !op_ready |=> op_valid && $stable(op) && $stable(op_lanes));
 
-  a_quad_lane0 :
-  assert property (op_valid && op.kind == OP_EMQUAD |-> op_lanes == NUM_LANES'(1));
+  a_quad_both_lanes :
+  assert property (op_valid && op.kind == OP_EMQUAD |-> op_lanes == '1);
 
   a_write_both_lanes :
   assert property (op_valid && op.kind == OP_WRITE |-> op_lanes == '1 && !op.wave &&

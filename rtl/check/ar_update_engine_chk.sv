@@ -155,8 +155,8 @@ module ar_update_engine_chk
                      (lane_op[lane].kind == OP_NOP && !in_group && lane_op[lane].wave_last));
 
     a_op_kind :
-    assert property (take |-> lane_op[lane].kind inside {OP_WRITE, OP_FILL, OP_READ, OP_NOP} ||
-                     (lane == 0 && lane_op[lane].kind == OP_EMQUAD));
+    assert property (take |-> lane_op[lane].kind inside {OP_WRITE, OP_FILL, OP_READ, OP_NOP,
+                                                         OP_EMQUAD});
   end
 
 endmodule

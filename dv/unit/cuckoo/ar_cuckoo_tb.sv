@@ -154,6 +154,8 @@ module ar_cuckoo_tb;
   int unsigned hold_until[NUM_LANES];
   int unsigned quad_extra;
   int unsigned quad_returned;
+  int unsigned lane_quads[NUM_LANES];
+  int unsigned lane_quads_first[NUM_LANES];
   bit epoch_present[EPOCHS][EPOCH_KEYS];
   leaf_res_t epoch_result[EPOCHS][EPOCH_KEYS];
 
@@ -310,7 +312,11 @@ module ar_cuckoo_tb;
           "operation is not an ordinary exact-match op");
     if (operation.kind == OP_EMQUAD) begin
       quad_return_t ret;
-      check(lane == 0, "quad read sent to lane 1");
+      // Both lanes get every quad read. The first lane to perform one answers it and the
+      // other lane's copy is dropped, as the merge of the two answer streams does.
+      lane_quads[lane]++;
+      if (lane_quads[lane] <= lane_quads[NUM_LANES-1-lane]) return;
+      lane_quads_first[lane]++;
       ret.due = cycle + random.range(2, 8) + quad_extra;
       if (returns.size() != 0 && ret.due <= returns[$].due) ret.due = returns[$].due + 1;
       for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
@@ -1177,6 +1183,8 @@ module ar_cuckoo_tb;
     hold_until = '{default: 0};
     quad_extra = 0;
     quad_returned = 0;
+    lane_quads = '{default: 0};
+    lane_quads_first = '{default: 0};
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
         for (int unsigned index = 0; index < TB_DEPTH; index++) mem[lane][t][index] = '0;
@@ -1233,7 +1241,10 @@ module ar_cuckoo_tb;
 
     $display("%0d checks, %0d batches, %0d moves, %0d inserts that moved entries, %0d failures",
              checks, batch, moves_total, walk_count, failures);
-    if (failures == 0 && checks > 10_000 && walk_count > 0) $display("TEST PASSED");
+    $display("quad reads answered first by lane 0: %0d, by lane 1: %0d", lane_quads_first[0],
+             lane_quads_first[1]);
+    if (failures == 0 && checks > 10_000 && walk_count > 0 && lane_quads_first[1] > 0)
+      $display("TEST PASSED");
     else if (failures == 0) $display("TEST FAILED");
     $finish;
   end

@@ -122,6 +122,8 @@ module ar_upd_em_tb;
   int unsigned inserts_ok;
   int unsigned inserts_failed;
   int unsigned aborted_seen;
+  int unsigned lane_quads[NUM_LANES];
+  int unsigned lane_quads_first[NUM_LANES];
 
   function automatic void fail(string message);
     failures++;
@@ -198,13 +200,17 @@ module ar_upd_em_tb;
             end
           end else if (operation.kind == OP_EMQUAD) begin
             quad_return_t ret;
-            check(lane == 0, "quad read in lane 1");
-            ret.due = cycle + random.range(2, 6);
-            if (returns.size() != 0 && ret.due <= returns[$].due) ret.due = returns[$].due + 1;
-            for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-              ret.entry[t] = mem[lane][t][operation.data[HASH_W*t+:HASH_W]%TB_DEPTH];
+            // The first lane to perform a quad read answers it, the other lane's copy is dropped
+            lane_quads[lane]++;
+            if (lane_quads[lane] > lane_quads[NUM_LANES-1-lane]) begin
+              lane_quads_first[lane]++;
+              ret.due = cycle + random.range(2, 6);
+              if (returns.size() != 0 && ret.due <= returns[$].due) ret.due = returns[$].due + 1;
+              for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+                ret.entry[t] = mem[lane][t][operation.data[HASH_W*t+:HASH_W]%TB_DEPTH];
+              end
+              returns.push_back(ret);
             end
-            returns.push_back(ret);
           end else if (operation.kind == OP_WRITE && operation.table_id == TBL_EM) begin
             mem[lane][operation.addr[15:14]][operation.addr[13:0]%TB_DEPTH] =
                 em_entry_t'(operation.data[EM_ENTRY_W-1:0]);
@@ -326,6 +332,8 @@ module ar_upd_em_tb;
     emq.valid = 1'b0;
     emq.entry = '0;
     emq.dbe = '0;
+    lane_quads = '{default: 0};
+    lane_quads_first = '{default: 0};
     stash_valid = '0;
     upd_tvalid = 1'b0;
     upd_tdata = '0;
@@ -433,7 +441,10 @@ module ar_upd_em_tb;
 
     $display("%0d checks, %0d batches, %0d aborted, %0d inserts, %0d failed inserts, %0d failures",
              checks, BATCHES, aborted_seen, inserts_ok + inserts_failed, inserts_failed, failures);
-    if (failures == 0 && aborted_seen != 0 && inserts_ok > 100 && inserts_failed == 0) begin
+    $display("quad reads answered first by lane 0: %0d, by lane 1: %0d", lane_quads_first[0],
+             lane_quads_first[1]);
+    if (failures == 0 && aborted_seen != 0 && inserts_ok > 100 && inserts_failed == 0 &&
+        lane_quads_first[1] != 0) begin
       $display("TEST PASSED");
     end else if (failures == 0) begin
       $display("TEST FAILED");
