@@ -362,8 +362,9 @@ Exact-match insert engine
 The insert engine is the only writer of the exact-match tables and the stash.
 The parser hands it each insert, delete, repair and class limit write in
 stream order, and it works on one message at a time. It reads the tables with
-quad reads (``OP_EMQUAD``) that go through lane 0's operation queue and come
-back on ``emq[0]``, so they only use cycles that keys leave free. Moves are
+quad reads (``OP_EMQUAD``) that are queued in both lanes, so they only use
+cycles that keys leave free, and it takes each answer from the lane that gives
+it first (``ar_emq_merge``, see Table memory). Moves are
 ordinary ``OP_WRITE TBL_EM`` operations pushed into both lane queues, and
 everything a lookup can see change (publishes, clears and stash valid bits)
 is kept in the engine's pending list until the commit, when the list is
@@ -514,6 +515,20 @@ them is waiting. A quad read loads all four pending registers at once, and
 the shared condition makes the four reads land in the same cycle, so one
 small pipeline beside the read path can pick up the four words, correct them
 and hand them to the insert engine without a state machine.
+
+Both lanes get every quad read, and each answers its own in queue order. At
+the top level ``ar_emq_merge`` passes answer ``n`` on from the lane that gives
+it first (lane 0 on a tie) and drops the other lane's answer ``n`` when it
+comes. It only keeps the lead of lane 0 over lane 1 in answers. The lead is
+bounded because the engine pushes nothing while either queue is full: a lane
+holds at most the queue's 128 operations plus 8 past it (two in the queue's
+output buffer, two at the dispatcher, one quad read in the pending registers
+and three being read and corrected), so 136 is the most it can trail. Both
+lanes get the same exact-match writes in the same order, so answer ``n`` is
+the same in both unless a copy is damaged, and make-before-break holds in each
+lane as before. The checker of the merge compares the late answer with the
+one passed on. Note that the copy left in the slower lane is still performed
+there in a free cycle, and the wave of the next commit waits behind it.
 
 The stash valid bits and the 16 ACL rule-set roots are registers next to the
 profiles, written at stage 7 and stage 3. A stash valid-bit operation is a

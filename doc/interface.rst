@@ -1069,12 +1069,12 @@ A slot with a pending in-place write is locked from the message that queued
 the write until the completion record of its commit is pushed. A locked slot
 is never moved and never chosen as a free slot.
 
-Presence, rewrites and deletes use the batch view. It is lane 0's data as the
-quad read returns it, with the pending in-place writes of the open batch
-applied on top in message order. A delete clears every slot where the batch
+Presence, rewrites and deletes use the batch view. It is the tables' data as
+the quad read returns it (see Waits of an insert), with the pending in-place
+writes of the open batch applied on top in message order. A delete clears every slot where the batch
 view shows its key, and an insert of a present key rewrites those slots. For
 example, insert ``X`` moves ``A`` out of a slot and will publish ``X`` there.
-Lane 0 then holds ``A`` in both slots, but the batch view shows ``X`` in the
+The lanes then hold ``A`` in both slots, but the batch view shows ``X`` in the
 old one, so a later insert of ``A`` in the batch rewrites only ``A``'s new
 slot, a delete of ``X`` turns the publish into a clear (which also removes
 the copy of ``A`` left there), and a second insert of ``X`` rewrites the
@@ -1105,7 +1105,78 @@ exact-match operation is performed in queue order. A commit write to any of
 the four tables that is waiting for its slot therefore holds the ordinary
 operations and quad reads of all four, not only those of its own table. An
 insert reads the tables only in cycles that no key uses, so keys are never
-delayed by it, but a long key burst delays the insert.
+delayed by it.
+
+Waits of an insert
+^^^^^^^^^^^^^^^^^^
+
+The engine reads the tables with quad reads, which are queued in both lanes.
+Each lane performs its copy in a cycle in which no key of that lane reads an
+exact-match table, after every earlier operation of its own queue. The engine
+goes on with the answer of the lane that performs the read first (lane 0 when
+both do so in the same cycle) and drops the other lane's answer. So a key
+burst in one lane does not stop the engine while the other lane has free
+cycles. The copy in the slower lane is still performed there, in queue order.
+
+.. list-table:: What an insert waits for
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Step
+     - Waits for
+   * - Home read, each walk read
+     - A free exact-match cycle in either lane, after that lane's earlier
+       operations
+   * - Moves
+     - Room in both operation queues. Each move is then performed in each
+       lane in a free exact-match cycle of that lane
+   * - Decision, and the next message
+     - The answers of the message's quad reads
+   * - Completion record
+     - The commit wave in both lanes. In each lane the wave follows every
+       earlier operation of that lane, which includes its copies of the quad
+       reads (also those that the other lane answered) and the moves, so it
+       waits for free exact-match cycles in both lanes
+
+For a batch whose exact-match messages move no entry (each key finds a free
+slot, goes to the stash or is already present, or the message is a delete or
+a repair) the waits are bounded as follows. Let ``c`` be the cycle in which
+the commit message's last beat is accepted and ``m`` the number of
+exact-match messages in the batch. Let ``e`` be the cycle in which the last
+key is accepted of the latest burst, on either lane, that is still in
+progress at cycle ``c + 24m``, or ``c + 24m`` when no burst is. The
+completion record is then pushed no later than cycle ``max(c + 24m, e) +
+100``. This holds when no earlier commit is outstanding at ``c`` and each
+burst is followed by at least 16 cycles in which the lane accepts no key.
+
+The 24 cycles per message are the engine's own time once either lane has a
+free cycle. So with one lane taking an exact-match key in every cycle and the
+other lane idle, the engine decides each message within 24 cycles, and only
+the completion waits for the end of the busy lane's burst. Under the offered
+load of the targets (both lanes at 0.7 keys per cycle in bursts of at most
+256 back-to-back keys), a batch of one such insert completes within
+``24 + 256 + 100 = 380`` cycles of ``c``.
+
+For example, a batch of one insert whose commit's last beat is accepted in
+cycle 1,000, while lane 0 takes a key in every cycle from cycle 990 to cycle
+1,245 and lane 1 is idle, completes by cycle 1,345. The same batch sent to an
+idle block completes by cycle 1,124.
+
+An insert that walks waits in the same way for each of its quad reads, one
+after the other step by step, and its moves and walk reads add to what each
+lane must perform before the commit wave, so no bound is given for it.
+
+When only one lane's copy of a slot has an uncorrectable error, the engine
+sees the copy of the lane that answered first. If that is the damaged copy,
+the slot is treated as uncorrectable (it is never moved and is not free, and
+bit 29 of the record is set). If it is the clean copy, the slot is treated
+by its clean contents, and a move or a clear of it writes both lanes' copies
+with fresh check bits, which repairs the damaged one. Which lane answers
+first depends on the keys of both lanes, so software must read bit 29 to
+learn which case occurred. When neither lane has keys, indirect reads or
+scrub write-backs in the way, the two answers come in the same cycle and lane
+0's copy is used. Both lanes count and log the errors that their own copies
+of a quad read find, including a copy whose answer was dropped.
 
 When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
@@ -1528,7 +1599,9 @@ An ``OP_WRITE`` of table 14 writes the entry in ``data[198:0]`` to table
 indirect read of table 14 returns the entry at the same address.
 
 An ``OP_EMQUAD`` of table 14 reads the slot ``data[16t+15:16t]`` of every
-table ``t`` (only the low index bits are used). The four reads are made in
+table ``t`` (only the low index bits are used). The insert engine queues each
+quad read in both lanes, and each lane answers it on its own ``emq``. The
+four reads are made in
 one cycle in which no key reads an exact-match table, after every earlier
 operation on those tables and before any later one. The result comes back on
 ``emq`` as a one-cycle ``valid`` with the four corrected entries and the four
