@@ -852,6 +852,20 @@ module tb_table_mem;
     end
   endfunction
 
+  // Commit hold case: a key that looks up one entry while it moves
+  logic            hold_lookup;
+  logic            hold_watch;
+  int unsigned     hold_new_table;
+  int unsigned     hold_new_index;
+  int unsigned     hold_old_table;
+  int unsigned     hold_old_index;
+  word_t           hold_entry;
+  logic            hold_ring[RING];
+  int unsigned     hold_lookups;
+  int unsigned     hold_misses;
+  int unsigned     hold_order [int];
+  longint unsigned hold_done [int];
+
   logic prev_init_done;
 
   always @(posedge clk) begin
@@ -907,6 +921,19 @@ module tb_table_mem;
           schedule_read(probe_port, int'(cycle) + table_stage(port_table(probe_port), 0),
                         probe_addr, epoch, 1'b1);
           probe_pending = 1'b0;
+        end else if (hold_lookup && chance(50)) begin
+          kind = SLOT_KEY;
+          key_ring_valid[at] = 1'b1;
+          key_ring_epoch[at] = epoch;
+          key_ring_port[at] = 0;
+          key_ring_prof[at] = 0;
+          key_ring_set[at] = 0;
+          key_ring_stash[at] = 0;
+          schedule_read(P_EM + hold_new_table, int'(cycle) + table_stage(TBL_EM, 0),
+                        16'(hold_new_index), epoch, 1'b0);
+          schedule_read(P_EM + hold_old_table, int'(cycle) + table_stage(TBL_EM, 0),
+                        16'(hold_old_index), epoch, 1'b0);
+          hold_ring[(int'(cycle)+table_stage(TBL_EM, 0)+2)%RING] = 1'b1;
         end else if (traffic_on && chance(key_percent)) begin
           kind = SLOT_KEY;
           issue_key(cycle);
@@ -1353,6 +1380,40 @@ module tb_table_mem;
       `TB_FREE_CHECK(dut.g_col[col].u_column.g_bank[bank].u_bank.u_ram, bank_read(col, bank),
                      "column bank")
     end
+  end
+
+  // Commit hold case: the moving entry is found in one of its two slots by every lookup,
+  // and the RAM writes of the case are recorded with their cycle
+  always @(negedge clk) begin
+    int unsigned at;
+    at = int'(cycle % RING);
+    if (rst_n && hold_ring[at]) begin
+      hold_lookups++;
+      if (port_data[P_EM+hold_new_table] !== hold_entry &&
+          port_data[P_EM+hold_old_table] !== hold_entry) begin
+        hold_misses++;
+        fail($sformatf("moving entry missed: table %0d slot %0d has %h, table %0d slot %0d has %h",
+                       hold_new_table, hold_new_index, port_data[P_EM+hold_new_table],
+                       hold_old_table, hold_old_index, port_data[P_EM+hold_old_table]));
+      end
+    end
+    hold_ring[at] = 1'b0;
+  end
+
+  function automatic void hold_written(int unsigned table_index, int unsigned index);
+    int key;
+    key = int'(em_addr(table_index, index));
+    if (!hold_order.exists(key)) return;
+    if (hold_done.exists(hold_order[key]))
+      fail($sformatf("table %0d slot %0d written twice", table_index, index));
+    hold_done[hold_order[key]] = cycle;
+  endfunction
+
+  for (genvar table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin : g_hold_watch
+    always @(negedge clk)
+      if (rst_n && hold_watch && dut.u_em.g_copy[table_index].u_table.u_ram.u_ram.en &&
+          dut.u_em.g_copy[table_index].u_table.u_ram.u_ram.we)
+        hold_written(table_index, int'(dut.u_em.g_copy[table_index].u_table.u_ram.u_ram.addr));
   end
 
   // Fault injection on the stored word
@@ -1846,6 +1907,97 @@ module tb_table_mem;
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
 
+  // A commit write waits for its slot in one exact-match table while moves into that table and
+  // into the others are queued behind it. Entry A moves from the old table into the held table,
+  // and the next move overwrites A's old slot. Nothing behind the commit write may be performed
+  // before it, and a key that looks up A must find it in every cycle.
+  task automatic case_em_hold();
+    int unsigned other_table;
+    int unsigned wave_index;
+    int unsigned other_index;
+    int unsigned depth;
+    op_t         commit_write;
+    op_t         moves[$];
+    longint unsigned held_from;
+
+    depth = table_words(TBL_EM);
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    drain();
+
+    hold_new_table = rand_below(NUM_EM_TABLES);
+    hold_old_table = (hold_new_table + 1 + rand_below(NUM_EM_TABLES - 1)) % NUM_EM_TABLES;
+    other_table = hold_new_table;
+    while (other_table == hold_new_table || other_table == hold_old_table)
+      other_table = rand_below(NUM_EM_TABLES);
+    hold_new_index = rand_below(depth);
+    hold_old_index = rand_below(depth);
+    other_index = rand_below(depth);
+    wave_index = (hold_new_index + 1 + rand_below(depth - 1)) % depth;
+    hold_entry = rand_word() & width_mask(TBL_EM);
+
+    // A in its old slot
+    op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(hold_old_table, hold_old_index),
+                               hold_entry, 0));
+    drain();
+
+    // The commit write, then the moves
+    commit_write = make_op(OP_WRITE, TBL_EM, em_addr(hold_new_table, wave_index),
+                           rand_word() & width_mask(TBL_EM), 0);
+    commit_write.wave = 1'b1;
+    commit_write.wave_last = 1'b1;
+    moves.push_back(make_op(OP_WRITE, TBL_EM, em_addr(hold_new_table, hold_new_index),
+                            hold_entry, 0));
+    moves.push_back(make_op(OP_WRITE, TBL_EM, em_addr(hold_old_table, hold_old_index),
+                            rand_word() & width_mask(TBL_EM), 0));
+    moves.push_back(make_op(OP_WRITE, TBL_EM, em_addr(other_table, other_index),
+                            rand_word() & width_mask(TBL_EM), 0));
+    hold_order.delete();
+    hold_done.delete();
+    hold_order[int'(commit_write.addr)] = 0;
+    foreach (moves[index]) hold_order[int'(moves[index].addr)] = index + 1;
+    $display("table_mem: commit write held in table %0d, A moves from table %0d to table %0d",
+             hold_new_table, hold_old_table, hold_new_table);
+
+    hold_lookups = 0;
+    hold_misses = 0;
+    hold_watch = 1'b1;
+    hold_lookup = 1'b1;
+    run_cycles(20);
+    op_queue.push_back(commit_write);
+    foreach (moves[index]) op_queue.push_back(moves[index]);
+
+    // The lane gives the wave no slot for a while
+    held_from = cycle;
+    while (cycle - held_from < 400) step();
+    for (int order = 1; order <= moves.size(); order++) begin
+      if (hold_done.exists(order))
+        fail($sformatf("move %0d performed in cycle %0d while the commit write waited for its slot",
+                       order, hold_done[order]));
+    end
+    if (!dut.u_em.wave_hold[hold_new_table])
+      fail("the commit write was not waiting for its slot during the hold");
+
+    waves_on = 1'b1;
+    run_cycles(400);
+    hold_lookup = 1'b0;
+    drain();
+    hold_watch = 1'b0;
+
+    // Queue order from the bench's own list
+    for (int order = 0; order <= moves.size(); order++) begin
+      if (!hold_done.exists(order)) fail($sformatf("write %0d of the case never performed", order));
+    end
+    for (int order = 1; order <= moves.size(); order++) begin
+      if (hold_done.exists(order) && hold_done.exists(order - 1) &&
+          hold_done[order] < hold_done[order-1])
+        fail($sformatf("write %0d performed before write %0d, queued ahead of it", order,
+                       order - 1));
+    end
+    $display("table_mem: %0d lookups of the moving entry, %0d misses", hold_lookups, hold_misses);
+    if (hold_lookups < 200) fail("too few lookups of the moving entry");
+  endtask
+
   initial begin
     int unsigned seed;
     longint unsigned reset_at;
@@ -1902,6 +2054,14 @@ module tb_table_mem;
     wave.epoch = '0;
     lane_slot.slot = '0;
     scrub_interval = '0;
+    hold_lookup = 1'b0;
+    hold_watch = 1'b0;
+    hold_new_table = 0;
+    hold_new_index = 0;
+    hold_old_table = 1;
+    hold_old_index = 0;
+    hold_entry = '0;
+    foreach (hold_ring[index]) hold_ring[index] = 1'b0;
     reset_model();
 
     // Hot words that waves and keys favour
@@ -1919,6 +2079,15 @@ module tb_table_mem;
     run_cycles(5);
     rst_n = 1'b1;
     wait_init(4096 + 16 + 4);
+
+    // Directed case on its own
+    if ($test$plusargs("case=em_hold")) begin
+      case_em_hold();
+      check_counts();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // Clear after reset: every sampled word reads zero
     traffic_on   = 1'b1;

@@ -31,3 +31,12 @@ table_mem_macros_TOP := tb_table_mem
 table_mem_macros_DUT := ar_table_mem
 table_mem_macros_SEEDS := $(shell cat dv/tests/cases/table_mem/macros.seeds)
 table_mem_macros_PLUSARGS = +seed=$(2)
+
+# Directed case: a commit write waiting for its slot holds the moves to all four
+# exact-match tables
+TESTS += table_mem_em_hold
+table_mem_em_hold_FILES := dv/unit/table_mem/table_mem.f
+table_mem_em_hold_TOP := tb_table_mem
+table_mem_em_hold_DUT := ar_table_mem
+table_mem_em_hold_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
+table_mem_em_hold_PLUSARGS = +seed=$(2) +case=em_hold
