@@ -1391,10 +1391,12 @@ module tb_table_mem;
       hold_lookups++;
       if (port_data[P_EM+hold_new_table] !== hold_entry &&
           port_data[P_EM+hold_old_table] !== hold_entry) begin
+        // The first miss is shown, the count at the end of the case
         hold_misses++;
-        fail($sformatf("moving entry missed: table %0d slot %0d has %h, table %0d slot %0d has %h",
-                       hold_new_table, hold_new_index, port_data[P_EM+hold_new_table],
-                       hold_old_table, hold_old_index, port_data[P_EM+hold_old_table]));
+        if (hold_misses == 1)
+          $display("cycle %0d: moving entry missed: table %0d slot %0d has %h, table %0d slot %0d has %h",
+                   cycle, hold_new_table, hold_new_index, port_data[P_EM+hold_new_table],
+                   hold_old_table, hold_old_index, port_data[P_EM+hold_old_table]);
       end
     end
     hold_ring[at] = 1'b0;
@@ -1995,6 +1997,7 @@ module tb_table_mem;
                        order - 1));
     end
     $display("table_mem: %0d lookups of the moving entry, %0d misses", hold_lookups, hold_misses);
+    if (hold_misses != 0) fail($sformatf("%0d lookups missed the moving entry", hold_misses));
     if (hold_lookups < 200) fail("too few lookups of the moving entry");
   endtask
 
