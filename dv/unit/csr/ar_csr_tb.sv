@@ -360,8 +360,34 @@ module ar_csr_tb;
     return LANE_COUNTERS_B + 12'(128 * lane + 8 * (index - A_COUNTERS));
   endfunction
 
+  // The lane counter whose low or high word sits at a register word. The candidate comes from
+  // the block and offset, and the forward map above must give the word back. A loop over every
+  // counter here, inlined at each read, took Verilator's front end past 6 GB.
+  function automatic logic counter_word(input logic [11:0] word, output int lane,
+                                        output int index);
+    int unsigned offset;
+    lane  = 0;
+    index = 0;
+    if (word >= LANE_COUNTERS && word < LANE_COUNTERS + 12'(64 * NUM_LANES)) begin
+      offset = 32'(word - LANE_COUNTERS);
+      lane   = int'(offset / 64);
+      index  = int'((offset % 64) / 8);
+      if (index >= A_COUNTERS) return 1'b0;
+    end else if (word >= LANE_COUNTERS_B && word < LANE_COUNTERS_B + 12'(128 * NUM_LANES)) begin
+      offset = 32'(word - LANE_COUNTERS_B);
+      lane   = int'(offset / 128);
+      index  = A_COUNTERS + int'((offset % 128) / 8);
+      if (index >= NUM_COUNTERS) return 1'b0;
+    end else begin
+      return 1'b0;
+    end
+    return word == counter_address(lane, index) || word == counter_address(lane, index) + 12'd4;
+  endfunction
+
   function automatic logic [31:0] expected_read(input logic [11:0] addr);
     logic [11:0] word;
+    int counter_lane;
+    int counter_index;
     word = {addr[11:2], 2'b00};
     case (word)
       ID: return 32'h4152_4642;
@@ -396,15 +422,11 @@ module ar_csr_tb;
         if (word >= LIVE_WORD && word < LIVE_WORD + 12'(4 * LIVE_WORDS)) begin
           return live_map[(word-LIVE_WORD)>>2];
         end
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          for (int index = 0; index < NUM_COUNTERS; index++) begin
-            if (word == counter_address(lane, index)) begin
-              return model_snapshot[lane][index][31:0];
-            end
-            if (word == counter_address(lane, index) + 12'd4) begin
-              return 32'(model_snapshot[lane][index][47:32]);
-            end
+        if (counter_word(word, counter_lane, counter_index)) begin
+          if (word == counter_address(counter_lane, counter_index)) begin
+            return model_snapshot[counter_lane][counter_index][31:0];
           end
+          return 32'(model_snapshot[counter_lane][counter_index][47:32]);
         end
         for (int index = 0; index < SHARED_COUNTERS; index++) begin
           if (word == SHARED + 12'(8 * index)) return model_shared_snapshot[index][31:0];
@@ -932,6 +954,8 @@ module ar_csr_tb;
   };
 
   function automatic logic listed(input logic [11:0] addr);
+    int counter_lane;
+    int counter_index;
     if (addr < 12'h018 || addr == ECC_LOG || addr == ECC_LOST || addr == KICK_BOUND || addr == SCRUB_INTERVAL ||
         addr == IND_CTRL || (addr >= COMP_COUNT && addr <= COMP_HI) ||
         (addr >= UPD_ERR_COUNT && addr <= ECC_DBE_COUNT) || addr == IND_STATUS ||
@@ -941,18 +965,7 @@ module ar_csr_tb;
     if (addr == STASH_USED || (addr >= FO_COUNT && addr <= FO_HI)) return 1'b1;
     if (addr >= LIVE_WORD && addr < LIVE_WORD + 12'(4 * LIVE_WORDS)) return 1'b1;
     if (addr >= SHARED && addr < SHARED + 12'(8 * SHARED_COUNTERS)) return 1'b1;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        if (addr == counter_address(
-                lane, index
-            ) || addr == counter_address(
-                lane, index
-            ) + 12'd4) begin
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
+    return counter_word(addr, counter_lane, counter_index);
   endfunction
 
   // Stimulus
