@@ -1,27 +1,25 @@
-// Test plan cover points of the scrubber
+// Test plan cover points of the scrub write-back, at each table RAM
 module ar_scrub_cover (
     input logic clk,
     input logic rst_n,
 
-    input logic corrected,
-    input logic stale,
-    input logic written_back
+    input logic write_back,
+    input logic stale
 );
 
-  // A corrected word whose write-back is dropped, because the RAM was written after the scrub
-  // read, and one that is written back
+  // The scrubber offers a write-back only for a corrected word. The RAM drops it when the word
+  // was written after the scrub read, and takes it otherwise.
   c_scrub_race :
-  cover property (@(posedge clk) disable iff (!rst_n) corrected && stale);
+  cover property (@(posedge clk) disable iff (!rst_n) write_back && stale);
 
   c_scrub_write_back :
-  cover property (@(posedge clk) disable iff (!rst_n) written_back);
+  cover property (@(posedge clk) disable iff (!rst_n) write_back && !stale);
 
 endmodule
 
-bind ar_tmem_scrub ar_scrub_cover u_scrub_cover (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .corrected   (sbe_q),
-    .stale       (step_stale_q[STEPS-1]),
-    .written_back(|write_back)
+bind ar_tmem_ram ar_scrub_cover u_scrub_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write_back(scrub_load),
+    .stale     (scrub_stale_q)
 );

@@ -61,33 +61,35 @@ module ar_top_cover
         wave_slot[lane] && wave_last[lane] && wave_index[lane] == (WAVE_CNT_W - 1)'(WAVE_MAX - 1));
   end
 
-  // Commit open from its first wave operation until lane 0 issues the wave's last slot
+  // Commit open from its first wave operation until lane 0 issues the wave's last slot. A wave
+  // operation taken in the cycle of the last slot opens the next commit.
   logic commit_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) commit_open <= 1'b0;
-    else if (wave_slot[0] && wave_last[0]) commit_open <= 1'b0;
     else if (taken && op.wave) commit_open <= 1'b1;
+    else if (wave_slot[0] && wave_last[0]) commit_open <= 1'b0;
   end
 
-  // A flap inside a commit: one liveness bit goes both ways while one commit is open
-  logic              event_taken;
-  logic              flap_armed;
-  logic [LIVE_W-1:0] flap_index;
-  logic              flap_state;
-  logic              flap;
+  // A flap inside a commit: one liveness bit goes both ways while one commit is open. Each bit
+  // keeps the states it was set to since the commit opened, so events on other bits in between
+  // do not hide a flap.
+  logic                event_taken;
+  logic [NUM_LIVE-1:0] set_down;
+  logic [NUM_LIVE-1:0] set_up;
+  logic                flap;
 
   assign event_taken = live_valid && live_ready;
-  assign flap = event_taken && commit_open && flap_armed && live_index == flap_index &&
-      live_state != flap_state;
+  assign flap = event_taken && commit_open &&
+      (live_state ? set_down[live_index] : set_up[live_index]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !commit_open) begin
-      flap_armed <= 1'b0;
+      set_down <= '0;
+      set_up   <= '0;
     end else if (event_taken) begin
-      flap_armed <= 1'b1;
-      flap_index <= live_index;
-      flap_state <= live_state;
+      if (live_state) set_up[live_index] <= 1'b1;
+      else set_down[live_index] <= 1'b1;
     end
   end
 
