@@ -72,6 +72,7 @@ struct ScrubRound {
   int first = 0;  // VRF binding words first .. first + words - 1, the last uncorrectable
   int words = 0;
   int overwritten = 0;
+  int rewrites = 4;  // most damaged words that software rewrites during the walk
   uint64_t sbe_base = 0;
   uint64_t dbe_base = 0;
   uint64_t sbe_seen = 0;
@@ -114,8 +115,15 @@ void scrub_round(Bench& bench, std::shared_ptr<ScrubRound> round) {
     bench.axi_read(kRegEccDbeCount, [round](uint32_t value) { round->dbe_seen = value; });
     bool inside = round->sbe_seen > round->sbe_base;
     if (bench.stream_backlog() > 20) return false;
-    if (inside && round->overwritten < 4 && bench.chance(0.5)) {
+    if (inside && round->overwritten < round->rewrites && bench.chance(0.5)) {
+      // Half the rewrites aim just ahead of the walk, as the corrected reports place it, so
+      // that some land between the scrub read of a word and its write-back
       int addr = round->first + static_cast<int>(bench.random(round->words - 1));
+      if (bench.chance(0.5)) {
+        int walked = static_cast<int>((round->sbe_seen - round->sbe_base) / kLanes);
+        addr = round->first +
+               std::min(round->words - 2, walked + static_cast<int>(bench.random(4)));
+      }
       bench.word(kTabVrfBind, addr,
                  binding_word(true, static_cast<int>(bench.random(kProfiles))), bench.chance(0.5));
       round->overwritten++;
@@ -239,6 +247,7 @@ void test_scrub_retry(Bench& bench) {
     auto round = std::make_shared<ScrubRound>();
     round->first = first;
     round->words = 16 + 8 * i;
+    round->rewrites = 4 + 6 * i;
     first += round->words + 200;
     rounds.push_back(round);
     scrub_round(bench, round);

@@ -430,21 +430,36 @@ void test_frr_policy(Bench& bench) {
     bench.wait_cycles(1200);
   }
 
-  // A flap of one primary, down then up, while a wave rewrites the adjacencies
+  // A flap of one primary, up and down again, while a wave rewrites the adjacencies. The
+  // link keeps flapping from the commit until 16 cycles after its last beat is taken, because
+  // the wave's operations reach the lanes only as the parser takes the message. A flap queued
+  // once beside the commit was over before the first of them.
   bench.then_do([&bench, policy]() {
     *policy = -1;
     for (int pair = 40; pair < 44; pair++) bench.live_script(backup_link(pair), 1);
   });
   for (int flap = 0; flap < 6; flap++) {
+    constexpr int kFirstMark = 700;
+    constexpr int kFlapTail = 16;
+    constexpr int kMostEvents = 64;
+    auto events = std::make_shared<int>(0);
     bench.wait_cycles(300);
     bench.then_do([&bench, flap]() {
       for (int adj = 200; adj < 204; adj++) bench.word(kTabAdj, adj, word_of(bench.next()), true);
       for (int adj = 300; adj < 304; adj++) bench.word(kTabAdj, adj, word_of(bench.next()), true);
       bench.commit();
+      bench.mark_last(kFirstMark + flap);
+    });
+    bench.then([&bench, flap, events]() {
+      if (bench.live_script_left() != 0) return false;
       int pair = 40 + flap % 4;
-      bench.live_script(primary_link(pair), 0);
-      bench.live_script(primary_link(pair), 1);
-      bench.live_script(primary_link(pair), 0);
+      uint64_t taken = bench.mark_cycle(kFirstMark + flap);
+      bool late = taken != 0 && bench.now() > taken + kFlapTail;
+      // The link ends down, as it began, after an even number of events
+      if (*events % 2 == 0 && (late || *events >= kMostEvents)) return true;
+      bench.live_script(primary_link(pair), *events % 2 == 0 ? 1 : 0);
+      (*events)++;
+      return false;
     });
   }
   bench.wait_cycles(500);
