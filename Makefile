@@ -16,8 +16,9 @@ CHECK_LIST := rtl/ar_top_chk.f
 include tools/tools.mk
 include tools/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth synth-units pnr mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
+.PHONY: all lint lint-verilator lint-slang elab test test-verilator test-verilator-ci test-definitions \
+  model synth synth-units pnr mutants mutants-baseline mutants-draw tools-check clean FORCE coverage \
+  coverage-summary
 
 all: lint test elab
 
@@ -130,16 +131,27 @@ RUN_TEST := scripts/run_test.sh
 TEST_SUMMARY := scripts/test_summary.sh
 export TEST_PASS_LINE TEST_FAIL_LINE
 
+# Seeds of a test in Verilator: all of them, or the first one alone (VERILATOR_SEEDS=first)
+VERILATOR_SEEDS ?= all
+
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 verilator_timeout = $(if $(COVERAGE),$(shell expr $(call test_timeout,$(1)) \* $(COVERAGE_TIMEOUT_FACTOR)),$(call test_timeout,$(1)))
 sim_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/sim/seed$(seed).result))
-verilator_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/verilator/seed$(seed).result))
+verilator_results_of = $(foreach test,$(TESTS),$(foreach seed,$(if $(filter first,$(2)),$(firstword $($(test)_SEEDS)),$($(test)_SEEDS)),$(1)/$(test)/verilator/seed$(seed).result))
+verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 
 test: $(sim_results) | test-definitions
 	@$(TEST_SUMMARY) test '$(KNOWN_FAIL)' $^
 
 test-verilator: $(verilator_results) | test-definitions
 	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL)' $^
+
+# The CI subset that keeps the Verilator build working: top_smoke and every unit
+# test, first seed each, without coverage
+VERILATOR_CI_TESTS := top_smoke $(filter-out top_%,$(TESTS))
+
+test-verilator-ci: | test-definitions
+	$(MAKE) test-verilator TESTS='$(VERILATOR_CI_TESTS)' VERILATOR_SEEDS=first COVERAGE=
 
 test-definitions:
 	@$(if $(TESTS),,echo "no test is defined"; exit 1)
@@ -189,24 +201,32 @@ $(foreach test,$(TESTS), \
     $(eval VERILATOR_KEYS += $($(test)_VERILATOR_KEY)) \
     $(eval $(call verilator_build,$(test),$($(test)_VERILATOR_KEY)))))
 
-# Line and branch coverage of the RTL over every test in Verilator. Exclusions, one reason
-# each, are in dv/coverage_exclusions.txt.
+# Line and branch coverage of the RTL over every test in Verilator, per unit. Exclusions,
+# one reason each, are in dv/coverage_exclusions.txt. COVERAGE_SEEDS=first runs the first
+# seed of each test only.
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_SEEDS ?= all
 
 # The summary is written even when a test fails, and the target then fails after it. Data
 # files of an earlier run are removed first, so that every figure comes from this run.
 coverage: | test-definitions
 	@rm -f $$(find $(COVERAGE_BUILD) -name 'seed*.dat' 2>/dev/null) $(COVERAGE_BUILD)/merged.dat
-	@status=0; $(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1 || status=$$?; \
-	files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
+	@status=0; $(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
+	  VERILATOR_SEEDS=$(COVERAGE_SEEDS) || status=$$?; \
+	$(MAKE) --no-print-directory coverage-summary || status=$$?; \
+	if [ $$status -ne 0 ]; then echo "coverage: a test failed or a figure is short, see above"; exit 1; fi
+
+# Merge and summary of the data files that are already there
+coverage-summary:
+	@files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
 	test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
-	echo "coverage: $$(echo $$files | wc -w) data files of $(words $(verilator_results)) runs"; \
+	echo "coverage: $$(echo $$files | wc -w) data files of \
+	  $(words $(call verilator_results_of,$(COVERAGE_BUILD),$(COVERAGE_SEEDS))) runs"; \
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files; \
 	python3 scripts/coverage_summary.py $(COVERAGE_BUILD)/merged.dat $(COVERAGE_EXCLUSIONS) \
-	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt; \
-	if [ $$status -ne 0 ]; then echo "coverage: a test failed, see above"; exit 1; fi
+	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt
 
 # Murphi models, outside CI
 MODEL_TIMEOUT ?= 300
