@@ -222,8 +222,8 @@ coverage: | test-definitions
 coverage-summary:
 	@files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
 	test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
-	echo "coverage: $$(echo $$files | wc -w) data files of \
-	  $(words $(call verilator_results_of,$(COVERAGE_BUILD),$(COVERAGE_SEEDS))) runs"; \
+	runs="$(words $(call verilator_results_of,$(COVERAGE_BUILD),$(COVERAGE_SEEDS)))"; \
+	echo "coverage: $$(echo $$files | wc -w) data files of $$runs runs"; \
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files; \
 	python3 scripts/coverage_summary.py $(COVERAGE_BUILD)/merged.dat $(COVERAGE_EXCLUSIONS) \
 	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt
