@@ -108,11 +108,13 @@ VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS)
 # Set by the coverage target: line, branch and user cover points, one data file per run
 COVERAGE ?=
-# The model of a coverage build is compiled at -O0, because the top's build at the default -Os,
-# and still at -O1, took well over an hour on a loaded machine. Optimisation does not change
-# what a test checks.
-VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user \
-  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
+# The model of a coverage build, and of the CI subset, is compiled at -O0 (VERILATOR_OPT),
+# because the top's coverage build at the default -Os, and still at -O1, took well over an
+# hour on a loaded machine. Optimisation does not change what a test checks.
+VERILATOR_OPT ?= $(if $(COVERAGE),-O0)
+VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user) \
+  $(if $(VERILATOR_OPT),-MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT) \
+  -MAKEFLAGS OPT_GLOBAL=-O1)
 coverage_plusargs = $(if $(COVERAGE),+verilator+coverage+file+$(1))
 # A coverage run is slower than a plain one, so its time limit is scaled
 COVERAGE_TIMEOUT_FACTOR ?= 3
@@ -147,11 +149,12 @@ test-verilator: $(verilator_results) | test-definitions
 	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL)' $^
 
 # The CI subset that keeps the Verilator build working: top_smoke and every unit
-# test, first seed each, without coverage
+# test, first seed each, without coverage, in a build folder of its own
 VERILATOR_CI_TESTS := top_smoke $(filter-out top_%,$(TESTS))
 
 test-verilator-ci: | test-definitions
-	$(MAKE) test-verilator TESTS='$(VERILATOR_CI_TESTS)' VERILATOR_SEEDS=first COVERAGE=
+	$(MAKE) test-verilator TESTS='$(VERILATOR_CI_TESTS)' VERILATOR_SEEDS=first COVERAGE= \
+	  VERILATOR_OPT=-O0 BUILD=$(BUILD)/verilator-ci
 
 test-definitions:
 	@$(if $(TESTS),,echo "no test is defined"; exit 1)
