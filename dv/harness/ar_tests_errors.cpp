@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
+#include <set>
 #include <stdexcept>
 #include <vector>
 
@@ -72,7 +73,8 @@ struct ScrubRound {
   int first = 0;  // VRF binding words first .. first + words - 1, the last uncorrectable
   int words = 0;
   int overwritten = 0;
-  int rewrites = 4;  // most damaged words that software rewrites during the walk
+  std::set<int> rewritten;  // damaged words that software rewrote during the walk
+  bool race = false;        // rewrites go as bursts around the walk
   uint64_t sbe_base = 0;
   uint64_t dbe_base = 0;
   uint64_t sbe_seen = 0;
@@ -115,17 +117,26 @@ void scrub_round(Bench& bench, std::shared_ptr<ScrubRound> round) {
     bench.axi_read(kRegEccDbeCount, [round](uint32_t value) { round->dbe_seen = value; });
     bool inside = round->sbe_seen > round->sbe_base;
     if (bench.stream_backlog() > 20) return false;
-    if (inside && round->overwritten < round->rewrites && bench.chance(0.5)) {
-      // Half the rewrites aim just ahead of the walk, as the corrected reports place it, so
-      // that some land between the scrub read of a word and its write-back
-      int addr = round->first + static_cast<int>(bench.random(round->words - 1));
-      if (bench.chance(0.5)) {
-        int walked = static_cast<int>((round->sbe_seen - round->sbe_base) / kLanes);
-        addr = round->first +
-               std::min(round->words - 2, walked + static_cast<int>(bench.random(4)));
+    if (inside && round->race && round->overwritten < 8 && bench.chance(0.5)) {
+      // The reports place the walk only roughly, so a burst of twelve words around it is
+      // written with the words' own data. A burst loaded between the scrub read of a word and
+      // its write-back writes that word first, and the RAM must drop the write-back.
+      int walked = static_cast<int>((round->sbe_seen - round->sbe_base) / kLanes);
+      int first = round->first + std::max(0, walked - 4 + static_cast<int>(bench.random(5)));
+      int last = std::min(round->first + round->words - 2, first + 11);
+      if (first > last) return false;
+      std::vector<Word> words;
+      for (int addr = first; addr <= last; addr++) {
+        words.push_back(bench.store().word(kTabVrfBind, addr));
+        round->rewritten.insert(addr);
       }
+      bench.burst(kTabVrfBind, first, words);
+      round->overwritten++;
+    } else if (inside && !round->race && round->overwritten < 4 && bench.chance(0.5)) {
+      int addr = round->first + static_cast<int>(bench.random(round->words - 1));
       bench.word(kTabVrfBind, addr,
                  binding_word(true, static_cast<int>(bench.random(kProfiles))), bench.chance(0.5));
+      round->rewritten.insert(addr);
       round->overwritten++;
     } else if (bench.chance(0.1)) {
       std::vector<Word> words;
@@ -171,9 +182,10 @@ void scrub_round(Bench& bench, std::shared_ptr<ScrubRound> round) {
              "scrub reports: corrected %llu (%llu words, %d rewritten by software), "
              "uncorrectable %llu",
              static_cast<unsigned long long>(sbe), static_cast<unsigned long long>(corrected),
-             round->overwritten, static_cast<unsigned long long>(dbe));
+             static_cast<int>(round->rewritten.size()), static_cast<unsigned long long>(dbe));
     bench.log(text);
-    uint64_t least = corrected - std::min<uint64_t>(corrected, kLanes * round->overwritten);
+    uint64_t least =
+        corrected - std::min<uint64_t>(corrected, kLanes * round->rewritten.size());
     if (sbe < least || sbe > corrected || dbe != kLanes) {
       bench.fail(std::string("scrub reports out of range: ") + text);
     }
@@ -241,13 +253,14 @@ void test_scrub_retry(Bench& bench) {
   bench.then_do([&bench]() { bench.axi_write(kRegScrubInterval, 0); });
   bench.wait_cycles(200);
 
+  // The last round is longer and rewrites bursts around the walk, for the write-back race
   std::vector<std::shared_ptr<ScrubRound>> rounds;
   int first = 1000;
-  for (int i = 0; i < 3; i++) {
+  for (int i = 0; i < 4; i++) {
     auto round = std::make_shared<ScrubRound>();
     round->first = first;
-    round->words = 16 + 8 * i;
-    round->rewrites = 4 + 6 * i;
+    round->words = i < 3 ? 16 + 8 * i : 96;
+    round->race = i == 3;
     first += round->words + 200;
     rounds.push_back(round);
     scrub_round(bench, round);
