@@ -138,7 +138,11 @@ VERILATOR_SEEDS ?= all
 
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 verilator_timeout = $(if $(COVERAGE),$(shell expr $(call test_timeout,$(1)) \* $(COVERAGE_TIMEOUT_FACTOR)),$(call test_timeout,$(1)))
-sim_results = $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(BUILD)/$(test)/sim/seed$(seed).result))
+# Seeds of a top-level test in the simulator: all of them, or the first one alone
+# (TOP_SEEDS=first), which the test command uses to keep CI within its time
+TOP_SEEDS ?= all
+sim_seeds = $(if $(and $(filter first,$(TOP_SEEDS)),$(filter tb_top,$($(1)_TOP))),$(firstword $($(1)_SEEDS)),$($(1)_SEEDS))
+sim_results = $(foreach test,$(TESTS),$(foreach seed,$(call sim_seeds,$(test)),$(BUILD)/$(test)/sim/seed$(seed).result))
 verilator_results_of = $(foreach test,$(TESTS),$(foreach seed,$(if $(filter first,$(2)),$(firstword $($(test)_SEEDS)),$($(test)_SEEDS)),$(1)/$(test)/verilator/seed$(seed).result))
 verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 

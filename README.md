@@ -97,15 +97,18 @@ effect atomically in each lane between two keys.
 The test command is
 
 ```
-make lint test elab mutants formal-ci
+make TOP_SEEDS=first lint test elab mutants formal-ci test-verilator-ci
 ```
 
-which runs Verilator and slang lint on the shipped build, every unit and
-top-level test in the simulator from a random start state with every bound
-checker on, the synthesis elaboration check, the mutant table against its
-catching tests, and the eleven k-induction proofs of the CI set
-(`doc/formal.rst`). `.ci/run` installs what it needs and calls the same
-command. Coverage is not in it yet (see Known issues).
+which runs Verilator and slang lint on the shipped build, every unit test at
+each of its seeds and every top-level test at its first seed in the simulator
+from a random start state with every bound checker on, the synthesis
+elaboration check, the mutant table against its catching tests, the
+k-induction proofs of the CI set (`doc/formal.rst`), and `top_smoke` with the
+first seed of every unit test in Verilator, so that the Verilator build keeps
+working. `.ci/run` installs what it needs and calls the same command. The
+other seeds of the top-level tests (`make test`, which runs them all) are left
+out of CI to keep it within its time on two cores.
 
 These targets run outside CI:
 
