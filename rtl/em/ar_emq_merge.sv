@@ -1,8 +1,8 @@
 // Quad read answers of both lanes, merged into the one in-order stream that the insert engine
-// expects. Every quad read is queued in both lanes and each lane answers its own quad reads in
-// order, so answer n goes on from the lane that gives it first (lane 0 on a tie) and the other
-// lane's answer n is dropped when it comes. We keep only the lead of lane 0 over lane 1 in
-// answers, which the queue depth bounds.
+// expects. Every quad read is queued in both lanes and each lane answers its own in order, so
+// answer n normally goes on from the lane that gives it first (lane 0 on a tie) and the other
+// copy is dropped. When that first copy is uncorrectable in some table, we hold it until the
+// other lane's copy arrives and take each table from whichever copy is clean.
 module ar_emq_merge
   import ar_pkg::*;
 #(
@@ -15,35 +15,104 @@ module ar_emq_merge
     ar_emq_if.src emq
 );
 
-  localparam int unsigned LEAD_W = $clog2(LEAD_MAX + 1) + 1;
+  localparam int unsigned ANSWER_COUNT_W = $clog2(LEAD_MAX + 1) + 1;
+
+  typedef logic [ANSWER_COUNT_W-1:0] answer_count_t;
 
   if (NUM_LANES != 2) begin : g_lanes
     $error("ar_emq_merge merges exactly two lanes");
   end
 
-  logic signed [LEAD_W-1:0] lead_q;
-  logic                     lead_zero;
-  logic                     lead_negative;
-  logic                     take_first;
-  logic                     take_second;
+  answer_count_t                                        answers_q    [NUM_LANES];
+  answer_count_t                                        passed_q;
+  logic                                                 hold_q;
+  logic                                                 hold_lane_q;
+  em_entry_t     [NUM_EM_TABLES-1:0]                    hold_entry_q;
+  logic          [NUM_EM_TABLES-1:0]                    hold_dbe_q;
+
+  em_entry_t     [    NUM_LANES-1:0][NUM_EM_TABLES-1:0] lane_entry;
+  logic          [    NUM_LANES-1:0][NUM_EM_TABLES-1:0] lane_dbe;
+  logic          [    NUM_LANES-1:0]                    arrived;
+  logic          [    NUM_LANES-1:0]                    due;
+  logic          [    NUM_LANES-1:0]                    owed;
+  logic          [    NUM_LANES-1:0]                    flagged;
+  logic                                                 first_lane;
+  logic                                                 second_lane;
+  logic                                                 paired;
+  logic                                                 hold_start;
+  em_entry_t     [NUM_EM_TABLES-1:0]                    first_entry;
+  logic          [NUM_EM_TABLES-1:0]                    first_dbe;
+  em_entry_t     [NUM_EM_TABLES-1:0]                    second_entry;
+  logic          [NUM_EM_TABLES-1:0]                    second_dbe;
+
+  // Where each lane stands against the next answer to pass
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    answer_count_t offset;
+
+    assign lane_entry[lane] = lane_emq[lane].entry;
+    assign lane_dbe[lane]   = lane_emq[lane].dbe;
+    assign arrived[lane]    = lane_emq[lane].valid;
+
+    assign offset           = answers_q[lane] - passed_q;
+    assign due[lane]        = arrived[lane] && offset == '0;
+    assign owed[lane]       = offset[ANSWER_COUNT_W-1] || offset == '0;
+    assign flagged[lane]    = lane_dbe[lane] != '0;
+  end
 
   // Answer selection
-  assign lead_zero     = lead_q == '0;
-  assign lead_negative = lead_q[LEAD_W-1];
+  assign first_lane = !due[0];
+  assign second_lane = hold_q ? !hold_lane_q : 1'b1;
 
-  assign take_first    = lane_emq[0].valid && !lead_negative;
-  assign take_second   = lane_emq[1].valid && (lead_negative || (lead_zero && !lane_emq[0].valid));
+  // A lane that runs ahead while we hold has those copies dropped, and the other lane then
+  // supplies the same answers alone. So a flagged copy waits only while the other copy is owed,
+  // and otherwise goes on with its own flags.
+  assign hold_start = !hold_q && (due[0] != due[1]) && flagged[first_lane] && owed[!first_lane];
 
-  assign emq.valid     = take_first || take_second;
-  assign emq.entry     = take_first ? lane_emq[0].entry : lane_emq[1].entry;
-  assign emq.dbe       = take_first ? lane_emq[0].dbe : take_second ? lane_emq[1].dbe : '0;
+  assign paired = hold_q ? due[second_lane] : due[0] && due[1];
 
-  // Lead of lane 0
+  assign first_entry = hold_q ? hold_entry_q : lane_entry[first_lane];
+  assign first_dbe = hold_q ? hold_dbe_q : lane_dbe[first_lane];
+  assign second_entry = lane_entry[second_lane];
+  assign second_dbe = lane_dbe[second_lane];
+
+  assign emq.valid = hold_q ? paired : (due != '0) && !hold_start;
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_table
+    assign emq.entry[t] = paired && first_dbe[t] ? second_entry[t] : first_entry[t];
+    assign emq.dbe[t]   = emq.valid && first_dbe[t] && (!paired || second_dbe[t]);
+  end
+
+  // Answer counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lead_q <= '0;
-    end else if (lane_emq[0].valid != lane_emq[1].valid) begin
-      lead_q <= lane_emq[0].valid ? lead_q + 1'b1 : lead_q - 1'b1;
+      answers_q[0] <= '0;
+      answers_q[1] <= '0;
+      passed_q     <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (arrived[lane]) answers_q[lane] <= answers_q[lane] + 1'b1;
+      end
+      if (emq.valid) passed_q <= passed_q + 1'b1;
+    end
+  end
+
+  // Flagged first copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q      <= 1'b0;
+      hold_lane_q <= 1'b0;
+    end else if (hold_start) begin
+      hold_q      <= 1'b1;
+      hold_lane_q <= first_lane;
+    end else if (hold_q && paired) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_start) begin
+      hold_entry_q <= lane_entry[first_lane];
+      hold_dbe_q   <= lane_dbe[first_lane];
     end
   end
 
