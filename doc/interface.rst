@@ -1002,10 +1002,11 @@ Without this rule a walk that comes back to its own path could plan two
 entries into one slot.
 
 Only valid single-width entries are moved. A double-width half, a slot whose
-read had an uncorrectable error, and a slot that is locked (see below) are
-never moved and are not free. A slot with an uncorrectable read error met by
-any exact-match message sets bit 29 of the batch's completion record, and
-software clears it with a repair message.
+read is uncorrectable, and a slot that is locked (see below) are never moved
+and are not free. A read is uncorrectable in a table when both lanes' copies
+of the slot are, apart from one case of a walk (see Waits of an insert). An
+uncorrectable slot met by any exact-match message sets bit 29 of the batch's
+completion record, and software clears it with a repair message.
 
 An insert of a new key fails when the stash has no free entry or the key's
 class has reached its limit. A rewrite of a key held in the stash needs a
@@ -1114,9 +1115,10 @@ The engine reads the tables with quad reads, which are queued in both lanes.
 Each lane performs its copy in a cycle in which no key of that lane reads an
 exact-match table, after every earlier operation of its own queue. The engine
 goes on with the answer of the lane that performs the read first (lane 0 when
-both do so in the same cycle) and drops the other lane's answer. So a key
-burst in one lane does not stop the engine while the other lane has free
-cycles. The copy in the slower lane is still performed there, in queue order.
+both do so in the same cycle) and drops the other lane's answer, unless the
+first answer has an uncorrectable error (see below). So a key burst in one
+lane does not stop the engine while the other lane has free cycles. The copy
+in the slower lane is still performed there, in queue order.
 
 .. list-table:: What an insert waits for
    :header-rows: 1
@@ -1131,7 +1133,8 @@ cycles. The copy in the slower lane is still performed there, in queue order.
      - Room in both operation queues. Each move is then performed in each
        lane in a free exact-match cycle of that lane
    * - Decision, and the next message
-     - The answers of the message's quad reads
+     - The answers of the message's quad reads, each from both lanes when
+       the first has an uncorrectable error
    * - Completion record
      - The commit wave in both lanes. In each lane the wave follows every
        earlier operation of that lane, which includes its copies of the quad
@@ -1146,8 +1149,13 @@ exact-match messages in the batch. Let ``e`` be the cycle in which the last
 key is accepted of the latest burst, on either lane, that is still in
 progress at cycle ``c + 24m``, or ``c + 24m`` when no burst is. The
 completion record is then pushed no later than cycle ``max(c + 24m, e) +
-100``. This holds when no earlier commit is outstanding at ``c`` and each
-burst is followed by at least 16 cycles in which the lane accepts no key.
+100``. This holds for a batch without shadow writes whose quad reads find no
+uncorrectable error, when no earlier commit is outstanding at ``c``, the
+completion FIFO has room for the record, and each burst is followed by at
+least 16 cycles in which the lane accepts no key. Shadow writes of the batch
+are performed in each lane before its commit wave, one word per free cycle,
+so each word adds at least one cycle (a fill of 4,096 words delays the
+record by 4,096 cycles or more).
 
 The 24 cycles per message are the engine's own time once either lane has a
 free cycle. So with one lane taking an exact-match key in every cycle and the
@@ -1166,17 +1174,36 @@ An insert that walks waits in the same way for each of its quad reads, one
 after the other step by step, and its moves and walk reads add to what each
 lane must perform before the commit wave, so no bound is given for it.
 
-When only one lane's copy of a slot has an uncorrectable error, the engine
-sees the copy of the lane that answered first. If that is the damaged copy,
-the slot is treated as uncorrectable (it is never moved and is not free, and
-bit 29 of the record is set). If it is the clean copy, the slot is treated
-by its clean contents, and a move or a clear of it writes both lanes' copies
-with fresh check bits, which repairs the damaged one. Which lane answers
-first depends on the keys of both lanes, so software must read bit 29 to
-learn which case occurred. When neither lane has keys, indirect reads or
-scrub write-backs in the way, the two answers come in the same cycle and lane
-0's copy is used. Both lanes count and log the errors that their own copies
-of a quad read find, including a copy whose answer was dropped.
+When the first answer of a quad read has an uncorrectable error in any
+table, the engine waits for the other lane's answer of the same read and
+takes each table from the copy that is clean. A table is treated as
+uncorrectable only when both lanes' copies of its slot are. For example, let
+key ``K`` be single width in slot 5 of table 1, with a double-bit error in
+lane 0's copy of that slot. An insert or a delete of ``K`` whose home read is
+answered first by lane 0 waits for lane 1's answer and finds ``K`` there, as
+it would with no error. A slot damaged in one lane is thus treated by its
+clean contents. A move, a clear or a repair of it writes both lanes' copies
+with fresh check bits, which repairs the damaged one, and a repair of it
+clears the partner of a double-width half and lowers the class count as for
+a clean slot. Such a read waits for the slower lane, so a damaged copy can
+make an insert wait for the end of a key burst in the other lane.
+
+One case takes a read from one lane alone. The reads of a walk step are
+issued back to back. While the engine waits for the second copy of one of
+them, the answers that the faster lane gives to the later reads of the step
+are dropped, and the slower lane then answers those reads alone. A table that
+is uncorrectable in that copy is then treated as uncorrectable (the slot is
+neither moved nor free), even if the dropped copy was clean. Home reads are
+never answered this way, so presence, rewrites, deletes and repairs always
+use both copies.
+
+Bit 29 of the completion record is set when an exact-match message of the
+batch treated a slot as uncorrectable: a slot whose copies are uncorrectable
+in both lanes, or a walk slot in the case above whose one used copy is. A slot
+damaged in one lane alone otherwise leaves bit 29 clear. Both lanes count and
+log the errors that their own copies of a quad read find, including a copy
+whose answer was dropped, so such damage is seen in the error counters and in
+``ECC_LOG``, and software can clear the slot with a repair message.
 
 When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
