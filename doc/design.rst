@@ -364,7 +364,8 @@ The parser hands it each insert, delete, repair and class limit write in
 stream order, and it works on one message at a time. It reads the tables with
 quad reads (``OP_EMQUAD``) that are queued in both lanes, so they only use
 cycles that keys leave free, and it takes each answer from the lane that gives
-it first (``ar_emq_merge``, see Table memory). Moves are
+it first, or from both lanes when that copy has an uncorrectable table
+(``ar_emq_merge``, see Table memory). Moves are
 ordinary ``OP_WRITE TBL_EM`` operations pushed into both lane queues, and
 everything a lookup can see change (publishes, clears and stash valid bits)
 is kept in the engine's pending list until the commit, when the list is
@@ -519,16 +520,40 @@ and hand them to the insert engine without a state machine.
 Both lanes get every quad read, and each answers its own in queue order. At
 the top level ``ar_emq_merge`` passes answer ``n`` on from the lane that gives
 it first (lane 0 on a tie) and drops the other lane's answer ``n`` when it
-comes. It only keeps the lead of lane 0 over lane 1 in answers. The lead is
-bounded because the engine pushes nothing while either queue is full: a lane
-holds at most the queue's 128 operations plus 8 past it (two in the queue's
-output buffer, two at the dispatcher, one quad read in the pending registers
-and three being read and corrected), so 136 is the most it can trail. Both
-lanes get the same exact-match writes in the same order, so answer ``n`` is
-the same in both unless a copy is damaged, and make-before-break holds in each
-lane as before. The checker of the merge compares the late answer with the
-one passed on. Note that the copy left in the slower lane is still performed
-there in a free cycle, and the wave of the next commit waits behind it.
+comes. It keeps a count of answers per lane and a count of answers passed on,
+and a lane's answer is the next one to pass when its count equals the passed
+count. The counts never differ by more than 136, because the engine pushes
+nothing while either queue is full: a lane holds at most the queue's 128
+operations plus 8 past it (two in the queue's output buffer, two at the
+dispatcher, one quad read in the pending registers and three being read and
+corrected), so 136 is the most it can trail. Nine-bit counts are enough.
+
+A first copy with any ``dbe`` flag set is not passed on. We keep it in a hold
+register until the other lane's copy of the same answer comes, and then pass
+each table from the copy whose flag is clear, flagged only when both are.
+Passing the flagged copy on would let damage in one lane change what the
+other lane finds. Take key ``K`` in slot ``i`` of table 1, damaged in lane 0
+only, while lane 1 is busy with keys. Lane 0 answers the insert of ``K``, so
+``K`` looks absent and is published a second time in free table 2. After the
+commit lane 1 hits both copies and the lower table wins, so lane 1 keeps
+answering with the old result.
+
+While we hold, the holding lane's later answers are dropped, because the
+other lane delivers them in order anyway, and from then on they come from the
+other lane alone. A flag in such a copy then stands even if the dropped copy
+was clean. Only the other reads of one walk step can be caught this way: the
+engine issues the next step's reads, or the next message's home read, only
+after it has every answer of the step. The walk treats such a slot as taken,
+which is safe, so we did not spend a buffer of three answers (about 2,400
+flip-flops) on it.
+
+Both lanes get the same exact-match writes in the same order, so the two
+copies of answer ``n`` agree in every table that neither flags, and
+make-before-break holds in each lane as before. The checker of the merge
+compares the copies table by table and skips a table flagged in either,
+because a flagged entry is undefined. Note that the copy left in the slower
+lane is still performed there in a free cycle, and the wave of the next
+commit waits behind it.
 
 The stash valid bits and the 16 ACL rule-set roots are registers next to the
 profiles, written at stage 7 and stage 3. A stash valid-bit operation is a
