@@ -85,8 +85,8 @@ top_em_batch_FILES := dv/top/tb_em.f
 top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
-# Expects the repair of a slot damaged in lane 1 alone to follow lane 0's copy,
-# while either lane's answer may now decide (doc/interface.rst, Waits of an insert)
+# Expects a slot damaged in one lane alone to read as damaged, while the quad
+# reads now take each table from a clean copy (doc/interface.rst, Waits of an insert)
 KNOWN_FAIL += top_em_ecc
 
 
