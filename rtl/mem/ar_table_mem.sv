@@ -51,17 +51,34 @@ module ar_table_mem
 
   // Initialisation
 
-  logic [INIT_W-1:0] init_addr_q;
-  logic              init_active_q;
-  logic              init_done_q;
+  // An all-zero word has all-zero check bits, so clearing a RAM writes plain zeros
+  function automatic logic init_in_range(int unsigned depth_log2, logic [INIT_W-1:0] addr);
+    return (depth_log2 >= INIT_W) || ((addr >> depth_log2) == '0);
+  endfunction
 
+  logic [  INIT_W-1:0] init_addr_q;
+  logic [  INIT_W-1:0] init_addr_next;
+  logic                init_active_q;
+  logic                init_done_q;
+  logic [NUM_RAMS-1:0] ram_init_q;
+
+  assign init_addr_next = init_addr_q + 1'b1;
+
+  // Each RAM's clear enable is a register, set for the next address a cycle ahead. The enable
+  // reaches every pending register of its RAM, and the address compare in front of it made the
+  // path into the read register late.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_addr_q   <= '0;
       init_active_q <= 1'b1;
       init_done_q   <= 1'b0;
+      ram_init_q    <= '1;
     end else if (init_active_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
+      init_addr_q <= init_addr_next;
+      for (int target = 0; target < NUM_RAMS; target++) begin
+        ram_init_q[target] <= !(&init_addr_q) &&
+            init_in_range(ram_depth_log2(target, TABLE_SHIFT), init_addr_next);
+      end
       if (&init_addr_q) begin
         init_active_q <= 1'b0;
         init_done_q   <= 1'b1;
@@ -70,11 +87,6 @@ module ar_table_mem
   end
 
   assign init_done = init_done_q;
-
-  // An all-zero word has all-zero check bits, so clearing a RAM writes plain zeros
-  function automatic logic init_in_range(int unsigned depth_log2, logic [INIT_W-1:0] addr);
-    return (depth_log2 >= INIT_W) || ((addr >> depth_log2) == '0);
-  endfunction
 
   // Dispatch
 
@@ -103,6 +115,7 @@ module ar_table_mem
   logic     [   CODE_MAX_W-1:0]             load_code;
   logic     [NUM_EM_TABLES-1:0][HASH_W-1:0] quad_index;
   logic                                     read_start;
+  logic                                     read_count;
   logic     [       RTAG_W-1:0]             read_rtag;
   table_e                                   read_table;
   logic                                     read_clear;
@@ -132,6 +145,7 @@ module ar_table_mem
       .load_code       (load_code),
       .quad_index      (quad_index),
       .read_start      (read_start),
+      .read_count      (read_count),
       .read_rtag       (read_rtag),
       .read_table      (read_table),
       .read_clear      (read_clear),
@@ -180,11 +194,7 @@ module ar_table_mem
   logic [    INIT_W-1:0]                 scrub_load_addr;
   logic [CODE_MAX_W-1:0]                 scrub_load_code;
 
-  for (genvar target = 0; target < NUM_RAMS; target++) begin : g_init
-    assign ram_init[target] = init_active_q && init_in_range(
-        ram_depth_log2(target, TABLE_SHIFT), init_addr_q
-    );
-  end
+  assign ram_init = ram_init_q;
 
   logic [BIND_CODE_W-1:0] vrf_bind_rdata;
   logic [NODE_CODE_W-1:0] root4_rdata;
@@ -569,6 +579,7 @@ module ar_table_mem
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (read_start),
+      .count_start (read_count),
       .start_rtag  (read_rtag),
       .start_table (read_table),
       .start_addr  (load_addr),

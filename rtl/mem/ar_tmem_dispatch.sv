@@ -25,6 +25,7 @@ module ar_tmem_dispatch
     output logic        [   CODE_MAX_W-1:0]             load_code,
     output logic        [NUM_EM_TABLES-1:0][HASH_W-1:0] quad_index,
     output logic                                        read_start,
+    output logic                                        read_count,
     output logic        [       RTAG_W-1:0]             read_rtag,
     output table_e                                      read_table,
     output logic                                        read_clear,
@@ -107,7 +108,7 @@ module ar_tmem_dispatch
   logic     [   COUNT_W:0]             head_bank_left;
   logic     [ STAGE_W-1:0]             head_stage;
   logic                                head_past;
-  logic     [NUM_COLS-1:0][BANK_W-1:0] col_bank;
+  logic     [NUM_COLS-1:0][BANK_W-1:0] col_bank_q;
   logic     [NUM_COLS-1:0][ COUNT_W:0] col_left;
   logic     [NUM_COLS-1:0]             col_past;
 
@@ -125,7 +126,6 @@ module ar_tmem_dispatch
 
     assign reach_banks = (COUNT_W - ROWS + 1)'(((COUNT_W + 1)'(head_q.count_m1)
         + (COUNT_W + 1)'(head_q.addr[ROWS-1:0])) >> ROWS);
-    assign col_bank[col] = head_addr[ROWS+:BANK_W];
     assign col_left[col] = split_q ? (COUNT_W + 1)'(1 << ROWS) :
         (COUNT_W + 1)'(1 << ROWS) - (COUNT_W + 1)'(head_q.addr[ROWS-1:0]);
     assign col_past[col] = split_q ? split_count_q[COUNT_W-1:ROWS] != '0 : reach_banks != '0;
@@ -169,7 +169,7 @@ module ar_tmem_dispatch
       TBL_COL1, TBL_COL2, TBL_COL3, TBL_COL4, TBL_COL5, TBL_COL6, TBL_COL7, TBL_COL8: begin
         for (int col = 0; col < NUM_COLS; col++) begin
           if (head_q.table_id == table_e'(int'(TBL_COL1) + col)) begin
-            head_targets[col_target(col, int'(col_bank[col]))] = 1'b1;
+            head_targets[col_target(col, int'(col_bank_q[col]))] = 1'b1;
             head_bank_left = col_left[col];
           end
         end
@@ -233,6 +233,20 @@ module ar_tmem_dispatch
     end
   end
 
+  // The bank of the head is kept in a register, because the split mux in front of the target
+  // decode made every dispatch decision late. A split rest starts at the next bank.
+  for (genvar col = 0; col < NUM_COLS; col++) begin : g_col_bank
+    localparam int unsigned ROWS = scaled_log2(COL_ROWS_LOG2[col], TABLE_SHIFT);
+
+    always_ff @(posedge clk) begin
+      if (pop || !head_valid_q) begin
+        col_bank_q[col] <= next_head.addr[ROWS+:BANK_W];
+      end else if (dispatch && head_split) begin
+        col_bank_q[col] <= col_bank_q[col] + 1'b1;
+      end
+    end
+  end
+
   assign rest_count = head_count - COUNT_W'(head_bank_left);
 
   // The rest of a split starts on a bank boundary, so it runs past its bank when its count
@@ -291,6 +305,9 @@ module ar_tmem_dispatch
   assign read_rtag  = head_q.rtag;
   assign read_table = head_q.table_id;
   assign read_clear = head_q.data[0];
+
+  // A counter read targets no RAM, so its start is formed without the target decode
+  assign read_count = head_ordinary && head_count_read && !read_outstanding && !settle_q;
 
   // Waves
   assign wave_last    = head_q.wave_last;

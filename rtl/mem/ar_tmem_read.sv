@@ -8,6 +8,7 @@ module ar_tmem_read
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic                                          start,
+    input  logic                                          count_start,
     input  logic           [  RTAG_W-1:0]                 start_rtag,
     input  table_e                                        start_table,
     input  logic           [  ADDR_W-1:0]                 start_addr,
@@ -40,7 +41,6 @@ module ar_tmem_read
   assign cfg_read = op_read[NUM_RAMS+:NUM_CFG] != '0;
 
   // Hit counters
-  logic              count_start;
   logic              count_req_q;
   logic              count_wait_q;
   logic              count_done;
@@ -49,8 +49,7 @@ module ar_tmem_read
   logic              count_sbe_q;
   logic              count_dbe_q;
 
-  assign count_start = start && start_table == TBL_ACL_COUNT;
-  assign count_done  = count_wait_q && count.ret;
+  assign count_done = count_wait_q && count.ret;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
