@@ -1,4 +1,5 @@
-// Single-port RAM wrapper, read data two cycles after the address
+// Single-port RAM wrapper, read data two cycles after the address. The word that the output
+// register takes at the next edge is given too, for a reader that decodes it a cycle early.
 module ar_ram_sp #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned WIDTH = 64,
@@ -9,7 +10,8 @@ module ar_ram_sp #(
     input  logic             we,
     input  logic [   AW-1:0] addr,
     input  logic [WIDTH-1:0] wdata,
-    output logic [WIDTH-1:0] rdata
+    output logic [WIDTH-1:0] rdata,
+    output logic [WIDTH-1:0] rdata_next
 );
 
 `ifdef SYNTHESIS
@@ -50,6 +52,8 @@ module ar_ram_sp #(
       if (en && !we) macro_q <= mem[addr];
       rdata <= macro_q;
     end
+
+    assign rdata_next = macro_q;
 
   end else begin : g_macros
 
@@ -132,6 +136,8 @@ module ar_ram_sp #(
       rdata <= read_data;
     end
 
+    assign rdata_next = read_data;
+
   end
 
 `else
@@ -145,6 +151,8 @@ module ar_ram_sp #(
     if (en && !we) macro_q <= mem[addr];
     rdata <= macro_q;
   end
+
+  assign rdata_next = macro_q;
 
   // Fault injection for tests, which XORs a stored word as it sits in the array
   task automatic flip(input int unsigned word, input logic [WIDTH-1:0] mask);

@@ -48,6 +48,8 @@ module ar_tmem_column
   assign lpm_owned = !carve[lpm_bank];
   assign acl_owned = carve[acl_bank];
 
+  logic [NUM_BANKS-1:0][NODE_CODE_W-1:0] rdata_next;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic lpm_hit;
     logic acl_hit;
@@ -86,7 +88,8 @@ module ar_tmem_column
         .pending        (pending[bank]),
         .op_write       (op_write[bank]),
         .op_read        (op_read[bank]),
-        .rdata          (rdata[bank])
+        .rdata          (rdata[bank]),
+        .rdata_next     (rdata_next[bank])
     );
   end
 
@@ -95,14 +98,15 @@ module ar_tmem_column
       .ROW_BITS(ROWS),
       .BANKS   (NUM_BANKS)
   ) u_lpm_port (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd         (lpm_rd),
-      .owned      (lpm_owned),
-      .bank_rdata (rdata),
-      .report_sbe (report_sbe[0]),
-      .report_dbe (report_dbe[0]),
-      .report_addr(report_addr[0])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (lpm_rd),
+      .owned          (lpm_owned),
+      .bank_rdata     (rdata),
+      .bank_rdata_next(rdata_next),
+      .report_sbe     (report_sbe[0]),
+      .report_dbe     (report_dbe[0]),
+      .report_addr    (report_addr[0])
   );
 
   ar_tmem_port #(
@@ -110,14 +114,15 @@ module ar_tmem_column
       .ROW_BITS(ROWS),
       .BANKS   (NUM_BANKS)
   ) u_acl_port (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd         (acl_rd),
-      .owned      (acl_owned),
-      .bank_rdata (rdata),
-      .report_sbe (report_sbe[1]),
-      .report_dbe (report_dbe[1]),
-      .report_addr(report_addr[1])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (acl_rd),
+      .owned          (acl_owned),
+      .bank_rdata     (rdata),
+      .bank_rdata_next(rdata_next),
+      .report_sbe     (report_sbe[1]),
+      .report_dbe     (report_dbe[1]),
+      .report_addr    (report_addr[1])
   );
 
 endmodule

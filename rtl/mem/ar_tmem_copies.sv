@@ -9,6 +9,8 @@ module ar_tmem_copies
     parameter int unsigned DEPTH_LOG2 = 10,
     parameter int unsigned DATA_W = 64,
     parameter bit SHARED_FREE = 1'b0,
+    // Key ports correct the word a cycle early, see ar_tmem_port
+    parameter bit EARLY_DECODE = 1'b0,
     // Bit at which the copy number is put into a reported address, 0 for none
     parameter int unsigned COPY_LSB = 0,
     localparam int unsigned CODE_W = ecc_code_w(DATA_W)
@@ -59,8 +61,9 @@ module ar_tmem_copies
     logic [ADDR_W-1:0] word_addr;
 
     ar_tmem_table #(
-        .DEPTH_LOG2(DEPTH_LOG2),
-        .DATA_W    (DATA_W)
+        .DEPTH_LOG2  (DEPTH_LOG2),
+        .DATA_W      (DATA_W),
+        .EARLY_DECODE(EARLY_DECODE)
     ) u_table (
         .clk            (clk),
         .rst_n          (rst_n),

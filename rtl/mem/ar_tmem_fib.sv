@@ -132,10 +132,13 @@ module ar_tmem_fib
   logic [MEMBER_COPIES-1:0][MEMBER_CODE_W-1:0] member_rdata;
   logic [  PAIR_COPIES-1:0][  PAIR_CODE_W-1:0] pair_rdata;
 
+  // The member rows are corrected a cycle early, because their liveness indices go through the
+  // 4,096:1 reads of the liveness map in the cycle that the words arrive
   ar_tmem_copies #(
-      .COPIES    (MEMBER_COPIES),
-      .DEPTH_LOG2(MEMBER_DEPTH),
-      .DATA_W    (MEMBER_W)
+      .COPIES      (MEMBER_COPIES),
+      .DEPTH_LOG2  (MEMBER_DEPTH),
+      .DATA_W      (MEMBER_W),
+      .EARLY_DECODE(1'b1)
   ) u_member (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,11 +1,14 @@
 // Key read port, which follows the read through the RAM latency, corrects the word and keeps
-// the error report
+// the error report. With EARLY_DECODE a single-bank port corrects the word as it enters the RAM
+// wrapper's output register and hands out registered data and flags, for readers that spend
+// their cycle on the data.
 module ar_tmem_port
   import ar_pkg::*;
 #(
     parameter int unsigned DATA_W = 512,
     parameter int unsigned ROW_BITS = 10,
     parameter int unsigned BANKS = 1,
+    parameter bit EARLY_DECODE = 1'b0,
     localparam int unsigned CODE_W = ar_tmem_pkg::ecc_code_w(DATA_W),
     localparam int unsigned BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1,
     localparam int unsigned WORD_BITS = ROW_BITS + ((BANKS > 1) ? BANK_BITS : 0)
@@ -15,6 +18,7 @@ module ar_tmem_port
            ar_rd_if.mem                          rd,
     input  logic                                 owned,
     input  logic        [ BANKS-1:0][CODE_W-1:0] bank_rdata,
+    input  logic        [ BANKS-1:0][CODE_W-1:0] bank_rdata_next,
     output logic                                 report_sbe,
     output logic                                 report_dbe,
     output logic        [ADDR_W-1:0]             report_addr
@@ -25,9 +29,16 @@ module ar_tmem_port
   logic [       1:0][WORD_BITS-1:0] word_q;
 
   logic [CODE_W-1:0]                code;
+  logic [DATA_W-1:0]                decoded;
+  logic                             decoded_sbe;
+  logic                             decoded_dbe;
   logic [DATA_W-1:0]                corrected;
   logic                             sbe;
   logic                             dbe;
+
+  if (EARLY_DECODE && BANKS > 1) begin : g_early_check
+    $error("only a single-bank port decodes early");
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +95,7 @@ module ar_tmem_port
 
     assign rd.data = corrected;
   end else begin : g_single
-    assign code = bank_rdata[0];
+    assign code = EARLY_DECODE ? bank_rdata_next[0] : bank_rdata[0];
     assign rd.data = owned_q[1] ? corrected : '0;
   end
 
@@ -92,10 +103,28 @@ module ar_tmem_port
       .DATA_W(DATA_W)
   ) u_dec (
       .code(code),
-      .data(corrected),
-      .sbe (sbe),
-      .dbe (dbe)
+      .data(decoded),
+      .sbe (decoded_sbe),
+      .dbe (decoded_dbe)
   );
+
+  // The wrapper loads its output register in every cycle, so a word decoded on its way in
+  // matches the word that the register then holds
+  if (EARLY_DECODE) begin : g_decoded_q
+    always_ff @(posedge clk) begin
+      corrected <= decoded;
+      sbe       <= decoded_sbe;
+      dbe       <= decoded_dbe;
+    end
+  end else begin : g_decoded
+    assign corrected = decoded;
+    assign sbe       = decoded_sbe;
+    assign dbe       = decoded_dbe;
+  end
+
+  // Each port reads either the output register or the word on its way in
+  logic unused_rdata;
+  assign unused_rdata = ^{bank_rdata, bank_rdata_next};
 
   assign rd.sbe = en_q[1] && owned_q[1] && sbe;
   assign rd.dbe = en_q[1] && owned_q[1] && dbe;

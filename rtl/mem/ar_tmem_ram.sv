@@ -30,7 +30,8 @@ module ar_tmem_ram
     output logic                  pending,
     output logic                  op_write,
     output logic                  op_read,
-    output logic [    CODE_W-1:0] rdata
+    output logic [    CODE_W-1:0] rdata,
+    output logic [    CODE_W-1:0] rdata_next
 );
 
   logic                  pend_free;
@@ -123,12 +124,13 @@ module ar_tmem_ram
       .DEPTH(1 << DEPTH_LOG2),
       .WIDTH(CODE_W)
   ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(rdata)
+      .clk       (clk),
+      .en        (ram_en),
+      .we        (ram_we),
+      .addr      (ram_addr),
+      .wdata     (ram_wdata),
+      .rdata     (rdata),
+      .rdata_next(rdata_next)
   );
 
 endmodule

@@ -5,6 +5,7 @@ module ar_tmem_table
 #(
     parameter int unsigned DEPTH_LOG2 = 10,
     parameter int unsigned DATA_W = 64,
+    parameter bit EARLY_DECODE = 1'b0,
     localparam int unsigned CODE_W = ecc_code_w(DATA_W)
 ) (
     input  logic                         clk,
@@ -37,6 +38,8 @@ module ar_tmem_table
     output logic        [    ADDR_W-1:0] report_addr
 );
 
+  logic [CODE_W-1:0] rdata_next;
+
   ar_tmem_ram #(
       .DEPTH_LOG2(DEPTH_LOG2),
       .CODE_W    (CODE_W)
@@ -66,21 +69,24 @@ module ar_tmem_table
       .pending        (pending),
       .op_write       (op_write),
       .op_read        (op_read),
-      .rdata          (rdata)
+      .rdata          (rdata),
+      .rdata_next     (rdata_next)
   );
 
   ar_tmem_port #(
-      .DATA_W  (DATA_W),
-      .ROW_BITS(DEPTH_LOG2)
+      .DATA_W      (DATA_W),
+      .ROW_BITS    (DEPTH_LOG2),
+      .EARLY_DECODE(EARLY_DECODE)
   ) u_port (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd         (rd),
-      .owned      (1'b1),
-      .bank_rdata (rdata),
-      .report_sbe (report_sbe),
-      .report_dbe (report_dbe),
-      .report_addr(report_addr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (rd),
+      .owned          (1'b1),
+      .bank_rdata     (rdata),
+      .bank_rdata_next(rdata_next),
+      .report_sbe     (report_sbe),
+      .report_dbe     (report_dbe),
+      .report_addr    (report_addr)
   );
 
 endmodule
