@@ -171,14 +171,14 @@ bind ar_fib_resolver ar_frr_selector_chk u_frr_selector_chk (
       u_selector.candidate_q[0].backup_up
     }),
     .score({
-      u_selector.candidate_q[7].score,
-      u_selector.candidate_q[6].score,
-      u_selector.candidate_q[5].score,
-      u_selector.candidate_q[4].score,
-      u_selector.candidate_q[3].score,
-      u_selector.candidate_q[2].score,
-      u_selector.candidate_q[1].score,
-      u_selector.candidate_q[0].score
+      u_selector.score_q[7],
+      u_selector.score_q[6],
+      u_selector.score_q[5],
+      u_selector.score_q[4],
+      u_selector.score_q[3],
+      u_selector.score_q[2],
+      u_selector.score_q[1],
+      u_selector.score_q[0]
     }),
     .hashed(u_selector.hashed),
     .chosen(u_selector.chosen),

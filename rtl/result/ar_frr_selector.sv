@@ -1,10 +1,10 @@
 // Fast-reroute choice among the eight candidate slots of a key's hashed and
 // partner rows. In the cycle the member words arrive we read the slots' 16
 // liveness bits and compute their scores where they sit in the rows, then
-// rotate the results into candidate order and register them. One cycle later
-// the hashed member is kept if alive, otherwise the alive candidate with the
-// highest score wins, and the both-down policy covers the case of no alive
-// candidate.
+// rotate the results into candidate order, compare every pair of scores and
+// register the outcomes. One cycle later the hashed member is kept if alive,
+// otherwise the alive candidate with the highest score wins, and the
+// both-down policy covers the case of no alive candidate.
 module ar_frr_selector
   import ar_pkg::*;
 (
@@ -30,7 +30,7 @@ module ar_frr_selector
   localparam int unsigned SLOT_W = $clog2(MEMBER_SLOTS);
   localparam int unsigned ROW_OFFSET_W = MEMBER_IDX_W - SLOT_W;
   localparam int unsigned CANDIDATE_W = $clog2(FRR_CANDIDATES);
-  localparam int unsigned LEVELS = CANDIDATE_W;
+  localparam int unsigned PAIRS = FRR_CANDIDATES * (FRR_CANDIDATES - 1) / 2;
 
   if (FRR_CANDIDATES != 2 * MEMBER_SLOTS || LIVE_READS != 2 * FRR_CANDIDATES) begin : g_size_check
     $error("the selector expects two rows of candidates and two liveness reads each");
@@ -43,7 +43,6 @@ module ar_frr_selector
     logic                 backup_valid;
     logic                 primary_up;
     logic                 backup_up;
-    score_t               score;
     logic [PAIR_LOG2-1:0] pair;
   } candidate_t;
 
@@ -53,21 +52,26 @@ module ar_frr_selector
   logic         [        HASH_W-1:0]             flow_crc;
   logic         [FRR_CANDIDATES-1:0][HASH_W-1:0] pair_crc;
   candidate_t   [FRR_CANDIDATES-1:0]             slot_candidate;
+  score_t       [FRR_CANDIDATES-1:0]             slot_score;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
+  score_t       [FRR_CANDIDATES-1:0]             score_d;
+  // verilator lint_off UNUSEDSIGNAL
+  // Registered scores are read by the bound checker only
+  score_t       [FRR_CANDIDATES-1:0]             score_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [         PAIRS-1:0]             above_d;
+  logic         [         PAIRS-1:0]             above_q;
   logic         [        SLOT_W-1:0]             first_slot;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
   logic         [FRR_CANDIDATES-1:0]             valid;
   logic         [FRR_CANDIDATES-1:0]             alive;
+  logic         [FRR_CANDIDATES-1:0]             win;
   logic         [   CANDIDATE_W-1:0]             hashed;
   logic         [   CANDIDATE_W-1:0]             best;
   logic         [   CANDIDATE_W-1:0]             chosen;
   logic                                          keep;
-
-  logic         [   CANDIDATE_W-1:0]             win_index      [LEVELS+1][FRR_CANDIDATES];
-  logic                                          win_alive      [LEVELS+1][FRR_CANDIDATES];
-  score_t                                        win_score      [LEVELS+1][FRR_CANDIDATES];
 
   function automatic score_t rotate_left(score_t value, int unsigned amount);
     return (value << amount) | (value >> (FRR_SCORE_W - amount));
@@ -92,8 +96,7 @@ module ar_frr_selector
   endfunction
 
   // a > b with the bits merged pairwise from the top, because synthesis builds
-  // the plain operator as a chain and three of them follow each other in the
-  // choice cycle
+  // the plain operator as a chain behind the score adds
   function automatic logic above(score_t a, score_t b);
     score_t greater;
     score_t equal;
@@ -106,6 +109,11 @@ module ar_frr_selector
       end
     end
     return greater[0];
+  endfunction
+
+  // Bit of the pair (high, low) of candidates, high > low, in the compare outcomes
+  function automatic int unsigned pair_index(int unsigned high, int unsigned low);
+    return high * (high - 1) / 2 + low;
   endfunction
 
   // The CRC alone is linear, and the highest differing score bit would pick
@@ -168,9 +176,9 @@ module ar_frr_selector
           backup_valid: slot_word[k].backup_valid,
           primary_up: live_up[2*k],
           backup_up: live_up[2*k+1],
-          score: mix(flow_crc ^ pair_crc[k]),
           pair: slot_word[k].pair
       };
+      slot_score[k] = mix(flow_crc ^ pair_crc[k]);
     end
   end
 
@@ -180,11 +188,26 @@ module ar_frr_selector
     for (int k = 0; k < MEMBER_SLOTS; k++) begin
       candidate_d[k] = slot_candidate[{1'b0, SLOT_W'(first_slot+SLOT_W'(k))}];
       candidate_d[MEMBER_SLOTS+k] = slot_candidate[{1'b1, SLOT_W'(first_slot+SLOT_W'(k))}];
+      score_d[k] = slot_score[{1'b0, SLOT_W'(first_slot+SLOT_W'(k))}];
+      score_d[MEMBER_SLOTS+k] = slot_score[{1'b1, SLOT_W'(first_slot+SLOT_W'(k))}];
+    end
+  end
+
+  // Score compares
+  // The scores do not wait for the liveness reads, so every pair is compared
+  // here and the choice cycle is left with the alive flags.
+  always_comb begin
+    for (int high = 1; high < FRR_CANDIDATES; high++) begin
+      for (int low = 0; low < high; low++) begin
+        above_d[pair_index(high, low)] = above(score_d[high], score_d[low]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     candidate_q  <= candidate_d;
+    score_q      <= score_d;
+    above_q      <= above_d;
     first_slot_q <= first_slot;
   end
 
@@ -200,34 +223,23 @@ module ar_frr_selector
   end
 
   // Highest score among the alive candidates
-  // Each level keeps the left entry unless the right one is alive and scores
-  // strictly higher, so a tie goes to the earlier candidate.
+  // A candidate wins when no alive candidate before it scores as high and none
+  // after it scores higher, so a tie goes to the earlier one. With no alive
+  // candidate nothing wins and the choice is candidate 0.
   always_comb begin
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
-      win_index[0][k] = CANDIDATE_W'(k);
-      win_alive[0][k] = alive[k];
-      win_score[0][k] = candidate_q[k].score;
-    end
-    for (int level = 1; level <= LEVELS; level++) begin
-      for (int k = 0; k < FRR_CANDIDATES; k++) begin
-        win_index[level][k] = '0;
-        win_alive[level][k] = 1'b0;
-        win_score[level][k] = '0;
+      win[k] = alive[k];
+      for (int other = 0; other < k; other++) begin
+        if (alive[other] && !above_q[pair_index(k, other)]) win[k] = 1'b0;
       end
-      for (int k = 0; k < (FRR_CANDIDATES >> level); k++) begin
-        if (win_alive[level-1][2*k+1] && (!win_alive[level-1][2*k] || above(
-                win_score[level-1][2*k+1], win_score[level-1][2*k]
-            ))) begin
-          win_index[level][k] = win_index[level-1][2*k+1];
-          win_score[level][k] = win_score[level-1][2*k+1];
-        end else begin
-          win_index[level][k] = win_index[level-1][2*k];
-          win_score[level][k] = win_score[level-1][2*k];
-        end
-        win_alive[level][k] = win_alive[level-1][2*k] || win_alive[level-1][2*k+1];
+      for (int other = k + 1; other < FRR_CANDIDATES; other++) begin
+        if (alive[other] && above_q[pair_index(other, k)]) win[k] = 1'b0;
       end
     end
-    best = win_index[LEVELS][0];
+    best = '0;
+    for (int k = 0; k < FRR_CANDIDATES; k++) begin
+      if (win[k]) best |= CANDIDATE_W'(k);
+    end
   end
 
   // Choice
