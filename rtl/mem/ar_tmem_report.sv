@@ -22,27 +22,51 @@ module ar_tmem_report
   end
 
   logic                     found_dbe;
-  logic   [NUM_SOURCES-1:0] flagged;
-  logic   [NUM_SOURCES-1:0] first;
+  logic   [NUM_SOURCES-1:0] first_sbe;
+  logic   [NUM_SOURCES-1:0] first_dbe;
+  table_e                   sbe_table;
+  table_e                   dbe_table;
+  logic   [     ADDR_W-1:0] sbe_addr;
+  logic   [     ADDR_W-1:0] dbe_addr;
   table_e                   found_table;
   logic   [     ADDR_W-1:0] found_addr;
 
-  // Lowest flagged source as a one-hot word, so the table and address are OR trees over it
-  assign found_dbe = source_dbe != '0;
+  // Lowest set bit as a one-hot word. The OR of the bits below each one is a prefix tree,
+  // because synthesis built the usual bits & (~bits + 1) as a ripple over every source.
+  function automatic logic [NUM_SOURCES-1:0] lowest(logic [NUM_SOURCES-1:0] bits);
+    logic [NUM_SOURCES-1:0] below;
+    below = bits << 1;
+    for (int distance = 1; distance < NUM_SOURCES; distance <<= 1) begin
+      below = below | (below << distance);
+    end
+    return bits & ~below;
+  endfunction
 
-  assign flagged = found_dbe ? source_dbe : source_sbe;
-  assign first = flagged & (~flagged + 1'b1);
+  // The first source of each kind, so the table and address are OR trees over a one-hot word.
+  // The kind is chosen last, so the OR of the uncorrectable flags stays off the one-hot words.
+  assign found_dbe = source_dbe != '0;
+  assign first_sbe = lowest(source_sbe);
+  assign first_dbe = lowest(source_dbe);
 
   always_comb begin
-    found_table = table_e'('0);
-    found_addr  = '0;
+    sbe_table = table_e'('0);
+    dbe_table = table_e'('0);
+    sbe_addr  = '0;
+    dbe_addr  = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (first[source]) begin
-        found_table = table_e'(found_table | source_table[source]);
-        found_addr  = found_addr | source_addr[source];
+      if (first_sbe[source]) begin
+        sbe_table = table_e'(sbe_table | source_table[source]);
+        sbe_addr  = sbe_addr | source_addr[source];
+      end
+      if (first_dbe[source]) begin
+        dbe_table = table_e'(dbe_table | source_table[source]);
+        dbe_addr  = dbe_addr | source_addr[source];
       end
     end
   end
+
+  assign found_table = found_dbe ? dbe_table : sbe_table;
+  assign found_addr  = found_dbe ? dbe_addr : sbe_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
