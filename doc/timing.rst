@@ -437,16 +437,20 @@ where noted. The latency and the stage constants are unchanged.
    * - ``ar_csr_errors``
      - ``ecc_dbe_q`` to ``dbe_count``
      - The summed error counts of a cycle are registered before the 32-bit
-       saturating adds, with the clear delayed by the same cycle. This
-       repair came after the run below and has not been synthesized.
+       saturating adds, with the clear delayed by the same cycle. From
+       -31 ps to +230 ps in the first run of the third round, where the
+       unit's worst path is its own counter loop.
 
-Paths below the margin
-----------------------
+Repairs of the third round
+--------------------------
 
 Layout adds wire delay, so every path should keep 150 ps by ideal clocks.
-The last ``make synth-units`` run, on the tree with every repair above but the
-last, puts the whole design at +32 ps by the layout estimate (1,737,366
-cells, 326,240 registers). These units stay below the margin:
+After the second round the table memory was at -72 ps on the clearing address
+after reset (``init_addr_q`` to ``u_read.raw_q``). We began this round with
+``make synth-units`` on commit 59d3be8, which holds every repair above. It
+puts the whole design at +154 ps by the layout estimate (1,737,174 cells,
+326,255 registers), and the clearing address did not show there. Its thin
+units were these:
 
 .. list-table::
    :header-rows: 1
@@ -455,40 +459,199 @@ cells, 326,240 registers). These units stay below the margin:
    * - Instance
      - Slack (ps)
      - Worst path (start to end)
-   * - ``g_lane[*].u_table_mem``
-     - -72
-     - ``init_addr_q`` (the clearing address after reset) to
-       ``u_read.raw_q``. This path did not show before the second round.
-   * - ``u_csr``
-     - -31
-     - ``u_errors.ecc_dbe_q`` to ``dbe_count``, repaired since
    * - ``g_lane[0].u_fib``
-     - +35
-     - member copy 1 read data to the selector's ``candidate_q`` (lane 1
-       +69 ps)
+     - -41
+     - member copy 0 read data through the port's corrector and the
+       liveness reads of ``u_live`` to the selector's ``candidate_q``
+   * - ``g_lane[*].u_table_mem``
+     - +61
+     - ``u_dispatch.split_q`` to ``u_read.count_wait_q``
+   * - ``g_lane[1].u_fib``
+     - +74
+     - the selector's ``candidate_q`` to the pair stage of ``pipe_q``
    * - ``u_update``
-     - +62
-     - insert engine ``apply_ptr_q`` to the pending list's ``entry_q``
-   * - ``g_lane[*].u_acl``
-     - +149
-     - column 5 segment select of the ACL read port to ``addr_stage``
+     - +89
+     - parser ``beat_q`` to the completion records
 
-The other units keep the margin in that run: ``u_lpm`` +165 ps and up,
-``u_em`` +234 ps, ``u_acl_count`` +253 ps, ``u_lane_ctrl`` +253 ps,
-``u_live`` +265 ps, ``u_stash`` +779 ps, ``u_key_builder`` +856 ps and
-``u_result_builder`` +1,474 ps.
+Each of the repairs below was made in the RTL, and none is visible at the
+ports. The latency, the stage constants and the clear time after reset are
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Unit
+     - Path
+     - Repair
+   * - ``ar_table_mem``
+     - ``init_addr_q`` through each RAM's clear enable
+     - Each RAM's clear enable is a register of its own, set a cycle ahead
+       from the next clearing address. The clear still writes one word per
+       cycle from the first cycle after reset, so it takes 2\ :sup:`D`
+       cycles as before.
+   * - ``ar_tmem_dispatch``
+     - ``split_q`` to ``count_wait_q``, and to ``run_m1_q`` at +40 ps in a
+       later run
+     - The head's bank in each column is a register, loaded with the head
+       and advanced by one when a fill is split, because a split rest starts
+       at the next bank. The target decode, and with it the dispatch
+       decision, now starts at registers. A counter read targets no RAM, so
+       its start skips the target decode.
+   * - ``ar_tmem_port``
+     - member read data to the selector's ``candidate_q``
+     - The two member copies correct their rows as the words enter the RAM
+       wrapper's output register, and the port gives registered data and
+       error flags. The wrapper loads that register in every cycle, so the
+       port gives the same word and flags in the same cycle as before. The
+       liveness indices then leave a register, and the 4,096:1 reads of the
+       liveness map no longer wait for the corrector. This costs 162
+       registers per copy.
+   * - ``ar_frr_selector``
+     - ``candidate_q`` to the pair stage
+     - All 28 pairs of candidate scores are compared in the read cycle,
+       where the scores wait for nothing. In the choice cycle a candidate
+       wins when it is alive, no alive candidate before it scores as high
+       and no alive candidate after it scores higher. That is the winner of
+       the old tree, ties and the case of no alive candidate included.
+   * - ``ar_tmem_report``
+     - quad read ``valid_q`` to ``ecc_table``, -173 ps in lane 0 of one run
+     - The first flagged source was found as ``bits & (~bits + 1)``, which
+       synthesis built as a ripple over all 39 sources. Each kind of error
+       now has its own one-hot word from a prefix tree, and the kind is
+       picked last.
+
+Results of the third round
+--------------------------
+
+``make synth-units`` on commit 1796e57, which holds every repair of this
+round, puts the whole design at +112 ps by the layout estimate (1,724,711
+cells, 326,877 registers). The latest path of that estimate is the indirect
+read's decode in table memory (``u_read.raw_q`` to ``u_read.ret_q``). Each
+unit comes out as follows. Where the lanes differ the slack of lane 0 is
+given first, and the cells and registers are those of lane 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 11 10 10 43
+
+   * - Instance
+     - Cells
+     - Registers
+     - Slack (ps)
+     - Worst path (start to end)
+   * - ``g_lane[*].u_fib``
+     - 4,605
+     - 1,359
+     - +37, +37
+     - the flow's CRC or member read data through the score adds to the
+       selector's ``above_q``
+   * - ``g_lane[*].u_table_mem``
+     - 520,738
+     - 100,778
+     - +41
+     - ``u_scrub.target_q`` through the write-back code to the pending
+       register of ACL rule copy 1
+   * - ``u_update``
+     - 128,631
+     - 20,865
+     - +154
+     - insert engine ``u_batch.clear_late`` to the completion records
+   * - ``g_lane[*].u_acl``
+     - 57,971
+     - 14,450
+     - +174
+     - column 2 segment select of the ACL read port to ``addr_stage``
+   * - ``g_lane[*].u_lpm``
+     - 21,757
+     - 7,220
+     - +214, +206
+     - column 2 (lane 1 column 0) segment select to ``addr_stage``
+   * - ``g_lane[*].u_em``
+     - 36,143
+     - 2,601
+     - +256, +225
+     - ``stash_match_q`` to ``stash_result_q``
+   * - ``g_lane[*].u_lane_ctrl``
+     - 17,990
+     - 5,016
+     - +359, +250
+     - slip FIFO or ``stamp_now`` to the context FIFO
+   * - ``u_live``
+     - 112,932
+     - 7,281
+     - +350
+     - ``live_index`` input to ``change_q``
+   * - ``u_csr``
+     - 18,161
+     - 4,764
+     - +424
+     - ``u_errors.dbe_count`` through its own add
+   * - ``g_lane[*].u_acl_count``
+     - 4,692
+     - 536
+     - +581, +424
+     - ``clearing_q`` to the counter RAM's write data (lane 1
+       ``forward_q`` to ``ret_count_q``)
+   * - ``g_lane[*].u_key_builder``
+     - 35,870
+     - 3,936
+     - +866
+     - VRF binding read data to ``stage3``
+   * - ``u_stash``
+     - 61,775
+     - 20,416
+     - +961
+     - lane controller ``slot_kind_q`` to the stash valid bits
+   * - ``g_lane[*].u_result_builder``
+     - 2,030
+     - 879
+     - +1,442
+     - ACL check result to ``round_count_q``
+
+The flat ``make synth`` of the same commit meets the clock by +73 ps by the
+layout estimate (1,667,580 cells, 324,755 registers, 12,369,084 um2). Its
+latest path runs from the segment select of the ACL read port of search
+column 0 in lane 0 to ``addr_stage``, which this round did not touch. The
+flat build before this round gave +102 ps on a similar ACL column path.
+
+On commit 1796e57 ``make lint`` and ``make elab`` pass, and so does
+``make test`` with the table memory and FIB unit tests (``secded``,
+``ram_map``, ``ram_map_macros``, ``table_mem``, ``table_mem_macros``,
+``fib``, ``fib_merge``, ``fib_frr``, ``fib_live``) and the top tests
+``top_smoke``, ``top_reset``, ``top_ecc``, ``top_ecc_multi`` and
+``top_scrub_retry``, every seed of each.
+
+The run between the fourth and fifth repairs gave other figures for the same
+logic, which shows how far a unit moves from one run to the next: ``u_fib``
++143 ps and +67 ps on the same score path, ``u_table_mem`` -173 ps (lane 0,
+the report path repaired since) and ``u_update`` +8 ps, on a path from the
+parser's ``mode_q`` to the insert engine's ``u_stash.published_q``.
+
+Paths below the margin
+----------------------
+
+Two units stay below 150 ps in the final run. In ``ar_frr_selector`` the
+read cycle now ends in the score compares. The two 8-bit adds of each score
+come out of synthesis as full-adder chains (about 1.3 ns), and the compare
+takes another 0.4 ns. In ``ar_table_mem`` the scrubber's write-back code is
+picked by ``target_q`` through a wide AND-OR and reaches every pending
+register of the RAMs. The update engine's insert-engine paths came out at
++8 ps in one run and +154 ps in the next, so they are near the margin too.
 
 Layout of the units (``doc/layout.rst``) gives the post-route view. Seven
-units pass it at both corners, among them ``ar_frr_selector`` and
-``ar_fib_resolver`` with +198 ps and +399 ps of setup slack after routing,
-because a unit laid out alone does not carry the table memory's read path in
-front of it.
+units passed it at both corners on the RTL before the second round, among
+them ``ar_frr_selector`` and ``ar_fib_resolver`` with +198 ps and +399 ps of
+setup slack after routing, because a unit laid out alone does not carry the
+table memory's read path in front of it.
 
 Not run
 -------
 
-- ``make synth-units`` after the register block's repair. The flat
-  ``make synth`` of the tree with that repair meets the clock by +102 ps by
-  the layout estimate (1,669,545 cells, 324,133 registers), and its latest
-  path is the ACL read port of search column 0 in lane 1 to ``addr_stage``.
+- Layout of the repaired units. ``make pnr`` runs unit by unit
+  (``doc/layout.rst``), and its last results are from the RTL before the
+  second round.
+- Equivalence of the repaired units (``make equiv-units``), the Verilator
+  runs (``make test-verilator``) and the mutants. The mutant table's line
+  numbers follow the moved lines.
 - Layout of the whole block. Units are laid out one by one (``doc/layout.rst``).
