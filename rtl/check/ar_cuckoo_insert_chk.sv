@@ -13,6 +13,11 @@ module ar_cuckoo_insert_chk
     input logic [    ADDR_W-1:0] move_addr,
     input logic [EM_ENTRY_W-1:0] move_data,
     input logic                  moving,
+    // the move is a partner's link rewrite after a half's write
+    input logic                  move_partner,
+    // the second of two walks, which ends where the first walk's free end takes over
+    input logic                  second_walk,
+    input logic [    ADDR_W-1:0] first_end_addr,
     input logic                  idle,
     input logic [           7:0] kick_bound,
 
@@ -95,36 +100,75 @@ module ar_cuckoo_insert_chk
   a_stash_write_invalid :
   assert property (stash_write |-> !stash_valid[0][stash_index] && !stash_valid[1][stash_index]);
 
-  // Moves of one message stay within the kick-out bound
+  // Moves of one message stay within the kick-out bound, every moved half
+  // counted and the partners' link rewrites not
+  logic entry_move;
   int unsigned moves;
+
+  assign entry_move = moving && !move_partner;
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle) moves <= 0;
-    else if (op_load && moving) moves <= moves + 1;
+    else if (op_load && entry_move) moves <= moves + 1;
   end
 
   a_bound :
-  assert property (op_load && moving |-> moves < (kick_bound > 8'(MAX_KICK) ? MAX_KICK :
-                                                  int'(kick_bound)));
+  assert property (op_load && entry_move |-> moves < (kick_bound > 8'(MAX_KICK) ? MAX_KICK :
+                                                      int'(kick_bound)));
 
   // Make-before-break: each move after the first writes the slot that the
-  // entry moved just before it came from
+  // entry moved just before it came from. Where two walks' chains meet, the
+  // next move goes to the first walk's free end instead.
   logic                  chain_valid;
   logic [EM_TABLE_W-1:0] chain_table;
   logic [   EM_LOG2-1:0] chain_index;
+  logic                  last_half;
+  logic [    ADDR_W-1:0] last_dest;
+  logic [EM_TABLE_W-1:0] last_partner_table;
+  logic [   EM_LOG2-1:0] last_partner_index;
+  // only the width and the link are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  em_side_t              move_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign move_side = em_side_t'(move_data[EM_ENTRY_W-1:EM_HALF_W]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle) begin
       chain_valid <= 1'b0;
-    end else if (op_load && moving) begin
+      last_half   <= 1'b0;
+    end else if (op_load && entry_move) begin
       chain_valid <= 1'b1;
       chain_table <= move_source_table;
       chain_index <= move_source_index;
+      last_half <= move_side.wide;
+      last_dest <= move_addr;
+      last_partner_table <= move_side.partner_table;
+      last_partner_index <= move_side.partner_index;
+    end else if (op_load && moving) begin
+      last_half <= 1'b0;
     end
   end
 
   a_move_chain :
-  assert property (op_load && moving && chain_valid |-> move_addr == ADDR_W'({chain_table, chain_index}));
+  assert property (op_load && entry_move && chain_valid |->
+                   move_addr == ADDR_W'({chain_table, chain_index}) ||
+                   (second_walk && move_addr == first_end_addr));
+
+  // A moved half is followed at once by its partner's rewrite, at the slot its
+  // link names, linked back to the half's new slot. A single is not.
+  a_partner_after_half :
+  assert property (op_load && moving |-> move_partner == last_half);
+
+  a_partner_slot :
+  assert property (op_load && move_partner |->
+                   move_addr == ADDR_W'({last_partner_table, last_partner_index}) &&
+                   ADDR_W'({move_side.partner_table, move_side.partner_index}) ==
+                   last_dest && move_side.valid && move_side.wide);
+
+  a_half_keeps_link :
+  assert property (op_load && entry_move && move_side.wide |->
+                   move_side.partner_table != move_addr[EM_LOG2+:EM_TABLE_W]);
 
   // Slots with a pending or landing in-place write, kept here apart from the
   // engine's own tables. Commits land in order, so a sequence number per
@@ -211,7 +255,7 @@ module ar_cuckoo_insert_chk
   assert property (list_clear_late |-> idle && !list_write);
 
   a_move_source_unlocked :
-  assert property (op_load && moving && move_source_valid |-> !source_locked);
+  assert property (op_load && entry_move && move_source_valid |-> !source_locked);
 
   a_move_dest_unlocked :
   assert property (op_load && moving && move_data != '0 |-> !dest_locked);
@@ -233,6 +277,9 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .move_addr        (op_d.addr),
     .move_data        (op_d.data[ar_pkg::EM_ENTRY_W-1:0]),
     .moving           (state_q == S_MOVE),
+    .move_partner     (move_partner_q),
+    .second_walk      (second_q),
+    .first_end_addr   (ADDR_W'({u_frontier.end1_table_q, u_frontier.end1_index_q})),
     .idle             (state_q == S_IDLE),
     .kick_bound       (kick_bound),
     .emq_valid        (emq.valid),

@@ -2,7 +2,8 @@
 // a listed write replaces the table word, so a key published earlier in the
 // batch is found and a key deleted earlier is not. A slot with a listed clear
 // may take a new publish, but a slot that an earlier commit still locks may
-// not, and only unlisted single-width entries may be moved.
+// not, and only unlisted entries may be moved. A double-width half may be
+// moved only with its partner, which the walk reads and checks.
 module ar_cuckoo_home
   import ar_pkg::*;
 (
@@ -50,8 +51,8 @@ module ar_cuckoo_home
         effective[t].side.partner_table != EM_TABLE_W'(t) && effective[t].side.partner_index == index[effective[t].side.partner_table];
 
     assign free[t] = !flagged[t] && !effective[t].side.valid && !locked[t];
-    assign movable[t] = !listed[t] && !locked[t] && !dbe[t] && entry[t].side.valid &&
-        !entry[t].side.wide;
+    // A half is movable here, and its partner is checked by the walk
+    assign movable[t] = !listed[t] && !locked[t] && !dbe[t] && entry[t].side.valid;
   end
 
   // A pair is marked at its half 0

@@ -2,9 +2,12 @@
 // key's four slots with a quad read through lane 0, and when an insert finds
 // no free slot it walks: one quad read per occupant of the last step, issued
 // back to back, until a free alternative slot turns up or the kick-out bound
-// is reached. The path is then moved from its free end with ordinary writes
-// to both lanes, and every publish or clear waits in the pending list until
-// the commit copies it into the commit buffer.
+// is reached. A double-width occupant's half is followed too, after a read of
+// its partner for the whole key, and a double-width key with no free slot of
+// its own walks twice. The path is then moved from its free end with ordinary
+// writes to both lanes, each moved half followed by its partner with the new
+// link, and every publish or clear waits in the pending list until the commit
+// copies it into the commit buffer.
 module ar_cuckoo_insert
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -141,17 +144,30 @@ module ar_cuckoo_insert
   logic [PATH_PTR_W:0] bound;
   slot_index_t walk_query_index;
   logic [NUM_EM_TABLES-1:0] issue_pending;
-  logic [EM_HALF_W-1:0] issue_key;
+  logic [KEY_W-1:0] issue_key;
   logic step_done;
   logic end_found_q;
   logic [NUM_EM_TABLES-1:0] next_valid_q;
   logic [PATH_PTR_W-1:0] depth_q;
+  logic [PATH_PTR_W:0] walk_base_q;
+  logic [PATH_PTR_W+1:0] walk_len;
+  logic [PATH_PTR_W+1:0] walk_bound;
+  logic second_q;
+  logic need_two_q;
+  logic second_start;
+  logic partner_phase;
+  slot_index_t partner_slots;
+  logic [NUM_EM_TABLES-1:0] ret_dbe_mask;
   logic reserved_valid_q;
-  logic [EM_TABLE_W-1:0] reserved_table_q;
+  logic [EM_TABLE_W-1:0] reserved_table;
+  logic [EM_LOG2-1:0] reserved_index;
+  logic reserved_abort;
 
   // Path and moves
-  logic [PATH_PTR_W-1:0] move_ptr_q;
+  logic move_partner_q;
+  logic move_last;
   em_entry_t path_entry;
+  em_entry_t path_partner;
   logic [EM_TABLE_W-1:0] path_table;
   logic [EM_LOG2-1:0] path_index;
   logic [EM_TABLE_W-1:0] dest_table_q;
@@ -237,7 +253,7 @@ module ar_cuckoo_insert
   end
 
   // Hashes of the message key, or of the walk member being issued
-  assign hash_key = state_q == S_HASH ? req_key_q : {issue_key, EM_SINGLE_LSB'(0)};
+  assign hash_key = state_q == S_HASH ? req_key_q : issue_key;
 
   ar_cuckoo_hash #(
       .INDEX_W(INDEX_W)
@@ -246,8 +262,9 @@ module ar_cuckoo_insert
       .index(hash_out)
   );
 
+  // A partner read of the walk reads the partner's slot instead of hashes
   for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash_slot
-    assign hash_slots[t] = EM_LOG2'(hash_out[t]);
+    assign hash_slots[t] = partner_phase ? partner_slots[t] : EM_LOG2'(hash_out[t]);
   end
 
   // Operation register
@@ -289,6 +306,14 @@ module ar_cuckoo_insert
     write_op.data = NODE_W'(entry);
   endfunction
 
+  // A moved half's partner, linked to the half's new slot
+  function automatic em_entry_t relink(em_entry_t entry, logic [EM_TABLE_W-1:0] table_sel,
+                                       logic [EM_LOG2-1:0] index);
+    relink = entry;
+    relink.side.partner_table = table_sel;
+    relink.side.partner_index = index;
+  endfunction
+
   // The list and the locks answer for the key's own slots from registers.
   // Nothing is listed or locked between S_HASH and S_DECIDE, and lock
   // releases are applied before the register, so the answer is current.
@@ -323,9 +348,16 @@ module ar_cuckoo_insert
 
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
 
-  // The kick-out bound counts moved entries and the path holds at most MAX_KICK
+  // The kick-out bound counts moved entries, halves included, and the path
+  // holds at most MAX_KICK. The first of two walks leaves one move to the second.
   assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
       (PATH_PTR_W + 1)'(kick_bound);
+  assign walk_len = (PATH_PTR_W + 2)'(walk_base_q) + (PATH_PTR_W + 2)'(depth_q);
+  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound) - 1'b1 :
+      (PATH_PTR_W + 2)'(bound);
+  // The first walk of a key that needs two slots has found its end
+  assign second_start = state_q == S_WALK_NEXT && end_found_q && need_two_q && !second_q &&
+      walk_len + 2 <= (PATH_PTR_W + 2)'(bound);
 
   ar_cuckoo_batch #(
       .SEQ_W(SEQ_W)
@@ -462,6 +494,10 @@ module ar_cuckoo_insert
       S_MOVE: begin
         op_load = op_free;
         op_d = write_op(dest_table_q, dest_index_q, path_entry);
+        if (move_partner_q) begin
+          op_d = write_op(path_entry.side.partner_table, path_entry.side.partner_index,
+                          relink(path_partner, dest_table_q, dest_index_q));
+        end
         op_lanes_d = '1;
       end
       S_APPLY: begin
@@ -499,6 +535,7 @@ module ar_cuckoo_insert
       list_ptr_q <= '0;
       apply_ptr_q <= '0;
       rotate_q <= '0;
+      need_two_q <= 1'b0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -513,6 +550,7 @@ module ar_cuckoo_insert
         S_HOME_EVAL: state_q <= S_DECIDE;
         S_DECIDE: begin
           apply_ptr_q <= '0;
+          need_two_q <= req_wide_q && free_count == '0;
           state_q <= S_APPLY;
           if (req_kind_q == EMR_INSERT) begin
             if (single_q != '0 || pair_q != '0) begin
@@ -525,6 +563,9 @@ module ar_cuckoo_insert
               state_q <= S_APPLY;
             end else if ((!req_wide_q || free_count == 3'd1) && bound != '0 && movable_q != '0) begin
               state_q <= S_WALK_HASH;
+            end else if (free_count == '0 && bound > (PATH_PTR_W + 1)'(1) && movable_q != '0) begin
+              // a double-width key with none of its slots free walks twice
+              state_q <= S_WALK_HASH;
             end else begin
               state_q <= S_STASH;
             end
@@ -535,12 +576,20 @@ module ar_cuckoo_insert
           else state_q <= S_WALK_READ;
         end
         S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
-        S_WALK_WAIT: if (step_done) state_q <= S_WALK_NEXT;
+        S_WALK_WAIT: begin
+          // The partner reads of a step are followed by its main reads
+          if (step_done && partner_phase) state_q <= S_WALK_HASH;
+          else if (step_done) state_q <= S_WALK_NEXT;
+        end
         S_WALK_NEXT: begin
-          if (end_found_q) begin
+          if (second_start) begin
+            state_q <= S_WALK_HASH;
+          end else if (end_found_q && need_two_q && !second_q) begin
+            state_q <= S_STASH;
+          end else if (end_found_q) begin
             state_q <= S_MOVE;
-          end else if (32'(depth_q) + 2 <= 32'(bound) && next_valid_q != '0 &&
-                       32'(depth_q) + 1 < MAX_KICK) begin
+          end else if (32'(walk_len) + 2 <= 32'(walk_bound) && next_valid_q != '0 &&
+                       32'(walk_len) + 1 < MAX_KICK) begin
             state_q  <= S_WALK_HASH;
             rotate_q <= rotate_q + 1'b1;
           end else begin
@@ -548,7 +597,7 @@ module ar_cuckoo_insert
           end
         end
         S_MOVE: begin
-          if (op_free && move_ptr_q == '0) begin
+          if (op_free && move_last) begin
             apply_ptr_q <= '0;
             state_q <= S_APPLY;
           end
@@ -588,16 +637,21 @@ module ar_cuckoo_insert
     end
   end
 
+  logic phase_switch;
+  assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
+
   ar_cuckoo_frontier u_frontier (
       .clk             (clk),
       .rst_n           (rst_n),
       .decide          (state_q == S_DECIDE),
+      .second_start    (second_start),
       .walk_hash       (state_q == S_WALK_HASH),
       .walk_read       (state_q == S_WALK_READ),
       .walking         (walking),
       .walk_next       (state_q == S_WALK_NEXT),
+      .phase_switch    (phase_switch),
       .move            (state_q == S_MOVE),
-      .capture_clear   (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT}),
+      .capture_clear   (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT} || phase_switch),
       .op_free         (op_free),
       .emq_valid       (emq.valid),
       .emq_entry       (emq.entry),
@@ -605,6 +659,7 @@ module ar_cuckoo_insert
       .ret_valid_q     (ret_valid_q),
       .ret_entry_q     (ret_entry_q),
       .ret_dbe_q       (ret_dbe_q),
+      .ret_dbe_mask    (ret_dbe_mask),
       .home            (home_q),
       .movable         (movable_q),
       .raw             (raw_q),
@@ -612,6 +667,8 @@ module ar_cuckoo_insert
       .wide            (req_wide_q),
       .first_free_table(first_free_table),
       .hash_slots      (hash_slots),
+      .partner_phase   (partner_phase),
+      .partner_slots   (partner_slots),
       .query_index     (walk_query_index),
       .listed_hit      (listed_hit),
       .lock_hit        (lock_hit),
@@ -621,14 +678,20 @@ module ar_cuckoo_insert
       .end_found_q     (end_found_q),
       .next_valid_q    (next_valid_q),
       .depth_q         (depth_q),
-      .move_ptr_q      (move_ptr_q),
+      .walk_base_q     (walk_base_q),
+      .second_q        (second_q),
+      .move_partner_q  (move_partner_q),
+      .move_last       (move_last),
       .dest_table_q    (dest_table_q),
       .dest_index_q    (dest_index_q),
       .path_entry      (path_entry),
       .path_table      (path_table),
       .path_index      (path_index),
+      .path_partner    (path_partner),
       .reserved_valid_q(reserved_valid_q),
-      .reserved_table_q(reserved_table_q)
+      .reserved_table  (reserved_table),
+      .reserved_index  (reserved_index),
+      .reserved_abort  (reserved_abort)
   );
 
   ar_cuckoo_plan #(
@@ -637,7 +700,7 @@ module ar_cuckoo_insert
       .clk               (clk),
       .rst_n             (rst_n),
       .decide            (state_q == S_DECIDE),
-      .publish           (state_q == S_MOVE && op_free && move_ptr_q == '0),
+      .publish           (state_q == S_MOVE && op_free && move_last),
       .stashing          (state_q == S_STASH),
       .msg_kind          (req_kind_q),
       .msg_key           (req_key_q),
@@ -660,7 +723,9 @@ module ar_cuckoo_insert
       .path_table        (path_table),
       .path_index        (path_index),
       .reserved_valid    (reserved_valid_q),
-      .reserved_table    (reserved_table_q),
+      .reserved_table    (reserved_table),
+      .reserved_index    (reserved_index),
+      .reserved_abort    (reserved_abort),
       .stash_match       (stash_match),
       .stash_match_index (stash_match_index),
       .stash_match_listed(stash_match_listed),
@@ -686,7 +751,9 @@ module ar_cuckoo_insert
       stash_free_index;
 
 
-  assign dbe_now = ret_valid_q && (walking || state_q == S_HOME_WAIT) && ret_dbe_q != '0;
+  // A partner read counts only the partner's slot
+  assign dbe_now = ret_valid_q && ((walking && (ret_dbe_q & ret_dbe_mask) != '0) ||
+      (state_q == S_HOME_WAIT && ret_dbe_q != '0));
 
   ar_cuckoo_counts u_counts (
       .clk              (clk),

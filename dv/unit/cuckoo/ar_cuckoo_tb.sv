@@ -147,10 +147,12 @@ module ar_cuckoo_tb;
   int unsigned walk_count;
   int unsigned ready_percent;
   int unsigned pop_percent[NUM_LANES];
-  logic [KEY_W-1:0] dbe_keys[$];
+  em_entry_t dbe_entries[$];
+  int unsigned half_moves_seen;
 
   // Directed cases: lane holds and the key set of every epoch
   string case_name;
+  bit trace;
   int unsigned hold_until[NUM_LANES];
   int unsigned quad_extra;
   int unsigned quad_returned;
@@ -273,19 +275,12 @@ module ar_cuckoo_tb;
     end
   endfunction
 
-  // Copies of an entry's key in one lane, to check that a write loses no key
-  function automatic int unsigned table_copies(int unsigned lane, em_entry_t entry);
-    int unsigned count = 0;
-    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      for (int unsigned index = 0; index < TB_DEPTH; index++) begin
-        em_entry_t other = mem[lane][t][index];
-        if (other.side.valid && other.key == entry.key && other.side.wide == entry.side.wide &&
-            other.side.half == entry.side.half && other.side.key_class == entry.side.key_class) begin
-          count++;
-        end
-      end
-    end
-    return count;
+  function automatic string describe(em_entry_t entry);
+    if (!entry.side.valid) return "empty";
+    if (!entry.side.wide) return $sformatf("single %h", entry.key[EM_HALF_W-1-:32]);
+    return $sformatf("half %0d %h linked to table %0d slot %0d", entry.side.half,
+                     entry.key[EM_HALF_W-1-:32], entry.side.partner_table,
+                     entry.side.partner_index);
   endfunction
 
   function automatic void apply_wave(int unsigned lane, int unsigned number);
@@ -328,23 +323,53 @@ module ar_cuckoo_tb;
       int unsigned index = operation.addr[13:0];
       em_entry_t   data = em_entry_t'(operation.data[EM_ENTRY_W-1:0]);
       em_entry_t   old;
+      int unsigned touched[$];
+      bit          hit_before[$];
+      leaf_res_t   result_before[$];
       check(index < TB_DEPTH, "write index past the table");
       old = mem[lane][t][index%TB_DEPTH];
-      if (old.side.valid && old != data) begin
-        check(
-            table_copies(lane, old) >= 2, $sformatf(
-            "lane %0d: write to table %0d slot %0d drops the only copy of an entry", lane, t, index
-            ));
+      check(!dbe_flag[t][index%TB_DEPTH], $sformatf(
+            "lane %0d: ordinary write to table %0d slot %0d, which reads uncorrectable", lane, t,
+            index));
+      // Every key that reads this slot must answer alike before and after:
+      // a move or a link rewrite never changes a lookup
+      for (int unsigned id = 0; id < pool_size; id++) begin
+        if (pool_slot[id][t] == index) begin
+          bit hit;
+          bit in_stash;
+          leaf_res_t result;
+          int unsigned copies;
+          lookup(lane, id, hit, result, copies, in_stash);
+          touched.push_back(id);
+          hit_before.push_back(hit);
+          result_before.push_back(result);
+        end
       end
       if (data.side.valid) begin
-        check(!data.side.wide, "a double-width half was moved");
-        foreach (dbe_keys[k]) begin
-          check(data.key != dbe_keys[k][KEY_W-1-:EM_HALF_W],
+        foreach (dbe_entries[k]) begin
+          check(!(data.key == dbe_entries[k].key && data.side.wide == dbe_entries[k].side.wide &&
+                  data.side.half == dbe_entries[k].side.half),
                 "an entry in an uncorrectable slot was moved");
         end
-        if (lane == 0) moves_seen++;
+        // A half's partner gets its link rewritten in place, which is not a move
+        if (lane == 0 && !(old.side.valid && old.key == data.key &&
+                           old.side.wide && data.side.wide && old.side.half == data.side.half)) begin
+          moves_seen++;
+          if (data.side.wide) half_moves_seen++;
+        end
       end
       mem[lane][t][index%TB_DEPTH] = data;
+      foreach (touched[k]) begin
+        bit hit;
+        bit in_stash;
+        leaf_res_t result;
+        int unsigned copies;
+        lookup(lane, touched[k], hit, result, copies, in_stash);
+        check(hit == hit_before[k] && (!hit || result == result_before[k]), $sformatf(
+              "lane %0d: write to table %0d slot %0d (%s) changes key %0d%s from hit %0b result %h to hit %0b result %h",
+              lane, t, index, describe(data), touched[k], pool_wide[touched[k]] ? " (double)" : "",
+              hit_before[k], result_before[k], hit, result));
+      end
     end else begin
       fail($sformatf("unexpected operation kind %0d", operation.kind));
     end
@@ -364,6 +389,14 @@ module ar_cuckoo_tb;
       ready_next = random.chance(ready_percent);
       if (op_valid && ready_next) begin
         check(op_lanes == 2'b01 || op_lanes == 2'b11, "operation lane mask");
+        if (trace) begin
+          if (op.kind == OP_EMQUAD)
+            $display("trace %0d: quad read %0d %0d %0d %0d", cycle, op.data[15:0], op.data[31:16],
+                     op.data[47:32], op.data[63:48]);
+          else
+            $display("trace %0d: write table %0d slot %0d: %s", cycle, op.addr[15:14],
+                     op.addr[13:0], describe(em_entry_t'(op.data[EM_ENTRY_W-1:0])));
+        end
         for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
           item_t item;
           item.wave = 1'b0;
@@ -455,6 +488,10 @@ module ar_cuckoo_tb;
   task automatic send(em_req_e kind, int unsigned id, leaf_res_t result, int unsigned table_sel,
                       int unsigned addr);
     int unsigned moves_start = moves_seen;
+    if (trace)
+      $display("trace %0d: message %s key %0d%s slots %0d %0d %0d %0d", cycle, kind.name(), id,
+               pool_wide[id] ? " (double)" : "", pool_slot[id][0], pool_slot[id][1],
+               pool_slot[id][2], pool_slot[id][3]);
     req.kind      <= kind;
     req.key       <= pool_key[id];
     req.wide      <= pool_wide[id];
@@ -567,6 +604,9 @@ module ar_cuckoo_tb;
           rec.index = rec.stash ? 14'(part_addr[STASH_INDEX_W-1:0]) : part_addr[13:0];
           rec.data = em_entry_t'(part_data[EM_ENTRY_W-1:0]);
           if (seen < MAX_WAVE) batch_parts[batch][seen] = rec;
+          if (trace)
+            $display("trace %0d: part %0d table %0d slot %0d: %s", cycle, seen, rec.table_sel,
+                     rec.index, rec.stash ? "stash" : describe(rec.data));
           seen++;
         end
         @(negedge clk);
@@ -778,7 +818,7 @@ module ar_cuckoo_tb;
       for (int unsigned index = 0; index < TB_DEPTH && flagged < 6; index += 7) begin
         if (mem[0][t][index].side.valid && !mem[0][t][index].side.wide) begin
           dbe_flag[t][index] = 1'b1;
-          dbe_keys.push_back({mem[0][t][index].key, EM_SINGLE_LSB'(0)});
+          dbe_entries.push_back(mem[0][t][index]);
           flagged++;
         end
       end
@@ -808,7 +848,7 @@ module ar_cuckoo_tb;
         end
       end
     end
-    dbe_keys.delete();
+    dbe_entries.delete();
     settle("repaired");
   endtask
 
@@ -1150,6 +1190,7 @@ module ar_cuckoo_tb;
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
     if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    trace = $test$plusargs("trace");
     random = new(seed);
     ready_percent = 80;
     pop_percent[0] = 70;
