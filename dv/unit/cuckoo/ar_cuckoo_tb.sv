@@ -13,6 +13,10 @@ module ar_cuckoo_tb;
   localparam int unsigned EPOCHS = 64;
   localparam int unsigned EPOCH_KEYS = 32;
   localparam int unsigned HOLD_CYCLES = 5000;
+  // Fill at the first failed insert that the double-width and mixed runs
+  // must reach, in percent of the table slots
+  localparam int unsigned DOUBLE_FILL_MIN = 45;
+  localparam int unsigned MIXED_FILL_MIN = 70;
 
   typedef struct {
     bit          wave;
@@ -153,6 +157,10 @@ module ar_cuckoo_tb;
   // Directed cases: lane holds and the key set of every epoch
   string case_name;
   bit trace;
+  // Run mode: single-width keys first (the default), double-width, or mixed
+  string mode;
+  int unsigned fill_double_percent;
+  int unsigned churn_double_percent;
   int unsigned hold_until[NUM_LANES];
   int unsigned quad_extra;
   int unsigned quad_returned;
@@ -745,6 +753,10 @@ module ar_cuckoo_tb;
     return 100 * slots / TB_SLOTS;
   endfunction
 
+  function automatic bit fill_wide();
+    return random.chance(fill_double_percent);
+  endfunction
+
   // Phases
   task automatic fill_to_failure();
     bit ok = 1'b1;
@@ -752,7 +764,7 @@ module ar_cuckoo_tb;
     while (ok) begin
       int unsigned count = random.range(1, 8);
       for (int unsigned message = 0; message < count && ok; message++) begin
-        insert(new_key(1'b0, 0), new_result(), ok);
+        insert(new_key(fill_wide(), 0), new_result(), ok);
       end
       if (!reported && fill_percent() >= 90) begin
         $display("fill: keys reach 90%% of the table slots with %0d stash entries used",
@@ -778,13 +790,14 @@ module ar_cuckoo_tb;
           insert(id, new_result(), ok);
         end else if (choice < 30) begin
           // insert then delete of one new key
-          int unsigned id = new_key(doubles && random.chance(30), random.range(0, 1));
+          int unsigned id = new_key(doubles && random.chance(churn_double_percent), random.range(0, 1));
           insert(id, new_result(), ok);
           delete(id);
         end else if (choice < 40) begin
           insert(random_present(), new_result(), ok);
         end else if (fill < low || (fill <= high && choice < 70)) begin
-          insert(new_key(doubles && random.chance(30), random.range(0, 1)), new_result(), ok);
+          insert(new_key(doubles && random.chance(churn_double_percent), random.range(0, 1)),
+                 new_result(), ok);
         end else begin
           delete(random_present());
         end
@@ -813,10 +826,12 @@ module ar_cuckoo_tb;
   task automatic uncorrectable_on_path();
     int unsigned flagged = 0;
     bit ok;
-    // Flag occupied single-width slots of lane 0
+    // Flag occupied slots of lane 0, halves too but never both of one key
     for (int unsigned t = 0; t < NUM_EM_TABLES && flagged < 6; t++) begin
       for (int unsigned index = 0; index < TB_DEPTH && flagged < 6; index += 7) begin
-        if (mem[0][t][index].side.valid && !mem[0][t][index].side.wide) begin
+        em_entry_t entry = mem[0][t][index];
+        if (entry.side.valid && (!entry.side.wide ||
+                                 !dbe_flag[entry.side.partner_table][entry.side.partner_index])) begin
           dbe_flag[t][index] = 1'b1;
           dbe_entries.push_back(mem[0][t][index]);
           flagged++;
@@ -824,25 +839,34 @@ module ar_cuckoo_tb;
       end
     end
     for (int unsigned round = 0; round < 20; round++) begin
-      insert(new_key(1'b0, 0), new_result(), ok);
+      insert(new_key(fill_wide(), 0), new_result(), ok);
       commit(0, 1'b0);
     end
     settle("uncorrectable slots on the walk");
 
-    // Repair every flagged slot in a batch of its own
+    // Repair every flagged slot in a batch of its own. A flagged half's link
+    // cannot be trusted, so its partner takes a second repair, which reads
+    // clean and takes the key off its class count.
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
       for (int unsigned index = 0; index < TB_DEPTH; index++) begin
         if (dbe_flag[t][index]) begin
           em_entry_t entry = mem[0][t][index];
           for (int unsigned id = 0; id < pool_size; id++) begin
-            if (batch_present[id] && !pool_wide[id] && pool_slot[id][t] == index &&
-                pool_key[id][KEY_W-1-:EM_HALF_W] == entry.key && pool_class[id] == entry.side.key_class) begin
+            if (batch_present[id] && pool_wide[id] == entry.side.wide &&
+                pool_slot[id][t] == index && pool_class[id] == entry.side.key_class &&
+                (entry.side.wide && entry.side.half ?
+                 EM_HALF_W'(pool_key[id][EM_SINGLE_LSB-1:0]) == entry.key :
+                 pool_key[id][KEY_W-1-:EM_HALF_W] == entry.key)) begin
               batch_present[id] = 1'b0;
               last_touch[id] = int'(batch);
+              if (entry.side.wide && batch_class[pool_class[id]] != 0) batch_class[pool_class[id]]--;
             end
           end
           batch_dbe = 1'b1;
           send(EMR_REPAIR, 0, '0, t, index);
+          if (entry.side.wide) begin
+            send(EMR_REPAIR, 0, '0, entry.side.partner_table, entry.side.partner_index);
+          end
           commit(0, 1'b0);
           dbe_flag[t][index] = 1'b0;
         end
@@ -858,7 +882,7 @@ module ar_cuckoo_tb;
     kick_bound <= 8'd0;
     for (int unsigned round = 0; round < 40 && failed < 4; round++) begin
       for (int unsigned message = 0; message < 4; message++) begin
-        insert(new_key(1'b0, 0), new_result(), ok);
+        insert(new_key(fill_wide(), 0), new_result(), ok);
         failed += int'(!ok);
       end
       commit(0, 1'b0);
@@ -896,7 +920,7 @@ module ar_cuckoo_tb;
     for (int unsigned round = 0; round < 10; round++) begin
       int unsigned moves_start = moves_total;
       for (int unsigned message = 0; message < 4; message++) begin
-        insert(new_key(1'b0, 0), new_result(), ok);
+        insert(new_key(fill_wide(), 0), new_result(), ok);
       end
       commit(0, moves_total != moves_start || random.chance(30));
     end
@@ -1186,11 +1210,302 @@ module ar_cuckoo_tb;
     kick_bound <= 8'd10;
   endtask
 
+  // Directed cases of double-width moves
+
+  // A new double-width key of class 0 whose slot in one table is the given row
+  function automatic int unsigned double_in_slot(int unsigned table_id, int unsigned row);
+    int unsigned id;
+    logic [KEY_W-1:0] key;
+    forever begin
+      key = random.key();
+      if (slot_of(key, table_id) == row) break;
+    end
+    id = new_key(1'b1, 0);
+    pool_key[id] = key;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) pool_slot[id][t] = slot_of(key, t);
+    return id;
+  endfunction
+
+  // Both halves of a double-width key, already committed in both lanes: half
+  // `first_half` in table t and the other in table u
+  function automatic void preload_double(int unsigned id, int unsigned t, int unsigned u,
+                                         bit first_half);
+    em_entry_t entry[2];
+    leaf_res_t result = new_result();
+    int unsigned tables[2] = '{t, u};
+    check(slot_free(t, pool_slot[id][t]) && slot_free(u, pool_slot[id][u]) && t != u,
+          $sformatf("preload of double key %0d into a taken slot", id));
+    for (int unsigned k = 0; k < 2; k++) begin
+      bit half = k == 0 ? first_half : !first_half;
+      int unsigned other = tables[1-k];
+      entry[k] = '0;
+      entry[k].key = half ? EM_HALF_W'(pool_key[id][EM_SINGLE_LSB-1:0]) :
+          pool_key[id][KEY_W-1-:EM_HALF_W];
+      entry[k].side.valid = 1'b1;
+      entry[k].side.wide = 1'b1;
+      entry[k].side.half = half;
+      entry[k].side.key_class = pool_class[id];
+      entry[k].side.result = result;
+      entry[k].side.partner_table = EM_TABLE_W'(other);
+      entry[k].side.partner_index = EM_LOG2'(pool_slot[id][other]);
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        mem[lane][tables[k]][pool_slot[id][tables[k]]] = entry[k];
+      end
+    end
+    done_present[id]  = 1'b1;
+    done_result[id]   = result;
+    batch_present[id] = 1'b1;
+    batch_result[id]  = result;
+    done_class[pool_class[id]]++;
+    batch_class[pool_class[id]]++;
+    for (int unsigned number = 0; number < batch && number < EPOCHS; number++) begin
+      if (id < EPOCH_KEYS) begin
+        epoch_present[number][id] = 1'b1;
+        epoch_result[number][id]  = result;
+      end
+    end
+  endfunction
+
+  function automatic bit is_home(int unsigned x, int unsigned t, int unsigned row);
+    return pool_slot[x][t] == row;
+  endfunction
+
+  // A double-width key whose slot in table t is `row`, preloaded with one
+  // half there and the other in a free slot that is not one of key x's
+  task automatic half_occupant(int unsigned x, int unsigned t, int unsigned row,
+                               output int unsigned id);
+    forever begin
+      int unsigned u;
+      id = double_in_slot(t, row);
+      u  = random.range(0, NUM_EM_TABLES - 1);
+      if (u != t && slot_free(u, pool_slot[id][u]) && !is_home(x, u, pool_slot[id][u])) begin
+        preload_double(id, t, u, random.chance(50));
+        break;
+      end
+      pool_size--;
+    end
+  endtask
+
+  // A new key whose slots hold halves of preloaded double-width keys, except
+  // in the tables of `free_mask`. With `walls`, the other slots of each half
+  // hold further halves, so that a walk needs two steps.
+  task automatic crowded_by_halves(bit wide, logic [NUM_EM_TABLES-1:0] free_mask, bit walls,
+                                   output int unsigned id,
+                                   output int unsigned occupant[NUM_EM_TABLES]);
+    bit free;
+    do begin
+      id   = new_key(wide, 0);
+      free = 1'b1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[id][t]);
+      if (!free) pool_size--;
+    end while (!free);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      occupant[t] = 0;
+      if (!free_mask[t]) half_occupant(id, t, pool_slot[id][t], occupant[t]);
+    end
+    if (walls) begin
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        if (!free_mask[t]) begin
+          for (int unsigned v = 0; v < NUM_EM_TABLES; v++) begin
+            int unsigned row = pool_slot[occupant[t]][v];
+            int unsigned wall;
+            if (slot_free(v, row) && !is_home(id, v, row)) half_occupant(id, v, row, wall);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Halves moved by one insert, each checked against the key set as it goes
+  task automatic insert_moving_halves(int unsigned id, string what);
+    int unsigned halves = half_moves_seen;
+    bit ok;
+    insert(id, new_result(), ok);
+    check(ok, $sformatf("%s: insert failed", what));
+    check(half_moves_seen > halves, $sformatf("%s: no half was moved", what));
+  endtask
+
+  // Walks that move halves: one free slot of a double-width key, none, none
+  // with a second step, and a single-width key among halves; each once with
+  // lane 1 holding the previous batch
+  task automatic case_half_walk();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+    for (int unsigned held = 0; held < 2; held++) begin
+      if (held != 0) begin
+        hold_until[1] = cycle + HOLD_CYCLES;
+        crowded_key(x, occupant);
+        insert(occupant[0], new_result(), ok);
+        commit(0, 1'b0);
+        wait_applied(0, batch);
+      end
+      crowded_by_halves(1'b1, 4'b0100, 1'b0, x, occupant);
+      insert_moving_halves(x, "double-width key with one free slot");
+      commit(0, 1'b0);
+      crowded_by_halves(1'b1, 4'b0000, 1'b0, x, occupant);
+      insert_moving_halves(x, "double-width key with no free slot");
+      commit(0, 1'b0);
+      crowded_by_halves(1'b1, 4'b0000, 1'b1, x, occupant);
+      insert_moving_halves(x, "double-width key behind walls of halves");
+      commit(0, 1'b0);
+      crowded_by_halves(1'b0, 4'b0000, 1'b1, x, occupant);
+      insert_moving_halves(x, "single-width key among halves");
+      commit(0, 1'b0);
+      hold_until[1] = cycle;
+      settle("walks that move halves");
+    end
+  endtask
+
+  // A batch whose insert moves halves, followed in the same batch by
+  // rewrites or deletes of the moved keys or of the new key, or aborted
+  task automatic case_half_batch();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+    for (int unsigned variant = 0; variant < 5; variant++) begin
+      crowded_by_halves(1'b1, variant[0] ? 4'b0000 : 4'b0010, variant >= 3, x, occupant);
+      insert_moving_halves(x, $sformatf("variant %0d", variant));
+      case (variant)
+        0, 3: for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          if (occupant[t] != 0) insert(occupant[t], new_result(), ok);
+        end
+        1: delete(x);
+        2: for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          if (occupant[t] != 0) delete(occupant[t]);
+        end
+        default: insert(x, new_result(), ok);
+      endcase
+      commit(0, 1'b0);
+      settle($sformatf("halves moved, then variant %0d in the batch", variant));
+      crowded_by_halves(1'b1, variant[0] ? 4'b0000 : 4'b0001, variant >= 3, x, occupant);
+      insert_moving_halves(x, $sformatf("aborted variant %0d", variant));
+      commit(0, 1'b1);
+      settle($sformatf("halves moved in an aborted batch, variant %0d", variant));
+    end
+  endtask
+
+  // The only half that could move has its partner locked by a pending delete,
+  // by a commit that lane 1 holds, or flagged uncorrectable: the key goes to
+  // the stash, or after the delete into the slot being cleared. Without any of
+  // them the half moves.
+  task automatic case_half_locks();
+    for (int unsigned variant = 0; variant < 5; variant++) begin
+      int unsigned x;
+      int unsigned a;
+      int unsigned partner_table;
+      int unsigned partner_row;
+      int unsigned halves;
+      int unsigned stash_before;
+      int unsigned other;
+      bit ok;
+      // x's slots: a half of a in table 0, flagged singles elsewhere
+      x = new_key(1'b0, 0);
+      while (!slot_free(0, pool_slot[x][0]) || !slot_free(1, pool_slot[x][1]) ||
+             !slot_free(2, pool_slot[x][2]) || !slot_free(3, pool_slot[x][3])) begin
+        pool_size--;
+        x = new_key(1'b0, 0);
+      end
+      half_occupant(x, 0, pool_slot[x][0], a);
+      for (int unsigned t = 1; t < NUM_EM_TABLES; t++) begin
+        int unsigned single = key_in_slot(t, pool_slot[x][t]);
+        preload(single, t);
+        dbe_flag[t][pool_slot[x][t]] = 1'b1;
+        dbe_entries.push_back(mem[0][t][pool_slot[x][t]]);
+      end
+      partner_table = mem[0][0][pool_slot[x][0]].side.partner_table;
+      partner_row = mem[0][0][pool_slot[x][0]].side.partner_index;
+      case (variant)
+        // a delete of the partner's key in the same batch lists both halves
+        1: delete(a);
+        // a rewrite of the key, still landing while lane 1 holds its commit
+        2: begin
+          hold_until[1] = cycle + HOLD_CYCLES;
+          insert(a, new_result(), ok);
+          commit(0, 1'b0);
+          wait_applied(0, batch);
+        end
+        // the partner reads uncorrectable in lane 0
+        3: begin
+          dbe_flag[partner_table][partner_row] = 1'b1;
+          dbe_entries.push_back(mem[0][partner_table][partner_row]);
+          batch_dbe = 1'b1;
+        end
+        // a rewrite of the key earlier in the batch lists both halves
+        4: insert(a, new_result(), ok);
+        default: ;
+      endcase
+      halves = half_moves_seen;
+      stash_before = stash_used;
+      batch_dbe = 1'b1;
+      insert(x, new_result(), ok);
+      check(ok, $sformatf("variant %0d: insert failed", variant));
+      if (variant == 0) begin
+        check(half_moves_seen > halves, "an unlocked half was not moved");
+      end else begin
+        check(half_moves_seen == halves, $sformatf(
+              "variant %0d: a half with a locked or flagged partner was moved", variant));
+        // After a delete, the key takes the slot whose clear is pending
+        check(variant == 1 || stash_used > stash_before, $sformatf(
+              "variant %0d: the key did not go to the stash", variant));
+      end
+      commit(0, 1'b0);
+      hold_until[1] = cycle;
+      settle($sformatf("locked partner, variant %0d", variant));
+      // Clear the flags and take x's neighbours out
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        for (int unsigned index = 0; index < TB_DEPTH; index++) dbe_flag[t][index] = 1'b0;
+      end
+      dbe_entries.delete();
+      other = 0;
+      for (int unsigned id = 0; id < pool_size; id++) begin
+        if (batch_present[id]) begin
+          delete(id);
+          other++;
+          if (other % 4 == 0) commit(0, 1'b0);
+        end
+      end
+      commit(0, 1'b0);
+      settle($sformatf("cleared after variant %0d", variant));
+    end
+  endtask
+
+  // Double-width or mixed keys: fill to the first failure, then churn below
+  // that fill with aborts, uncorrectable slots and a full stash
+  task automatic wide_flow();
+    int unsigned fill;
+    int unsigned minimum = mode == "double" ? DOUBLE_FILL_MIN : MIXED_FILL_MIN;
+    fill_to_failure();
+    fill = fill_percent();
+    $display("%s fill: first failed insert at %0d%% of the table slots, %0d halves moved", mode,
+             fill, half_moves_seen);
+    check(fill >= minimum, $sformatf("%s fill %0d%% below %0d%%", mode, fill, minimum));
+    while (fill_percent() > fill - 5) begin
+      for (int unsigned message = 0; message < 6; message++) delete(random_present());
+      commit(0, 1'b0);
+    end
+    settle("after deletes");
+    churn(CHURN_BATCHES, fill - 8, fill - 2, 1'b1);
+    abort_after_moves();
+    uncorrectable_on_path();
+    kick_bound <= 8'd1;
+    churn(CHURN_BATCHES / 4, fill - 8, fill - 2, 1'b1);
+    kick_bound <= 8'd10;
+    stash_full();
+    $display("%0d checks, %0d batches, %0d moves, %0d of them halves, %0d inserts that moved entries, %0d failures",
+             checks, batch, moves_total, half_moves_seen, walk_count, failures);
+    if (failures == 0 && checks > 10_000 && half_moves_seen > 0) $display("TEST PASSED");
+    else if (failures == 0) $display("TEST FAILED");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
     if (!$value$plusargs("case=%s", case_name)) case_name = "";
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("mode=%s", mode)) mode = "single";
+    fill_double_percent = mode == "double" ? 100 : mode == "mixed" ? 50 : 0;
+    churn_double_percent = mode == "double" ? 100 : mode == "mixed" ? 50 : 30;
     random = new(seed);
     ready_percent = 80;
     pop_percent[0] = 70;
@@ -1245,12 +1560,20 @@ module ar_cuckoo_tb;
         "stash_rewrite": case_stash_rewrite();
         "em_hold": case_em_hold();
         "limit_lift": case_limit_lift();
+        "half_walk": case_half_walk();
+        "half_batch": case_half_batch();
+        "half_locks": case_half_locks();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
                failures);
       if (failures == 0 && checks > 100) $display("TEST PASSED");
       else if (failures == 0) $display("TEST FAILED");
+      $finish;
+    end
+
+    if (mode != "single") begin
+      wide_flow();
       $finish;
     end
 

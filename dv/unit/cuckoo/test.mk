@@ -8,9 +8,22 @@ cuckoo_SEEDS := $(shell cat dv/tests/cases/cuckoo/unit.seeds)
 cuckoo_PLUSARGS = +seed=$(2)
 cuckoo_TIMEOUT := 900
 
-# Directed cases: the counterexamples of the cuckoo move model, and a stash
-# insert after a class limit is lifted
-CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift
+# Double-width and mixed keys: fill to the first failure, churn, aborts and
+# uncorrectable slots, with walks that move halves
+CUCKOO_MODES := double mixed
+TESTS += $(addprefix cuckoo_,$(CUCKOO_MODES))
+$(foreach mode,$(CUCKOO_MODES), \
+  $(eval cuckoo_$(mode)_FILES := $(cuckoo_FILES)) \
+  $(eval cuckoo_$(mode)_TOP := $(cuckoo_TOP)) \
+  $(eval cuckoo_$(mode)_DUT := $(cuckoo_DUT)) \
+  $(eval cuckoo_$(mode)_SEEDS := $(cuckoo_SEEDS)) \
+  $(eval cuckoo_$(mode)_PLUSARGS = +mode=$(mode) +seed=$$(2)) \
+  $(eval cuckoo_$(mode)_TIMEOUT := 900))
+
+# Directed cases: the counterexamples of the cuckoo move model, a stash
+# insert after a class limit is lifted, and walks that move double-width halves
+CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
+  half_walk half_batch half_locks
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
