@@ -380,6 +380,56 @@ its free end back to the key's slot, one move per cycle, so each entry is
 written at its new slot before the write that overwrites its old slot. The
 key itself is published by the commit.
 
+A walk moves halves of double-width entries as well as single-width entries
+(design review finding R3). A half holds only 160 key bits, and its other
+slots are hashes of the whole key, so a step whose frontier holds halves first
+reads each half's partner through the link in its side word, one quad read
+per half, issued back to back like the step's other reads. The partner must
+name the half back, have its class, read clean, and be neither listed, locked
+nor on the path, or the half is not moved. Only then does the rotating pointer
+pick the step's member, among the members that passed, and the step's reads
+hash the whole key from both halves. A half may go only to a table other than
+its own and its partner's, at the key's index there, and the path keeps the
+partner's word beside it. Every moved half counts as one entry against the
+kick-out bound.
+
+When the path is executed, a moved half is written at its new slot with its
+link unchanged, and the next operation rewrites the partner in place, in both
+lanes, with its link naming the new slot. Only after that is the half's old
+slot overwritten, by the next move or by the commit's publish. In each lane
+the key hits through the old pair until the partner's write and through the
+new pair from that write on, with the same result. The partner's write is one
+write to one table in a cycle in which no key reads the tables, so each lane
+switches between two keys, and the orphaned old half names a partner that no
+longer names it, so it never hits. Make-before-break holds as for single
+moves, because the lane performs the half, the partner and the overwrite of
+the old slot in queue order.
+
+We rewrite the partner with an ordinary write and not in the commit. A link
+rewritten by the commit would leave the old half needed until the commit, so
+every move between the new key and the half would have to wait for the commit
+too, as a publish of its own. That costs an in-place write for each such move
+and each partner, so walks that the bound allows would overflow the 16
+in-place writes of a commit, and an insert would no longer cost the one
+in-place write per half that software counts on to keep its commits within
+16 writes. With the ordinary rewrite a half's move is complete before the
+commit, like a single's: an abort leaves it in place, and the old slot, which
+then holds a half that no partner names, is zeroed with the other vacated
+publish slots.
+
+A double-width key whose four slots hold no free pair walks to free the
+slots it needs. With one slot free it keeps that slot and walks once from its
+other three. With none free it walks twice: the first walk may use the bound
+less one move, and the second starts from the key's slots in the three tables
+other than the one where the first began and continues the same path with the
+rest of the bound. The path query answers for the path's entries, the
+partner slots of its halves and the first walk's free end, so the second walk
+never touches a slot that the first walk's moves will write, and both are
+searched before anything is written. The moves then run chain by chain, each
+from its free end, and the commit publishes the key's halves in the two slots
+where the chains began, half 0 in the lower table. If the second walk finds
+no path, nothing has been written and the key goes to the stash.
+
 Make-before-break only holds in a lane if the lane performs the four
 exact-match tables' ordinary writes in queue order. We rely on the table
 memory giving the four tables and their side RAMs one pending-operation
@@ -422,7 +472,11 @@ out. The stash lookup registers its 64 hits in the cycle after the key and the
 lowest hit's index a cycle later, well before the decision reads it, and the
 pending list keeps its stash bits decoded in registers of their own. The
 class limit check is a register as well, because the class, the counts and the
-limits stay put between a message's intake and its decision.
+limits stay put between a message's intake and its decision. A partner read is
+checked from the registered return against the list, the locks and the path
+with the same slot match as the step's other reads, and the whole key of the
+member to be read next is registered a cycle before its read, so the hash
+starts from a register.
 
 The engine is split into the main sequence (``ar_cuckoo_insert``), the
 message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
@@ -431,8 +485,10 @@ message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
 batch bookkeeping with the pending list, the landing locks and the commit parts
 (``ar_cuckoo_batch``), the class limits and outcome counts
 (``ar_cuckoo_counts``) and the stash view. The list, the locks and the path
-share one slot match (``ar_cuckoo_slot_query``). Only single-width entries
-move, and a double-width key takes at most one walk, for its second half. At the top level the parser still
+share one slot match (``ar_cuckoo_slot_query``). Single-width entries and
+halves of double-width entries move alike, each half with its partner's link
+rewritten, and a double-width key takes up to two walks, one for each half
+that has no free slot. At the top level the parser still
 counts exact-match messages as unsupported (``EM_UPDATES`` in ``ar_top``)
 until the table memory performs quad reads, because an insert waits for its
 quad read.
@@ -443,6 +499,14 @@ For example, with key ``K`` whose four slots hold ``A``, ``B``, ``C`` and
 ``A``'s old slot in the pending list. Until the commit both copies of ``A``
 answer with ``A``'s result. If the batch aborts, ``A``'s old slot is zeroed
 after the aborted commit.
+
+Likewise, with a double-width ``B`` held as half 0 in table 1 at index ``i``
+and half 1 in table 3 at index ``j``, and ``B``'s slot in table 2 free, a walk
+that moves ``B``'s half 0 writes it into table 2 with its link to table 3 and
+``j``, then rewrites the half 1 at table 3 and ``j`` with its link to table 2.
+Until that second write both lanes find ``B`` through table 1, and from it on
+through table 2. The half left in table 1 is overwritten by the next move or
+by the commit, or zeroed after an abort.
 
 Table memory
 ------------

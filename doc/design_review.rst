@@ -55,11 +55,23 @@ plan.
        table's hash index, which gives six placements with one read per
        table. Each half names its partner's table and index. A double may
        displace singles, and each displaced entry counts against the bound.
+       A walk also moves one half of a double: it reads the partner through
+       the link for the whole key, writes the half at its new slot and then
+       rewrites the partner's link in place with an ordinary write in both
+       lanes, so each lane switches from the old pair to the new one between
+       two keys before the old slot is overwritten. Each moved half counts
+       against the bound. A double with no free slot walks twice within the
+       one bound, both walks searched before anything moves.
      - ``make em-fill`` (single, double and mixed random keys at the
-       default bound, the single run against the 90% target) and
-       ``top_em_batch`` (two double keys that share one half). Double-width
-       entries are placed in any two tables but are never moved by a walk
-       (see the README's known issues).
+       default bound, the single run against the 90% target),
+       ``top_em_batch`` (two double keys that share one half),
+       ``cuckoo_double`` and ``cuckoo_mixed`` (fill to the first failure at
+       a reduced depth, then churn, aborts and uncorrectable halves, with
+       every key that reads a slot looked up before and after each ordinary
+       write), ``cuckoo_half_walk``, ``cuckoo_half_batch`` and
+       ``cuckoo_half_locks`` (moved halves with lane 1 held, rewrites,
+       deletes and aborts in the same batch, partners locked, listed or
+       uncorrectable).
    * - R4
      - LPM capacity is set by tree depth. At 70% node fill, six IPv4 levels
        hold about 30K to 42K intervals and eight IPv6 levels about 4K to 8K,

@@ -989,23 +989,61 @@ A single-width key goes to the first free slot among its four hash slots
 of moves that ends in a free slot and moves at most ``KICK_BOUND`` entries
 (10 after reset, and values above 16 act as 16). With ``KICK_BOUND`` 0 no
 entry is moved. When no such path
-is found the key goes to a free stash entry. A double-width key needs two of
-its four slots: it takes the two lowest free ones, or, when exactly one is
-free, it frees a second with one path of moves as a single does. When fewer
-than two slots can be had, it goes to the stash.
+is found the key goes to a free stash entry.
+
+A double-width key needs two of its four slots, in two different tables, and
+its half 0 goes to the lower of the two tables (a later move may change
+that). It takes the two lowest free
+slots. When exactly one is free, it keeps that one and frees a second with
+one path of moves that starts from one of its other three slots, as a single
+does. When none is free, it frees two slots with two paths: the first starts
+from any of its four slots, the second from one of its slots in the three
+tables other than the first path's. Both paths are found before anything is
+moved, they write no slot in common, and together they move at most
+``KICK_BOUND`` entries, so with ``KICK_BOUND`` 1 a double-width key with no
+free slot goes to the stash. When the slots it needs cannot be had, it goes to
+the stash.
+
+A path moves valid single-width entries and halves of double-width entries,
+and each moved half counts as one entry against ``KICK_BOUND``. A half moves
+only to its key's slot in a table other than its own and its partner's, so
+the key keeps one half in each of two tables. The engine moves a half only
+when the slot its link names holds a valid double-width half of the same
+class with the other ``half`` value whose link names the first half's slot
+back, the two halves sit at their key's hash indexes, and neither slot is
+locked, reads with an uncorrectable error or is already on the path.
+Otherwise the half stays in place and its slot is not free. To learn the
+whole key, the engine reads the partner with a quad read of its own, which
+reads the slot that the link names in the partner's table and, in the other
+tables, slots that the same message has read before.
+
+A moved entry is written at its new slot with an ordinary write to both
+lanes before its old slot is overwritten. For a half, that write keeps its
+link, and the next operation the engine sends is an ordinary write of the
+partner, to both lanes, unchanged but for a link that names the half's new
+slot. The half's old slot is overwritten only after that, by the next move of
+the path or by the commit that publishes the new key there. In each lane the
+key therefore hits through the old pair until the partner's write, and
+through the new pair from then on, with the same result, and the old half,
+whose partner no longer names it, never hits. Moves, halves and partner
+rewrites included, add no in-place write to the commit (see Commit writes
+and locks). They stay when the batch is aborted, and the slots that the new
+key would have taken are then cleared (see Ordering).
 
 A walk does not take a slot that is already on its path, among the key's own
 four slots or in the step it is expanding, either as the free end or as an
-entry to move. Locks are checked as each read returns, so a lock can go in
-the middle of a walk, but the walk never goes back to a slot it has passed.
-Without this rule a walk that comes back to its own path could plan two
-entries into one slot.
+entry to move, and neither does it take the partner slot of a half on its
+path or, in a second path, the free end of the first. Locks are checked as
+each read returns, so a lock can go in the middle of a walk, but the walk
+never goes back to a slot it has passed. Without this rule a walk that comes
+back to its own path could plan two entries into one slot.
 
-Only valid single-width entries are moved. A double-width half, a slot whose
-read had an uncorrectable error, and a slot that is locked (see below) are
-never moved and are not free. A slot with an uncorrectable read error met by
-any exact-match message sets bit 29 of the batch's completion record, and
-software clears it with a repair message.
+A slot whose read had an uncorrectable error and a slot that is locked (see
+below) are never moved and are not free, and a half whose partner's slot is
+either is not moved. A slot with an uncorrectable read error met by any
+exact-match message, a partner's slot read by a walk included, sets bit 29
+of the batch's completion record, and software clears it with a repair
+message.
 
 An insert of a new key fails when the stash has no free entry or the key's
 class has reached its limit. A rewrite of a key held in the stash needs a
