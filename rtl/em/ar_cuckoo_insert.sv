@@ -155,6 +155,7 @@ module ar_cuckoo_insert
   logic second_q;
   logic need_two_q;
   logic second_start;
+  logic phase_switch;
   logic partner_phase;
   slot_index_t partner_slots;
   logic [NUM_EM_TABLES-1:0] ret_dbe_mask;
@@ -563,7 +564,8 @@ module ar_cuckoo_insert
               state_q <= S_APPLY;
             end else if ((!req_wide_q || free_count == 3'd1) && bound != '0 && movable_q != '0) begin
               state_q <= S_WALK_HASH;
-            end else if (free_count == '0 && bound > (PATH_PTR_W + 1)'(1) && movable_q != '0) begin
+            end else if (req_wide_q && free_count == '0 && bound > (PATH_PTR_W + 1)'(1) &&
+                         movable_q != '0) begin
               // a double-width key with none of its slots free walks twice
               state_q <= S_WALK_HASH;
             end else begin
@@ -637,7 +639,7 @@ module ar_cuckoo_insert
     end
   end
 
-  logic phase_switch;
+  // The partner reads of a step are all back and checked
   assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
 
   ar_cuckoo_frontier u_frontier (
