@@ -69,9 +69,8 @@ module ar_cuckoo_frontier
     output logic                     step_done,
     output logic                     end_found_q,
     output logic [NUM_EM_TABLES-1:0] next_valid_q,
-    output logic [   PATH_PTR_W-1:0] depth_q,
-    // entries on the path before the current walk's
-    output logic [     PATH_PTR_W:0] walk_base_q,
+    // entries on the path before the current step's chosen one
+    output logic [   PATH_PTR_W+1:0] walk_len,
     output logic                     second_q,
 
     // moves
@@ -86,9 +85,7 @@ module ar_cuckoo_frontier
 
     // the key's second slot: a free one of its own, or where the second walk began
     output logic                  reserved_valid_q,
-    output logic [EM_TABLE_W-1:0] reserved_table,
-    output logic [   EM_LOG2-1:0] reserved_index,
-    output logic                  reserved_abort
+    output logic [EM_TABLE_W-1:0] reserved_table
 );
 
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
@@ -106,6 +103,9 @@ module ar_cuckoo_frontier
   logic [NUM_EM_TABLES-1:0][TABLE_IDX_W-1:0] order_q;
   logic [TABLE_IDX_W-1:0] issue_next;
   logic [PATH_PTR_W-1:0] move_ptr_q;
+  logic [PATH_PTR_W-1:0] depth_q;
+  // entries on the path before the current walk's
+  logic [PATH_PTR_W:0] walk_base_q;
   logic [TABLE_IDX_W-1:0] issue_member_q;
   logic [2:0] issue_count_q;
   logic [2:0] capture_count_q;
@@ -145,7 +145,6 @@ module ar_cuckoo_frontier
   logic [EM_TABLE_W-1:0] first_table_q;
   logic [EM_TABLE_W-1:0] first_table_now;
   logic [EM_TABLE_W-1:0] second_table_q;
-  logic [EM_LOG2-1:0] second_index_q;
   logic [EM_TABLE_W-1:0] end1_table_q;
   logic [EM_LOG2-1:0] end1_index_q;
   logic [TABLE_IDX_W-1:0] free_table_q;
@@ -294,7 +293,6 @@ module ar_cuckoo_frontier
             first_table_q <= path_push_table;
           end else begin
             second_table_q <= path_push_table;
-            second_index_q <= path_push_index;
           end
         end
         if (end_found_q && second_start) begin
@@ -356,10 +354,11 @@ module ar_cuckoo_frontier
 
   assign move_last = move_ptr_q == '0 && (move_partner_q || !path_half);
 
-  // The key's second slot
+  // The key's second slot, at its own index in that table: a free one, or
+  // where the second walk began, whose old copy an abort must clear
   assign reserved_table = second_q ? second_table_q : EM_TABLE_W'(free_table_q);
-  assign reserved_index = second_q ? second_index_q : home[free_table_q];
-  assign reserved_abort = second_q;
+
+  assign walk_len = (PATH_PTR_W + 2)'(walk_base_q) + (PATH_PTR_W + 2)'(depth_q);
 
   // Rotating pointer: first valid member at or after the pointer
   function automatic logic [TABLE_IDX_W-1:0] pick(logic [NUM_EM_TABLES-1:0] valid,

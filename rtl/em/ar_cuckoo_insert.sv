@@ -1,13 +1,10 @@
 // The insert engine takes exact-match messages one at a time. It reads the
 // key's four slots with a quad read through lane 0, and when an insert finds
-// no free slot it walks: one quad read per occupant of the last step, issued
-// back to back, until a free alternative slot turns up or the kick-out bound
-// is reached. A double-width occupant's half is followed too, after a read of
-// its partner for the whole key, and a double-width key with no free slot of
-// its own walks twice. The path is then moved from its free end with ordinary
-// writes to both lanes, each moved half followed by its partner with the new
-// link, and every publish or clear waits in the pending list until the commit
-// copies it into the commit buffer.
+// no free slot it walks (halves after a read of their partners, twice for a
+// double-width key with no free slot): one quad read per occupant of the last
+// step, back to back, until a free slot turns up or the kick-out bound is
+// reached. The path is then moved from its free end with ordinary writes to
+// both lanes, and publishes and clears wait in the pending list for the commit.
 module ar_cuckoo_insert
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -110,7 +107,7 @@ module ar_cuckoo_insert
   logic op_free;
   logic op_load;
   logic [NUM_LANES-1:0] op_lanes_d;
-  op_t op_d;
+  op_t op_d, partner_op;
 
   // Quad read returns
   logic ret_valid_q;
@@ -142,33 +139,19 @@ module ar_cuckoo_insert
   logic walking;
   logic [TABLE_IDX_W-1:0] rotate_q;
   logic [PATH_PTR_W:0] bound;
-  slot_index_t walk_query_index;
-  logic [NUM_EM_TABLES-1:0] issue_pending;
+  slot_index_t walk_query_index, partner_slots;
+  logic [NUM_EM_TABLES-1:0] issue_pending, ret_dbe_mask;
   logic [KEY_W-1:0] issue_key;
   logic step_done;
   logic end_found_q;
   logic [NUM_EM_TABLES-1:0] next_valid_q;
-  logic [PATH_PTR_W-1:0] depth_q;
-  logic [PATH_PTR_W:0] walk_base_q;
-  logic [PATH_PTR_W+1:0] walk_len;
-  logic [PATH_PTR_W+1:0] walk_bound;
-  logic second_q;
-  logic need_two_q;
-  logic second_start;
-  logic phase_switch;
-  logic partner_phase;
-  slot_index_t partner_slots;
-  logic [NUM_EM_TABLES-1:0] ret_dbe_mask;
-  logic reserved_valid_q;
+  logic [PATH_PTR_W+1:0] walk_len, walk_bound;
+  logic second_q, need_two_q, second_start, phase_switch, partner_phase, reserved_valid_q;
   logic [EM_TABLE_W-1:0] reserved_table;
-  logic [EM_LOG2-1:0] reserved_index;
-  logic reserved_abort;
 
   // Path and moves
-  logic move_partner_q;
-  logic move_last;
-  em_entry_t path_entry;
-  em_entry_t path_partner;
+  logic move_partner_q, move_last;
+  em_entry_t path_entry, path_partner;
   logic [EM_TABLE_W-1:0] path_table;
   logic [EM_LOG2-1:0] path_index;
   logic [EM_TABLE_W-1:0] dest_table_q;
@@ -263,7 +246,6 @@ module ar_cuckoo_insert
       .index(hash_out)
   );
 
-  // A partner read of the walk reads the partner's slot instead of hashes
   for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash_slot
     assign hash_slots[t] = partner_phase ? partner_slots[t] : EM_LOG2'(hash_out[t]);
   end
@@ -307,14 +289,6 @@ module ar_cuckoo_insert
     write_op.data = NODE_W'(entry);
   endfunction
 
-  // A moved half's partner, linked to the half's new slot
-  function automatic em_entry_t relink(em_entry_t entry, logic [EM_TABLE_W-1:0] table_sel,
-                                       logic [EM_LOG2-1:0] index);
-    relink = entry;
-    relink.side.partner_table = table_sel;
-    relink.side.partner_index = index;
-  endfunction
-
   // The list and the locks answer for the key's own slots from registers.
   // Nothing is listed or locked between S_HASH and S_DECIDE, and lock
   // releases are applied before the register, so the answer is current.
@@ -349,16 +323,9 @@ module ar_cuckoo_insert
 
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
 
-  // The kick-out bound counts moved entries, halves included, and the path
-  // holds at most MAX_KICK. The first of two walks leaves one move to the second.
+  // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK
   assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
       (PATH_PTR_W + 1)'(kick_bound);
-  assign walk_len = (PATH_PTR_W + 2)'(walk_base_q) + (PATH_PTR_W + 2)'(depth_q);
-  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound) - 1'b1 :
-      (PATH_PTR_W + 2)'(bound);
-  // The first walk of a key that needs two slots has found its end
-  assign second_start = state_q == S_WALK_NEXT && end_found_q && need_two_q && !second_q &&
-      walk_len + 2 <= (PATH_PTR_W + 2)'(bound);
 
   ar_cuckoo_batch #(
       .SEQ_W(SEQ_W)
@@ -494,11 +461,7 @@ module ar_cuckoo_insert
       end
       S_MOVE: begin
         op_load = op_free;
-        op_d = write_op(dest_table_q, dest_index_q, path_entry);
-        if (move_partner_q) begin
-          op_d = write_op(path_entry.side.partner_table, path_entry.side.partner_index,
-                          relink(path_partner, dest_table_q, dest_index_q));
-        end
+        op_d = move_partner_q ? partner_op : write_op(dest_table_q, dest_index_q, path_entry);
         op_lanes_d = '1;
       end
       S_APPLY: begin
@@ -536,7 +499,6 @@ module ar_cuckoo_insert
       list_ptr_q <= '0;
       apply_ptr_q <= '0;
       rotate_q <= '0;
-      need_two_q <= 1'b0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -551,7 +513,6 @@ module ar_cuckoo_insert
         S_HOME_EVAL: state_q <= S_DECIDE;
         S_DECIDE: begin
           apply_ptr_q <= '0;
-          need_two_q <= req_wide_q && free_count == '0;
           state_q <= S_APPLY;
           if (req_kind_q == EMR_INSERT) begin
             if (single_q != '0 || pair_q != '0) begin
@@ -562,11 +523,7 @@ module ar_cuckoo_insert
               state_q <= S_IDLE;
             end else if ((!req_wide_q && free_count != '0) || (req_wide_q && free_count > 3'd1)) begin
               state_q <= S_APPLY;
-            end else if ((!req_wide_q || free_count == 3'd1) && bound != '0 && movable_q != '0) begin
-              state_q <= S_WALK_HASH;
-            end else if (req_wide_q && free_count == '0 && bound > (PATH_PTR_W + 1)'(1) &&
-                         movable_q != '0) begin
-              // a double-width key with none of its slots free walks twice
+            end else if (movable_q != '0 && bound > (PATH_PTR_W + 1)'(req_wide_q && free_count == '0)) begin
               state_q <= S_WALK_HASH;
             end else begin
               state_q <= S_STASH;
@@ -578,18 +535,10 @@ module ar_cuckoo_insert
           else state_q <= S_WALK_READ;
         end
         S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
-        S_WALK_WAIT: begin
-          // The partner reads of a step are followed by its main reads
-          if (step_done && partner_phase) state_q <= S_WALK_HASH;
-          else if (step_done) state_q <= S_WALK_NEXT;
-        end
+        S_WALK_WAIT: if (step_done) state_q <= partner_phase ? S_WALK_HASH : S_WALK_NEXT;
         S_WALK_NEXT: begin
-          if (second_start) begin
-            state_q <= S_WALK_HASH;
-          end else if (end_found_q && need_two_q && !second_q) begin
-            state_q <= S_STASH;
-          end else if (end_found_q) begin
-            state_q <= S_MOVE;
+          if (end_found_q) begin
+            state_q <= second_start ? S_WALK_HASH : S_MOVE;
           end else if (32'(walk_len) + 2 <= 32'(walk_bound) && next_valid_q != '0 &&
                        32'(walk_len) + 1 < MAX_KICK) begin
             state_q  <= S_WALK_HASH;
@@ -630,18 +579,6 @@ module ar_cuckoo_insert
     end
   end
 
-  // Key slots
-  always_ff @(posedge clk) begin
-    if (state_q == S_HASH) begin
-      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
-      end
-    end
-  end
-
-  // The partner reads of a step are all back and checked
-  assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
-
   ar_cuckoo_frontier u_frontier (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -679,8 +616,7 @@ module ar_cuckoo_insert
       .step_done       (step_done),
       .end_found_q     (end_found_q),
       .next_valid_q    (next_valid_q),
-      .depth_q         (depth_q),
-      .walk_base_q     (walk_base_q),
+      .walk_len        (walk_len),
       .second_q        (second_q),
       .move_partner_q  (move_partner_q),
       .move_last       (move_last),
@@ -691,9 +627,7 @@ module ar_cuckoo_insert
       .path_index      (path_index),
       .path_partner    (path_partner),
       .reserved_valid_q(reserved_valid_q),
-      .reserved_table  (reserved_table),
-      .reserved_index  (reserved_index),
-      .reserved_abort  (reserved_abort)
+      .reserved_table  (reserved_table)
   );
 
   ar_cuckoo_plan #(
@@ -726,8 +660,7 @@ module ar_cuckoo_insert
       .path_index        (path_index),
       .reserved_valid    (reserved_valid_q),
       .reserved_table    (reserved_table),
-      .reserved_index    (reserved_index),
-      .reserved_abort    (reserved_abort),
+      .reserved_abort    (second_q),
       .stash_match       (stash_match),
       .stash_match_index (stash_match_index),
       .stash_match_listed(stash_match_listed),
@@ -751,6 +684,39 @@ module ar_cuckoo_insert
   assign stash_write = state_q == S_STASH && (stash_free || (stash_match && stash_match_listed));
   assign stash_write_index = (stash_match && stash_match_listed) ? stash_match_index :
       stash_free_index;
+
+  // Key slots
+  always_ff @(posedge clk) begin
+    if (state_q == S_HASH) begin
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+      end
+    end
+  end
+
+  // A double-width key with none of its slots free walks twice. The first
+  // walk leaves one move to the second, so the second
+  // always has room when the first has found its end
+  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound) - 1'b1 :
+      (PATH_PTR_W + 2)'(bound);
+  assign second_start = state_q == S_WALK_NEXT && end_found_q && need_two_q && !second_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) need_two_q <= 1'b0;
+    else if (state_q == S_DECIDE) need_two_q <= req_wide_q && free_count == '0;
+  end
+
+  // The partner reads of a step are all back and checked
+  assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
+
+  // A moved half's partner, linked to the half's new slot
+  always_comb begin
+    em_entry_t relinked;
+    relinked = path_partner;
+    relinked.side.partner_table = dest_table_q;
+    relinked.side.partner_index = dest_index_q;
+    partner_op = write_op(path_entry.side.partner_table, path_entry.side.partner_index, relinked);
+  end
 
 
   // A partner read counts only the partner's slot

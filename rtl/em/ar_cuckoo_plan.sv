@@ -38,16 +38,12 @@ module ar_cuckoo_plan
     input logic      [NUM_EM_TABLES-1:0]              lowest_free,
     input logic      [NUM_EM_TABLES-1:0]              second_free,
 
-    // end of a walk
+    // end of a walk, and a double-width key's second slot: free, or where a second walk began
     input logic [EM_TABLE_W-1:0] path_table,
     input logic [   EM_LOG2-1:0] path_index,
-    // the second slot of a double-width key: its free slot, or where its
-    // second walk began, whose old copy an abort must clear
     input logic                  reserved_valid,
     input logic [EM_TABLE_W-1:0] reserved_table,
-    input logic [   EM_LOG2-1:0] reserved_index,
     input logic                  reserved_abort,
-
     // stash
     input logic                     stash_match,
     input logic [STASH_INDEX_W-1:0] stash_match_index,
@@ -191,11 +187,11 @@ module ar_cuckoo_plan
             plan_abort_q[path_table] <= 1'b1;
             if (reserved_valid) begin
               plan_valid_q[reserved_table] <= 1'b1;
-              plan_index_q[reserved_table] <= reserved_index;
+              plan_index_q[reserved_table] <= home[reserved_table];
               plan_abort_q[reserved_table] <= reserved_abort;
               if (path_table < reserved_table) begin
                 plan_entry_q[path_table] <= new_half(
-                    msg_key, 1'b1, 1'b1, msg_class, msg_result, reserved_table, reserved_index
+                    msg_key, 1'b1, 1'b1, msg_class, msg_result, reserved_table, home[reserved_table]
                 );
                 plan_entry_q[reserved_table] <= new_half(
                     msg_key, 1'b1, 1'b0, msg_class, msg_result, path_table, path_index
@@ -205,7 +201,7 @@ module ar_cuckoo_plan
                     msg_key, 1'b1, 1'b1, msg_class, msg_result, path_table, path_index
                 );
                 plan_entry_q[path_table] <= new_half(
-                    msg_key, 1'b1, 1'b0, msg_class, msg_result, reserved_table, reserved_index
+                    msg_key, 1'b1, 1'b0, msg_class, msg_result, reserved_table, home[reserved_table]
                 );
               end
             end else begin

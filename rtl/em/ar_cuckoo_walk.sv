@@ -75,6 +75,30 @@ module ar_cuckoo_walk
   logic                                       partner_good;
   logic                                       consistent;
 
+  // Walk step results: the first free slot in return order, and the
+  // alternatives of the chosen member for the next step. Only a step's main
+  // reads give them. A partner read's result goes straight to the frontier
+  // (part_*), which marks the half as movable or not before the step's main
+  // reads are issued, so the two kinds of return never mix, and both advance
+  // the count of evaluated returns that ends each phase of the step.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_found_q  <= 1'b0;
+      next_valid_q <= '0;
+      evaluated_q  <= '0;
+    end else if (restart) begin
+      end_found_q  <= 1'b0;
+      next_valid_q <= '0;
+      evaluated_q  <= '0;
+    end else if (eval_valid_q) begin
+      evaluated_q <= evaluated_q + 1'b1;
+      if (!eval_phase_q) begin
+        if (!end_found_q && eval_free_q != '0) end_found_q <= 1'b1;
+        if (eval_member_q == chosen) next_valid_q <= eval_movable_q;
+      end
+    end
+  end
+
   assign member = frontier_entry[ret_member];
   assign member_index = frontier_index[ret_member];
   assign partner_table = member.side.partner_table;
@@ -141,26 +165,6 @@ module ar_cuckoo_walk
   assign part_member = eval_member_q;
   assign part_good   = eval_part_good_q;
   assign part_entry  = eval_part_entry_q;
-
-  // Walk step results: the first free slot in return order, and the
-  // alternatives of the chosen member for the next step
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_found_q  <= 1'b0;
-      next_valid_q <= '0;
-      evaluated_q  <= '0;
-    end else if (restart) begin
-      end_found_q  <= 1'b0;
-      next_valid_q <= '0;
-      evaluated_q  <= '0;
-    end else if (eval_valid_q) begin
-      evaluated_q <= evaluated_q + 1'b1;
-      if (!eval_phase_q) begin
-        if (!end_found_q && eval_free_q != '0) end_found_q <= 1'b1;
-        if (eval_member_q == chosen) next_valid_q <= eval_movable_q;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (eval_valid_q && !eval_phase_q && !end_found_q && eval_free_q != '0) begin
