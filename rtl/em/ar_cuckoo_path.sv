@@ -6,7 +6,10 @@
 //
 // The path query answers for every slot that the planned moves write: the
 // entries' slots, the partners of the halves and the free end of a finished
-// first walk. A later step may neither end in nor move any of them.
+// first walk. A later step may neither end in nor move any of them. A
+// partner would fail its own partner check anyway, but left out it would
+// join the next frontier and cost a read, or a whole step when it is the
+// only occupant found.
 module ar_cuckoo_path
   import ar_pkg::*;
 #(
