@@ -38,12 +38,12 @@ module ar_cuckoo_plan
     input logic      [NUM_EM_TABLES-1:0]              lowest_free,
     input logic      [NUM_EM_TABLES-1:0]              second_free,
 
-    // end of a walk
+    // end of a walk, and a double-width key's second slot: free, or where a second walk began
     input logic [EM_TABLE_W-1:0] path_table,
     input logic [   EM_LOG2-1:0] path_index,
     input logic                  reserved_valid,
     input logic [EM_TABLE_W-1:0] reserved_table,
-
+    input logic                  reserved_abort,
     // stash
     input logic                     stash_match,
     input logic [STASH_INDEX_W-1:0] stash_match_index,
@@ -188,6 +188,7 @@ module ar_cuckoo_plan
             if (reserved_valid) begin
               plan_valid_q[reserved_table] <= 1'b1;
               plan_index_q[reserved_table] <= home[reserved_table];
+              plan_abort_q[reserved_table] <= reserved_abort;
               if (path_table < reserved_table) begin
                 plan_entry_q[path_table] <= new_half(
                     msg_key, 1'b1, 1'b1, msg_class, msg_result, reserved_table, home[reserved_table]
