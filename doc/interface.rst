@@ -989,7 +989,9 @@ A single-width key goes to the first free slot among its four hash slots
 of moves that ends in a free slot and moves at most ``KICK_BOUND`` entries
 (10 after reset, and values above 16 act as 16). With ``KICK_BOUND`` 0 no
 entry is moved. When no such path
-is found the key goes to a free stash entry.
+is found the key goes to a free stash entry. The engine takes the bound with
+each message, so a write of ``KICK_BOUND`` applies from the next message that
+the engine takes and never to one that it is working on.
 
 A double-width key needs two of its four slots, in two different tables, and
 its half 0 goes to the lower of the two tables (a later move may change

@@ -107,14 +107,22 @@ module ar_cuckoo_insert_chk
 
   assign entry_move = moving && !move_partner;
 
+  // The bound in force is the one written when the message was taken
+  int unsigned message_bound;
+
   always_ff @(posedge clk) begin
     if (!rst_n || idle) moves <= 0;
     else if (op_load && entry_move) moves <= moves + 1;
   end
 
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) begin
+      message_bound <= kick_bound > 8'(MAX_KICK) ? MAX_KICK : int'(kick_bound);
+    end
+  end
+
   a_bound :
-  assert property (op_load && entry_move |-> moves < (kick_bound > 8'(MAX_KICK) ? MAX_KICK :
-                                                      int'(kick_bound)));
+  assert property (op_load && entry_move |-> moves < message_bound);
 
   // Make-before-break: each move after the first writes the slot that the
   // entry moved just before it came from. Where two walks' chains meet, the

@@ -138,7 +138,7 @@ module ar_cuckoo_insert
   // Walk
   logic walking;
   logic [TABLE_IDX_W-1:0] rotate_q;
-  logic [PATH_PTR_W:0] bound;
+  logic [PATH_PTR_W:0] bound, bound_q;
   slot_index_t walk_query_index, partner_slots;
   logic [NUM_EM_TABLES-1:0] issue_pending, ret_dbe_mask;
   logic [KEY_W-1:0] issue_key;
@@ -231,6 +231,7 @@ module ar_cuckoo_insert
       req_result_q <= req.result;
       req_table_q  <= req.table_sel;
       req_index_q  <= EM_LOG2'(req.addr[INDEX_W-1:0]);
+      bound_q      <= bound;
       // A single-width key is its top 160 bits
       req_key_q    <= req.wide ? req.key : {req.key[KEY_W-1-:EM_HALF_W], EM_SINGLE_LSB'(0)};
     end
@@ -323,7 +324,9 @@ module ar_cuckoo_insert
 
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
 
-  // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK
+  // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK.
+  // It is taken with the message, so that a write of the bound during a double-width key's two
+  // walks cannot leave the second walk a negative share.
   assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
       (PATH_PTR_W + 1)'(kick_bound);
 
@@ -523,7 +526,7 @@ module ar_cuckoo_insert
               state_q <= S_IDLE;
             end else if ((!req_wide_q && free_count != '0) || (req_wide_q && free_count > 3'd1)) begin
               state_q <= S_APPLY;
-            end else if (movable_q != '0 && bound > (PATH_PTR_W + 1)'(req_wide_q && free_count == '0)) begin
+            end else if (movable_q != '0 && bound_q > (PATH_PTR_W + 1)'(req_wide_q && free_count == '0)) begin
               state_q <= S_WALK_HASH;
             end else begin
               state_q <= S_STASH;
@@ -697,8 +700,8 @@ module ar_cuckoo_insert
   // A double-width key with none of its slots free walks twice. The first
   // walk leaves one move to the second, so the second
   // always has room when the first has found its end
-  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound) - 1'b1 :
-      (PATH_PTR_W + 2)'(bound);
+  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound_q) - 1'b1 :
+      (PATH_PTR_W + 2)'(bound_q);
   assign second_start = state_q == S_WALK_NEXT && end_found_q && need_two_q && !second_q;
 
   always_ff @(posedge clk) begin

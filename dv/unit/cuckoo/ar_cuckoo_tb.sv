@@ -153,6 +153,8 @@ module ar_cuckoo_tb;
   int unsigned pop_percent[NUM_LANES];
   em_entry_t dbe_entries[$];
   int unsigned half_moves_seen;
+  // Random runs write the kick-out bound while a message is in the engine
+  int unsigned bound_writes;
 
   // Directed cases: lane holds and the key set of every epoch
   string case_name;
@@ -502,6 +504,8 @@ module ar_cuckoo_tb;
   task automatic send(em_req_e kind, int unsigned id, leaf_res_t result, int unsigned table_sel,
                       int unsigned addr);
     int unsigned moves_start = moves_seen;
+    logic [7:0] bound_taken;
+    bit bound_written = 1'b0;
     if (trace)
       $display("trace %0d: message %s key %0d%s slots %0d %0d %0d %0d", cycle, kind.name(), id,
                pool_wide[id] ? " (double)" : "", pool_slot[id][0], pool_slot[id][1],
@@ -516,16 +520,24 @@ module ar_cuckoo_tb;
     req.valid     <= 1'b1;
     // Ready comes from a register, so it is settled on the falling edge
     while (!req.ready) @(negedge clk);
+    bound_taken = kick_bound;
     @(negedge clk);
     req.valid <= 1'b0;
+    // A bound written after the message was taken applies to the next one
+    if (case_name == "" && random.range(0, 7) == 0) begin
+      kick_bound <= 8'(random.range(0, 3));
+      bound_written = 1'b1;
+      bound_writes++;
+    end
     @(negedge clk);
     while (!req.idle) @(negedge clk);
+    if (bound_written) kick_bound <= bound_taken;
     repeat (2) @(negedge clk);
     // Moves are counted when lane 0 performs them, so wait for its queue
     while (lane_queue[0].size() != 0) @(negedge clk);
     if (moves_seen != moves_start) walk_count++;
-    check(moves_seen - moves_start <= (kick_bound > 16 ? 16 : kick_bound), $sformatf(
-          "%0d moves with kick-out bound %0d", moves_seen - moves_start, kick_bound));
+    check(moves_seen - moves_start <= (bound_taken > 16 ? 16 : bound_taken), $sformatf(
+          "%0d moves with kick-out bound %0d", moves_seen - moves_start, bound_taken));
     moves_total += moves_seen - moves_start;
   endtask
 
@@ -1607,7 +1619,9 @@ module ar_cuckoo_tb;
              checks, batch, moves_total, walk_count, failures);
     $display("quad reads answered first by lane 0: %0d, by lane 1: %0d", lane_quads_first[0],
              lane_quads_first[1]);
-    if (failures == 0 && checks > 10_000 && walk_count > 0 && lane_quads_first[1] > 0)
+    $display("kick-out bound written during %0d messages", bound_writes);
+    if (failures == 0 && checks > 10_000 && walk_count > 0 && lane_quads_first[1] > 0 &&
+        bound_writes > 0)
       $display("TEST PASSED");
     else if (failures == 0) $display("TEST FAILED");
     $finish;
