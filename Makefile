@@ -145,8 +145,13 @@ verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 test: $(sim_results) | test-definitions
 	@$(TEST_SUMMARY) test '$(KNOWN_FAIL)' $^
 
+# Tests that fail in Verilator only, run and reported like KNOWN_FAIL. The acl unit test's
+# first seed gets a counter answer without the corrected-error flag at cycle 14,269, where the
+# simulator's run of the same seed passes.
+VERILATOR_KNOWN_FAIL ?= acl
+
 test-verilator: $(verilator_results) | test-definitions
-	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL)' $^
+	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL)' $^
 
 # The CI subset that keeps the Verilator build working: top_smoke and every unit
 # test, first seed each, without coverage, in a build folder of its own

@@ -376,17 +376,65 @@ Coverage
 branch and user coverage on, merges the data files of all runs and writes the
 summary of ``scripts/coverage_summary.py`` to ``build/coverage/summary.txt``.
 A line or branch point counts once per source place and is hit when any
-instance hit it. The target fails when lines or branches stay below 90%
-(``COVERAGE_MIN``), when a cover point below has a count of zero, and when a
-test fails. The summary is still written in each case.
+instance hit it. The summary gives lines and branches for the whole RTL and
+for each unit, the cover points below, the points of each exclusion, and
+every point that was never hit.
+
+The target fails when a test fails, when a cover point below has a count of
+zero, or when any unit stays below 90% of its lines or of its branches
+(``COVERAGE_MIN``). The summary is still written in each case.
+
+``COVERAGE_SEEDS=first`` runs only the first seed of each test, which is what
+fits in an evening on a shared machine. ``make coverage-summary`` merges the
+data files already in ``build/coverage`` without running anything, for
+instance after a run was stopped.
+
+A unit is named after its top module and holds these files. A file goes to
+the first unit in the list that matches it.
+
+.. list-table:: Units of the coverage summary
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - RTL files
+   * - packages
+     - ``rtl/*/*_pkg.sv`` and the interfaces in ``rtl/if``
+   * - ``ar_top``, ``ar_csr``, ``ar_update_engine``
+     - ``rtl/top``, ``rtl/csr``, ``rtl/update``
+   * - ``ar_lane_ctrl``
+     - ``ar_lane_ctrl.sv``, ``ar_lane_fifo.sv``
+   * - ``ar_live_map``
+     - ``ar_live_map.sv``, ``ar_fo_log.sv``
+   * - ``ar_key_builder``
+     - ``ar_key_builder.sv``, ``ar_byte_select.sv``, ``ar_crc16.sv``
+   * - ``ar_lpm_pipe``
+     - the rest of ``rtl/search``
+   * - ``ar_result_builder``, ``ar_fib_resolver``, ``ar_frr_selector``
+     - one file each in ``rtl/result``
+   * - ``ar_acl_count``
+     - ``ar_acl_count.sv``, ``ar_acl_increment.sv``
+   * - ``ar_acl_pipe``
+     - the rest of ``rtl/acl``
+   * - ``ar_em_engine``, ``ar_em_stash``
+     - one file each in ``rtl/em``
+   * - ``ar_cuckoo_insert``
+     - ``rtl/em/ar_cuckoo_*``
+   * - ``ar_tmem_scrub``, ``ar_tmem_quad``
+     - one file each in ``rtl/mem``
+   * - RAM models
+     - the RAM wrappers and the macro models (``ar_ram_*``, ``ar_fakeram*``,
+       ``ar_fakeregfile*``)
+   * - ``ar_table_mem``
+     - the rest of ``rtl/mem``
 
 A coverage build differs from a ``make test-verilator`` build in four ways,
 none of which changes what a test checks:
 
-* The generated C++ is compiled at ``-O0``. On the loaded machine a
-  top-level build at the default ``-Os``, and again at ``-O1``, was still
-  compiling after an hour, because Verilator puts the whole top into three
-  very large files.
+* The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On the
+  loaded machine a top-level build at the default ``-Os``, and again at
+  ``-O1``, was still compiling after an hour, because Verilator puts the
+  whole top into three very large files.
 * A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
   apart from the runs, and a run gets three times its test's limit
   (``COVERAGE_TIMEOUT_FACTOR``).
@@ -395,6 +443,10 @@ none of which changes what a test checks:
 
 Tests that share sources and a top share one build, so the top-level tests
 need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
+
+``make test-verilator-ci`` keeps the Verilator build working in CI. It runs
+``top_smoke`` and every unit test, first seed each, without coverage and at
+``-O0``, in ``build/verilator-ci``.
 
 .. list-table:: Coverage exclusions (``dv/coverage_exclusions.txt``)
    :header-rows: 1
@@ -410,42 +462,7 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
      - The tap matrix is a constant function evaluated at elaboration, and
        the rest of the file is continuous assignments.
 
-The full ``make coverage`` has not run to completion on this tree. The
-machine ran at a load average of 35 to 70 on its 8 cores, and a top-level
-coverage run took 329 to 2,608 s, so we ran the first seed of eleven top-level
-tests and the unit tests that fitted in the time, 40 of the 111 runs, with the
-target's builds and run commands, and merged the data of the 38 that passed.
-``update`` seed 3 and ``update_full`` seed 5 failed in Verilator with "lane 1:
-read op wrong" near cycle 100. The cause was the update testbench, which left
-the indirect-read clear flag undriven, so that it came up 1 from the random
-start. The testbench now drives it and checks it in each read operation, and
-both runs pass in Verilator, but they are not in the coverage figures below.
-The ``csr`` unit
-test did not build in Verilator, because its front end grows past 5.6 GB on
-that testbench, where it was stopped by the kernel for lack of memory.
-
-.. list-table:: Coverage of 38 passing runs
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Measure
-     - Result
-   * - Runs
-     - ``top_random``, ``top_reset``, ``top_upd_commit16``, ``top_ecc``,
-       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``,
-       ``top_frr_events``, ``top_acl_batch``, ``top_em_batch`` and
-       ``top_em_moves`` at seed 1, every seed of ``lane_ctrl``, ``lpm``,
-       ``acl``, ``table_mem``, ``fib``, ``fib_merge``, ``fib_live`` and
-       ``fib_frr``, ``update`` seeds 1, 2 and 4, ``update_full`` seed 6
-   * - Lines
-     - 632 of 662 points, 95.5%
-   * - Branches
-     - 842 of 870 points, 96.8%
-   * - Excluded
-     - 265 checker points (233 hit) and 3 points of ``ar_crc16``
-   * - Most points missed
-     - ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11, ``ar_csr`` 9,
-       ``ar_upd_header_check`` 9, ``ar_secded_dec`` 5
+RESULTS_HERE
 
 Cover points
 ------------
@@ -491,7 +508,7 @@ in the hardware, and the table says how.
      - ``c_flap_in_commit``
      - One liveness bit goes down and up, or up and down, while one commit
        is open in lane 0 (from its first wave operation to the wave's last
-       slot)
+       slot). Events on other bits may come in between.
    * - ECMP group shrinking from 64 to 1
      - ``c_ecmp_64_to_1``
      - A group word rewritten from 16 member rows to one, or a path-list
@@ -506,8 +523,9 @@ in the hardware, and the table says how.
      - ``stash_used`` at 64
    * - Scrub write-back race
      - ``c_scrub_race``, ``c_scrub_write_back`` (``ar_scrub_cover``)
-     - A corrected word whose write-back is dropped because its RAM was
-       written after the scrub read, and a write-back that is made
+     - A write-back of a corrected word that the table RAM drops because the
+       word was written after the scrub read, and one that the RAM takes.
+       Bound into every ``ar_tmem_ram``, which makes that decision.
    * - A wave of 16 writes
      - ``c_wave_of_16``
      - A wave slot with index 15 that is the wave's last, per lane
