@@ -461,6 +461,10 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
    * - ``rtl/search/ar_crc16.sv:*``
      - The tap matrix is a constant function evaluated at elaboration, and
        the rest of the file is continuous assignments.
+   * - ``rtl/pkg/ar_pkg.sv:*``
+     - Constants, types and ``scaled_log2``, which sizes each table from
+       ``TABLE_SHIFT`` while the design elaborates. Which of its branches
+       run depends on the build's table sizes, not on a test.
 
 RESULTS_HERE
 
