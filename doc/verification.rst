@@ -466,7 +466,112 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
        ``TABLE_SHIFT`` while the design elaborates. Which of its branches
        run depends on the build's table sizes, not on a test.
 
-RESULTS_HERE
+The full ``make coverage`` has not run on this tree. The shared machine ran
+at a load average of 25 to 45 on its 8 cores, so we ran the first seed of each
+test with the target's builds and run commands (``make test-verilator
+BUILD=build/coverage COVERAGE=1 VERILATOR_SEEDS=first``, in three parts of one
+job each that shared no build), stopped them after about 70 minutes, and
+merged the data with ``make coverage-summary``. The RTL, the testbenches and
+the cover modules are those of commit ``789b4ca``, except that
+``top_frr_policy`` ran on the build before its scrub test change, which that
+test does not use. 46 of the 58 first-seed
+runs passed and wrote data. ``acl`` failed (see below), and these had not
+finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
+``top_acl_carve``, ``top_em``, ``top_em_ecc``, ``top_ecc_multi``,
+``top_acl_count_bound``, ``top_acl_count_ecc``, ``table_mem`` and
+``table_mem_macros``. A top-level coverage run took 48 to 587 s.
+
+.. list-table:: Coverage of 46 first-seed runs (``make coverage-summary``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branches
+   * - All units
+     - 675 of 691, 97.7%
+     - 934 of 958, 97.5%
+   * - ``ar_top``
+     - 1 of 1, 100%
+     - 2 of 2, 100%
+   * - ``ar_csr``
+     - 56 of 56, 100%
+     - 85 of 86, 98.8%
+   * - ``ar_update_engine``
+     - 86 of 87, 98.9%
+     - 158 of 166, 95.2%
+   * - ``ar_lane_ctrl``
+     - 14 of 14, 100%
+     - 44 of 44, 100%
+   * - ``ar_live_map``
+     - 9 of 9, 100%
+     - 10 of 10, 100%
+   * - ``ar_key_builder``
+     - 8 of 8, 100%
+     - 14 of 14, 100%
+   * - ``ar_lpm_pipe``
+     - 19 of 19, 100%
+     - 30 of 30, 100%
+   * - ``ar_result_builder``
+     - 33 of 33, 100%
+     - 18 of 18, 100%
+   * - ``ar_fib_resolver``
+     - 15 of 15, 100%
+     - 28 of 28, 100%
+   * - ``ar_frr_selector``
+     - 29 of 29, 100%
+     - 6 of 6, 100%
+   * - ``ar_acl_pipe``
+     - 33 of 33, 100%
+     - 30 of 30, 100%
+   * - ``ar_acl_count``
+     - 18 of 18, 100%
+     - 27 of 28, 96.4%
+   * - ``ar_em_engine``
+     - 25 of 25, 100%
+     - 20 of 20, 100%
+   * - ``ar_em_stash``
+     - 4 of 4, 100%
+     - 6 of 6, 100%
+   * - ``ar_cuckoo_insert``
+     - 149 of 155, 96.1%
+     - 201 of 206, 97.6%
+   * - ``ar_table_mem``
+     - 144 of 153, 94.1%
+     - 173 of 178, 97.2%
+   * - ``ar_tmem_scrub``
+     - 11 of 11, 100%
+     - 16 of 20, 80.0%
+   * - ``ar_tmem_quad``
+     - 5 of 5, 100%
+     - 14 of 14, 100%
+   * - RAM models
+     - 16 of 16, 100%
+     - 52 of 52, 100%
+   * - Excluded
+     - 266 checker points (235 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
+     -
+
+The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is
+below 90% of its branches, because no run here walked the scrubber past the
+last word of a RAM. The top-level tests start it at the 4,096 VRF bindings
+with the default interval, and the table memory unit tests, which run whole
+passes, had not finished. The ``acl`` unit test also fails in Verilator. Its
+first seed gets wrong hit counter answers (a count of 41 where 24 was
+expected at cycle 13,221 with coverage on, and a missing corrected-error flag
+at cycle 14,269 without it), while the simulator's run of the same seed
+passes. It is listed in ``VERILATOR_KNOWN_FAIL``, so it is run and reported.
+The cuckoo insert engine is being changed for double-width moves, so its
+figure holds for this tree only.
+
+``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
+machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
+``table_mem_macros`` 559 s. 25 of its 26 runs passed, and ``acl`` failed as
+above. The ``csr`` unit test now builds. Its expected-value function looked
+up a counter by a loop over every lane and counter, which Verilator unrolled
+at each of the many inlined reads, and its front end grew past 6 GB. The
+counter is now found from its register block and offset, which brings the
+front end under 1 GB.
 
 Cover points
 ------------
@@ -538,12 +643,16 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the runs above every point was hit except ``c_flap_in_commit``,
-``c_scrub_race`` and ``c_scrub_write_back``, which stayed at zero, so the
-summary fails. ``top_frr_policy`` queues its flaps beside commits, but the
-point asks for both events on one bit inside the short window between the
-commit's first wave operation and its last wave slot, with no other event in
-between. No test run here made the scrubber find a corrected word.
+In the runs above every point was hit. ``c_flap_in_commit`` comes from
+``top_frr_policy``, which flaps the primary link from the commit until 16
+cycles after the commit's last beat is taken. A flap queued once beside the
+commit was over before the parser passed the first wave operation to the
+lanes. ``c_scrub_race`` comes from the fourth round of ``top_scrub_retry``,
+which rewrites bursts of twelve damaged bindings around the place the
+corrected reports give for the walk (3 races in 300 write-backs).
+``c_insert_at_bound`` was hit once, in ``top_em_moves``. Before these
+changes the race point read a signal that the scrubber does not have, and
+the flap point kept only the last liveness event.
 
 Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
