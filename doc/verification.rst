@@ -376,17 +376,65 @@ Coverage
 branch and user coverage on, merges the data files of all runs and writes the
 summary of ``scripts/coverage_summary.py`` to ``build/coverage/summary.txt``.
 A line or branch point counts once per source place and is hit when any
-instance hit it. The target fails when lines or branches stay below 90%
-(``COVERAGE_MIN``), when a cover point below has a count of zero, and when a
-test fails. The summary is still written in each case.
+instance hit it. The summary gives lines and branches for the whole RTL and
+for each unit, the cover points below, the points of each exclusion, and
+every point that was never hit.
+
+The target fails when a test fails, when a cover point below has a count of
+zero, or when any unit stays below 90% of its lines or of its branches
+(``COVERAGE_MIN``). The summary is still written in each case.
+
+``COVERAGE_SEEDS=first`` runs only the first seed of each test, which is what
+fits in an evening on a shared machine. ``make coverage-summary`` merges the
+data files already in ``build/coverage`` without running anything, for
+instance after a run was stopped.
+
+A unit is named after its top module and holds these files. A file goes to
+the first unit in the list that matches it.
+
+.. list-table:: Units of the coverage summary
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - RTL files
+   * - packages
+     - ``rtl/*/*_pkg.sv`` and the interfaces in ``rtl/if``
+   * - ``ar_top``, ``ar_csr``, ``ar_update_engine``
+     - ``rtl/top``, ``rtl/csr``, ``rtl/update``
+   * - ``ar_lane_ctrl``
+     - ``ar_lane_ctrl.sv``, ``ar_lane_fifo.sv``
+   * - ``ar_live_map``
+     - ``ar_live_map.sv``, ``ar_fo_log.sv``
+   * - ``ar_key_builder``
+     - ``ar_key_builder.sv``, ``ar_byte_select.sv``, ``ar_crc16.sv``
+   * - ``ar_lpm_pipe``
+     - the rest of ``rtl/search``
+   * - ``ar_result_builder``, ``ar_fib_resolver``, ``ar_frr_selector``
+     - one file each in ``rtl/result``
+   * - ``ar_acl_count``
+     - ``ar_acl_count.sv``, ``ar_acl_increment.sv``
+   * - ``ar_acl_pipe``
+     - the rest of ``rtl/acl``
+   * - ``ar_em_engine``, ``ar_em_stash``
+     - one file each in ``rtl/em``
+   * - ``ar_cuckoo_insert``
+     - ``rtl/em/ar_cuckoo_*``
+   * - ``ar_tmem_scrub``, ``ar_tmem_quad``
+     - one file each in ``rtl/mem``
+   * - RAM models
+     - the RAM wrappers and the macro models (``ar_ram_*``, ``ar_fakeram*``,
+       ``ar_fakeregfile*``)
+   * - ``ar_table_mem``
+     - the rest of ``rtl/mem``
 
 A coverage build differs from a ``make test-verilator`` build in four ways,
 none of which changes what a test checks:
 
-* The generated C++ is compiled at ``-O0``. On the loaded machine a
-  top-level build at the default ``-Os``, and again at ``-O1``, was still
-  compiling after an hour, because Verilator puts the whole top into three
-  very large files.
+* The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On the
+  loaded machine a top-level build at the default ``-Os``, and again at
+  ``-O1``, was still compiling after an hour, because Verilator puts the
+  whole top into three very large files.
 * A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
   apart from the runs, and a run gets three times its test's limit
   (``COVERAGE_TIMEOUT_FACTOR``).
@@ -395,6 +443,10 @@ none of which changes what a test checks:
 
 Tests that share sources and a top share one build, so the top-level tests
 need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
+
+``make test-verilator-ci`` keeps the Verilator build working in CI. It runs
+``top_smoke`` and every unit test, first seed each, without coverage and at
+``-O0``, in ``build/verilator-ci``.
 
 .. list-table:: Coverage exclusions (``dv/coverage_exclusions.txt``)
    :header-rows: 1
@@ -409,43 +461,117 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
    * - ``rtl/search/ar_crc16.sv:*``
      - The tap matrix is a constant function evaluated at elaboration, and
        the rest of the file is continuous assignments.
+   * - ``rtl/pkg/ar_pkg.sv:*``
+     - Constants, types and ``scaled_log2``, which sizes each table from
+       ``TABLE_SHIFT`` while the design elaborates. Which of its branches
+       run depends on the build's table sizes, not on a test.
 
-The full ``make coverage`` has not run to completion on this tree. The
-machine ran at a load average of 35 to 70 on its 8 cores, and a top-level
-coverage run took 329 to 2,608 s, so we ran the first seed of eleven top-level
-tests and the unit tests that fitted in the time, 40 of the 111 runs, with the
-target's builds and run commands, and merged the data of the 38 that passed.
-``update`` seed 3 and ``update_full`` seed 5 failed in Verilator with "lane 1:
-read op wrong" near cycle 100. The cause was the update testbench, which left
-the indirect-read clear flag undriven, so that it came up 1 from the random
-start. The testbench now drives it and checks it in each read operation, and
-both runs pass in Verilator, but they are not in the coverage figures below.
-The ``csr`` unit
-test did not build in Verilator, because its front end grows past 5.6 GB on
-that testbench, where it was stopped by the kernel for lack of memory.
+The full ``make coverage`` has not run on this tree. The shared machine ran
+at a load average of 25 to 45 on its 8 cores, so we ran the first seed of each
+test with the target's builds and run commands (``make test-verilator
+BUILD=build/coverage COVERAGE=1 VERILATOR_SEEDS=first``, in three parts of one
+job each that shared no build), stopped them after about 70 minutes, and
+merged the data with ``make coverage-summary``. The RTL, the testbenches and
+the cover modules are those of commit ``789b4ca``, except that
+``top_frr_policy`` ran on the build before its scrub test change, which that
+test does not use. 46 of the 58 first-seed
+runs passed and wrote data. ``acl`` failed (see below), and these had not
+finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
+``top_acl_carve``, ``top_em``, ``top_em_ecc``, ``top_ecc_multi``,
+``top_acl_count_bound``, ``top_acl_count_ecc``, ``table_mem`` and
+``table_mem_macros``. A top-level coverage run took 48 to 587 s.
 
-.. list-table:: Coverage of 38 passing runs
+.. list-table:: Coverage of 46 first-seed runs (``make coverage-summary``)
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
-   * - Measure
-     - Result
-   * - Runs
-     - ``top_random``, ``top_reset``, ``top_upd_commit16``, ``top_ecc``,
-       ``top_live``, ``top_frr_policy``, ``top_frr_shrink``,
-       ``top_frr_events``, ``top_acl_batch``, ``top_em_batch`` and
-       ``top_em_moves`` at seed 1, every seed of ``lane_ctrl``, ``lpm``,
-       ``acl``, ``table_mem``, ``fib``, ``fib_merge``, ``fib_live`` and
-       ``fib_frr``, ``update`` seeds 1, 2 and 4, ``update_full`` seed 6
-   * - Lines
-     - 632 of 662 points, 95.5%
-   * - Branches
-     - 842 of 870 points, 96.8%
+   * - Unit
+     - Lines
+     - Branches
+   * - All units
+     - 675 of 691, 97.7%
+     - 934 of 958, 97.5%
+   * - ``ar_top``
+     - 1 of 1, 100%
+     - 2 of 2, 100%
+   * - ``ar_csr``
+     - 56 of 56, 100%
+     - 85 of 86, 98.8%
+   * - ``ar_update_engine``
+     - 86 of 87, 98.9%
+     - 158 of 166, 95.2%
+   * - ``ar_lane_ctrl``
+     - 14 of 14, 100%
+     - 44 of 44, 100%
+   * - ``ar_live_map``
+     - 9 of 9, 100%
+     - 10 of 10, 100%
+   * - ``ar_key_builder``
+     - 8 of 8, 100%
+     - 14 of 14, 100%
+   * - ``ar_lpm_pipe``
+     - 19 of 19, 100%
+     - 30 of 30, 100%
+   * - ``ar_result_builder``
+     - 33 of 33, 100%
+     - 18 of 18, 100%
+   * - ``ar_fib_resolver``
+     - 15 of 15, 100%
+     - 28 of 28, 100%
+   * - ``ar_frr_selector``
+     - 29 of 29, 100%
+     - 6 of 6, 100%
+   * - ``ar_acl_pipe``
+     - 33 of 33, 100%
+     - 30 of 30, 100%
+   * - ``ar_acl_count``
+     - 18 of 18, 100%
+     - 27 of 28, 96.4%
+   * - ``ar_em_engine``
+     - 25 of 25, 100%
+     - 20 of 20, 100%
+   * - ``ar_em_stash``
+     - 4 of 4, 100%
+     - 6 of 6, 100%
+   * - ``ar_cuckoo_insert``
+     - 149 of 155, 96.1%
+     - 201 of 206, 97.6%
+   * - ``ar_table_mem``
+     - 144 of 153, 94.1%
+     - 173 of 178, 97.2%
+   * - ``ar_tmem_scrub``
+     - 11 of 11, 100%
+     - 16 of 20, 80.0%
+   * - ``ar_tmem_quad``
+     - 5 of 5, 100%
+     - 14 of 14, 100%
+   * - RAM models
+     - 16 of 16, 100%
+     - 52 of 52, 100%
    * - Excluded
-     - 265 checker points (233 hit) and 3 points of ``ar_crc16``
-   * - Most points missed
-     - ``ar_cuckoo_plan`` 16, ``ar_cuckoo_insert`` 11, ``ar_csr`` 9,
-       ``ar_upd_header_check`` 9, ``ar_secded_dec`` 5
+     - 266 checker points (235 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
+     -
+
+The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is
+below 90% of its branches, because no run here walked the scrubber past the
+last word of a RAM. The top-level tests start it at the 4,096 VRF bindings
+with the default interval, and the table memory unit tests, which run whole
+passes, had not finished. The ``acl`` unit test also fails in Verilator. Its
+first seed gets wrong hit counter answers (a count of 41 where 24 was
+expected at cycle 13,221 with coverage on, and a missing corrected-error flag
+at cycle 14,269 without it), while the simulator's run of the same seed
+passes. It is listed in ``VERILATOR_KNOWN_FAIL``, so it is run and reported.
+The cuckoo insert engine is being changed for double-width moves, so its
+figure holds for this tree only.
+
+``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
+machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
+``table_mem_macros`` 559 s. 25 of its 26 runs passed, and ``acl`` failed as
+above. The ``csr`` unit test now builds. Its expected-value function looked
+up a counter by a loop over every lane and counter, which Verilator unrolled
+at each of the many inlined reads, and its front end grew past 6 GB. The
+counter is now found from its register block and offset, which brings the
+front end under 1 GB.
 
 Cover points
 ------------
@@ -491,7 +617,7 @@ in the hardware, and the table says how.
      - ``c_flap_in_commit``
      - One liveness bit goes down and up, or up and down, while one commit
        is open in lane 0 (from its first wave operation to the wave's last
-       slot)
+       slot). Events on other bits may come in between.
    * - ECMP group shrinking from 64 to 1
      - ``c_ecmp_64_to_1``
      - A group word rewritten from 16 member rows to one, or a path-list
@@ -506,8 +632,9 @@ in the hardware, and the table says how.
      - ``stash_used`` at 64
    * - Scrub write-back race
      - ``c_scrub_race``, ``c_scrub_write_back`` (``ar_scrub_cover``)
-     - A corrected word whose write-back is dropped because its RAM was
-       written after the scrub read, and a write-back that is made
+     - A write-back of a corrected word that the table RAM drops because the
+       word was written after the scrub read, and one that the RAM takes.
+       Bound into every ``ar_tmem_ram``, which makes that decision.
    * - A wave of 16 writes
      - ``c_wave_of_16``
      - A wave slot with index 15 that is the wave's last, per lane
@@ -516,12 +643,16 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the runs above every point was hit except ``c_flap_in_commit``,
-``c_scrub_race`` and ``c_scrub_write_back``, which stayed at zero, so the
-summary fails. ``top_frr_policy`` queues its flaps beside commits, but the
-point asks for both events on one bit inside the short window between the
-commit's first wave operation and its last wave slot, with no other event in
-between. No test run here made the scrubber find a corrected word.
+In the runs above every point was hit. ``c_flap_in_commit`` comes from
+``top_frr_policy``, which flaps the primary link from the commit until 16
+cycles after the commit's last beat is taken. A flap queued once beside the
+commit was over before the parser passed the first wave operation to the
+lanes. ``c_scrub_race`` comes from the fourth round of ``top_scrub_retry``,
+which rewrites bursts of twelve damaged bindings around the place the
+corrected reports give for the walk (3 races in 300 write-backs).
+``c_insert_at_bound`` was hit once, in ``top_em_moves``. Before these
+changes the race point read a signal that the scrubber does not have, and
+the flap point kept only the last liveness event.
 
 Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
