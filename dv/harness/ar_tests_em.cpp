@@ -8,6 +8,7 @@
 
 #include "ar_bench.h"
 #include "ar_em.h"
+#include "ar_tests_em.h"
 
 namespace ar {
 
@@ -16,13 +17,7 @@ namespace {
 constexpr int kExactPaths = 16;
 constexpr int kStashEntries = 64;
 
-// Profiles: 0/1, 2/3 and 4/5 are twins that build the same key bytes under
-// another class or width, 6 and 7 have exact match disabled
-struct ExactSetup {
-  std::array<ExactProfile, kProfiles> profiles;
-  std::array<std::array<int, 3>, kProfiles> precedence{};
-  std::vector<int> vrfs = {1, 2, 3, 4};
-};
+}  // namespace
 
 uint32_t exact_result(Bench& bench) {
   switch (bench.random(10)) {
@@ -32,6 +27,8 @@ uint32_t exact_result(Bench& bench) {
     default: return make_result(kKindPath, static_cast<uint32_t>(bench.random(kExactPaths)));
   }
 }
+
+namespace {
 
 ExactProfile random_exact_profile(Bench& bench, bool wide, int key_class) {
   ExactProfile spec;
@@ -97,6 +94,8 @@ void write_exact_fib(Bench& bench) {
     bench.word(kTabPath, path, word_of((bench.chance(0.9) ? 1u << 14 : 0) | (path % 4)), false);
   }
 }
+
+}  // namespace
 
 // Profiles, result configuration, FIB and a few routes that compete with
 // exact match in the probe VRFs
@@ -286,6 +285,8 @@ void fill_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
   bench.wait_completions();
 }
 
+namespace {
+
 // top_em: random batches of inserts, rewrites and deletes on both lanes,
 // with in-place writes beside them and backpressure on the results
 void test_em(Bench& bench) {
@@ -335,6 +336,8 @@ void test_em(Bench& bench) {
   bench.wait_cycles(600);
   close_exact(bench, plane);
 }
+
+}  // namespace
 
 // Present keys of one width, in no particular order
 std::vector<ExactItem> present_of(ExactPlane& plane, bool wide) {
@@ -393,6 +396,8 @@ void locate_all(Bench& bench, std::shared_ptr<ExactPlane> plane,
   });
   bench.then([done]() { return *done; });
 }
+
+namespace {
 
 // top_em_moves: inserts at high fill under heavy key load on both lanes,
 // aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0.
@@ -919,6 +924,7 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em_fill_single") return test_em_fill(bench, 0), true;
   if (name == "em_fill_double") return test_em_fill(bench, 1), true;
   if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;
+  if (run_exact_walk_test(bench, name)) return true;
   return false;
 }
 
