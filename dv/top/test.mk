@@ -86,6 +86,20 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_batch_TIMEOUT := 1800
 
+# Walks that move a double-width half, built on keys whose slots collide.
+# The collisions are searched for at TABLE_SHIFT 6.
+EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared
+EM_TESTS += $(EM_HALF_TESTS)
+$(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
+  $(eval top_$(test)_FILES := dv/top/tb_em.f))
+# A walk never moves a double-width half yet, so the walker goes to the stash
+KNOWN_FAIL += $(addprefix top_,$(EM_HALF_TESTS))
+
+# Inserts under 256-key bursts on one lane at a time
+EM_TESTS += em_insert_wait
+$(eval $(call top_test,em_insert_wait))
+top_em_insert_wait_FILES := dv/top/tb_em.f
+
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.

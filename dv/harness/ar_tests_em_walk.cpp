@@ -1,0 +1,680 @@
+// Top-level tests of walks that move double-width halves, and of inserts
+// under a key stream
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+#include <stdexcept>
+
+#include "ar_tests_em.h"
+
+namespace ar {
+
+namespace {
+
+constexpr int kSingleProfile = 0;
+constexpr int kDoubleProfile = 2;
+constexpr int kHalfBytes = 20;  // key bytes 0 to 19 are half 0
+constexpr uint32_t kRegStashUsed = 0x058;
+constexpr int kSearchTries = 4000000;
+
+using Slot = std::pair<int, int>;  // table, index
+using SlotWords = std::map<Slot, Word>;
+
+// Fields of a table 14 entry
+struct Entry {
+  bool valid;
+  int key_class;
+  bool wide;
+  int half;
+  Slot partner;
+  uint32_t result;
+};
+
+Entry entry_of(const Word& word) {
+  return {word.get(160, 1) != 0,
+          static_cast<int>(word.get(161, 2)),
+          word.get(163, 1) != 0,
+          static_cast<int>(word.get(164, 1)),
+          {static_cast<int>(word.get(165, 2)), static_cast<int>(word.get(167, 14))},
+          static_cast<uint32_t>(word.get(181, 18))};
+}
+
+// Key bits 295:136 (half 0) or 135:0 (half 1) against entry bits 159:0
+bool half_matches(const Word& entry, const ExactKey& key, int half) {
+  Word bits = ExactPlane::key_word(key);
+  for (int bit = 0; bit < 160; bit++) {
+    uint64_t want = half == 0 ? bits.get(136 + bit, 1) : bit < 136 ? bits.get(bit, 1) : 0;
+    if (entry.get(bit, 1) != want) return false;
+  }
+  return true;
+}
+
+// Where one key sits among the slots read
+struct Found {
+  std::vector<Slot> singles;  // single-width copies
+  std::vector<Slot> tops;     // double-width halves 0 and 1, linked or not
+  std::vector<Slot> lows;
+  std::vector<std::pair<Slot, Slot>> pairs;  // half 0 and half 1 that name each other
+  std::vector<uint32_t> results;             // of each copy or pair
+};
+
+Found find_key(const SlotWords& words, const ExactPlane& plane, const ExactKey& key) {
+  Found found;
+  for (int table = 0; table < 4; table++) {
+    Slot slot{table, plane.index(key, table)};
+    auto word = words.find(slot);
+    if (word == words.end()) continue;
+    Entry entry = entry_of(word->second);
+    if (!entry.valid || entry.key_class != key.key_class || entry.wide != (key.wide != 0)) continue;
+    if (!key.wide) {
+      if (half_matches(word->second, key, 0)) {
+        found.singles.push_back(slot);
+        found.results.push_back(entry.result);
+      }
+    } else if (half_matches(word->second, key, entry.half)) {
+      (entry.half == 0 ? found.tops : found.lows).push_back(slot);
+    }
+  }
+  for (const Slot& top : found.tops) {
+    for (const Slot& low : found.lows) {
+      Entry high = entry_of(words.at(top));
+      Entry rest = entry_of(words.at(low));
+      if (high.partner == low && rest.partner == top && top.first != low.first) {
+        found.pairs.push_back({top, low});
+        found.results.push_back(high.result);
+      }
+    }
+  }
+  return found;
+}
+
+std::string slot_text(const Slot& slot) {
+  char text[24];
+  snprintf(text, sizeof text, "%d:0x%02X", slot.first, slot.second);
+  return text;
+}
+
+std::string slots_text(const std::vector<Slot>& slots) {
+  std::string text;
+  for (const Slot& slot : slots) text += (text.empty() ? "" : " ") + slot_text(slot);
+  return text.empty() ? "none" : text;
+}
+
+// The slots a key holds, sorted: one for a single, both halves for a double
+std::vector<Slot> held(const Found& found) {
+  std::vector<Slot> slots = found.singles;
+  for (const auto& pair : found.pairs) {
+    slots.push_back(pair.first);
+    slots.push_back(pair.second);
+  }
+  std::sort(slots.begin(), slots.end());
+  return slots;
+}
+
+// Placement of inserts that need no move: the lowest free slot of a single,
+// the two lowest free slots of a double (Insert placement)
+class Occupancy {
+ public:
+  explicit Occupancy(const ExactPlane& plane) : plane_(plane) {}
+
+  std::vector<Slot> place(const ExactKey& key) {
+    std::vector<Slot> free;
+    for (int table = 0; table < 4; table++) {
+      Slot slot{table, plane_.index(key, table)};
+      if (!taken_.count(slot)) free.push_back(slot);
+    }
+    size_t need = key.wide ? 2 : 1;
+    if (free.size() < need) return {};
+    free.resize(need);
+    taken_.insert(free.begin(), free.end());
+    return free;
+  }
+
+  bool taken(const Slot& slot) const { return taken_.count(slot) != 0; }
+
+ private:
+  const ExactPlane& plane_;
+  std::set<Slot> taken_;
+};
+
+// The walker's four slots hold the halves of two doubles: `low` in tables 0
+// and 1 and `high` in tables 2 and 3. The other slots of `high` hold two
+// singles that can move, and those of `low` the halves of a third double,
+// `block`, which sits on two more singles. Every path for the walker then
+// moves a half: two moves through `high`, three through `low`.
+struct Scene {
+  enum Role { kLow, kHigh, kUnder0, kUnder1, kBlockUnder0, kBlockUnder1, kBlock, kShareTop,
+              kShareLow };
+  ExactItem walker;
+  ExactItem never;                      // shares half 0 with `high`, never inserted
+  std::vector<ExactItem> keys;          // by role, in insert order
+  std::vector<std::vector<Slot>> want;  // slots the placement rule gives each
+  std::vector<uint32_t> results;        // current result of each
+
+  const ExactItem& key(Role role) const { return keys[role]; }
+  std::vector<Slot> slots_read(const ExactPlane& plane) const {
+    std::set<Slot> all;
+    for (const auto& item : keys) {
+      for (int table = 0; table < 4; table++) all.insert({table, plane.index(item.key, table)});
+    }
+    for (int table = 0; table < 4; table++) {
+      all.insert({table, plane.index(walker.key, table)});
+      all.insert({table, plane.index(never.key, table)});
+    }
+    return {all.begin(), all.end()};
+  }
+};
+
+// A new key of `profile` with index want[t] in table t, or any where it is -1
+ExactItem key_at(Bench& bench, ExactPlane& plane, const ExactSetup& setup, int profile,
+                 const std::array<int, 4>& want) {
+  for (int tries = 0; tries < kSearchTries; tries++) {
+    ExactItem item = plane.make_item(profile, 0);
+    bool fits = true;
+    for (int table = 0; table < 4 && fits; table++) {
+      fits = want[table] < 0 || plane.index(item.key, table) == want[table];
+    }
+    if (!fits || plane.state(item.key) != Model::kExactAbsent) continue;
+    item.probe.vrf = setup.vrfs[bench.random(setup.vrfs.size())];
+    item.result = exact_result(bench);
+    return item;
+  }
+  throw std::runtime_error("test: no exact-match key with the slots asked for");
+}
+
+// A double-width key that keeps one half of `base` and differs in the other
+ExactItem twin(Bench& bench, ExactPlane& plane, const ExactItem& base, bool keep_top) {
+  const ExactProfile& spec = plane.profile(base.probe.profile);
+  std::array<bool, kHeaderBytes> feeds_top{};
+  for (int j = 0; j < kHalfBytes; j++) {
+    if (spec.select[j] < kHeaderBytes) feeds_top[spec.select[j]] = true;
+  }
+  for (int tries = 0; tries < 1000; tries++) {
+    Key probe = base.probe;
+    for (int i = 0; i < kHeaderBytes; i++) {
+      if (feeds_top[i] != keep_top) probe.header[i] = static_cast<uint8_t>(bench.next());
+    }
+    ExactItem item = plane.item_from(probe, exact_result(bench));
+    bool top_same = std::equal(item.key.bytes.begin(), item.key.bytes.begin() + kHalfBytes,
+                               base.key.bytes.begin());
+    bool low_same = std::equal(item.key.bytes.begin() + kHalfBytes, item.key.bytes.end(),
+                               base.key.bytes.begin() + kHalfBytes);
+    if (top_same == keep_top && low_same != keep_top &&
+        plane.state(item.key) == Model::kExactAbsent) {
+      return item;
+    }
+  }
+  throw std::runtime_error("test: no double-width key sharing a half found");
+}
+
+// Draws until the placement rule puts every key where the scene needs it
+Scene make_scene(Bench& bench, ExactPlane& plane, const ExactSetup& setup, bool twins) {
+  for (int draw = 0; draw < 50; draw++) {
+    Scene scene;
+    std::array<int, 4> any = {-1, -1, -1, -1};
+    scene.walker = key_at(bench, plane, setup, kSingleProfile, any);
+    std::array<int, 4> x;
+    for (int table = 0; table < 4; table++) x[table] = plane.index(scene.walker.key, table);
+
+    ExactItem low = key_at(bench, plane, setup, kDoubleProfile, {x[0], x[1], -1, -1});
+    ExactItem high = key_at(bench, plane, setup, kDoubleProfile, {-1, -1, x[2], x[3]});
+    int h0 = plane.index(high.key, 0);
+    int h1 = plane.index(high.key, 1);
+    ExactItem under0 = key_at(bench, plane, setup, kSingleProfile, {h0, -1, -1, -1});
+    ExactItem under1 = key_at(bench, plane, setup, kSingleProfile, {h0, h1, -1, -1});
+    ExactItem block = key_at(bench, plane, setup, kDoubleProfile,
+                             {-1, -1, plane.index(low.key, 2), plane.index(low.key, 3)});
+    int b0 = plane.index(block.key, 0);
+    int b1 = plane.index(block.key, 1);
+    ExactItem block_under0 = key_at(bench, plane, setup, kSingleProfile, {b0, -1, -1, -1});
+    ExactItem block_under1 = key_at(bench, plane, setup, kSingleProfile, {b0, b1, -1, -1});
+    scene.keys = {low, high, under0, under1, block_under0, block_under1, block};
+    if (twins) {
+      scene.keys.push_back(twin(bench, plane, high, true));
+      scene.keys.push_back(twin(bench, plane, high, false));
+    }
+    scene.never = twin(bench, plane, high, true);
+
+    // Insert order: the singles under a double go in before it
+    std::vector<int> order = {Scene::kLow, Scene::kUnder0, Scene::kUnder1, Scene::kHigh,
+                              Scene::kBlockUnder0, Scene::kBlockUnder1, Scene::kBlock};
+    if (twins) {
+      order.push_back(Scene::kShareTop);
+      order.push_back(Scene::kShareLow);
+    }
+    Occupancy occupancy(plane);
+    scene.want.assign(scene.keys.size(), {});
+    for (int role : order) scene.want[role] = occupancy.place(scene.keys[role].key);
+
+    std::vector<std::vector<Slot>> need = {
+        {{0, x[0]}, {1, x[1]}},
+        {{2, x[2]}, {3, x[3]}},
+        {{0, h0}},
+        {{1, h1}},
+        {{0, b0}},
+        {{1, b1}},
+        {{2, plane.index(low.key, 2)}, {3, plane.index(low.key, 3)}}};
+    bool fits = true;
+    for (size_t role = 0; role < need.size(); role++) fits = fits && scene.want[role] == need[role];
+
+    // Each single under `high` has a free slot to go to, and the twins keep
+    // off every slot of the walker, `low`, `high` and the singles under it
+    for (int role : {Scene::kUnder0, Scene::kUnder1}) {
+      bool free_end = false;
+      for (int table = 0; table < 4; table++) {
+        free_end = free_end || !occupancy.taken({table, plane.index(scene.keys[role].key, table)});
+      }
+      fits = fits && free_end;
+    }
+    if (twins) {
+      std::set<Slot> keep_off;
+      for (const ExactItem* item : {&scene.walker, &low, &high, &under0, &under1}) {
+        for (int table = 0; table < 4; table++) keep_off.insert({table, plane.index(item->key, table)});
+      }
+      for (int role : {Scene::kShareTop, Scene::kShareLow}) {
+        if (scene.want[role].size() != 2) fits = false;
+        for (const Slot& slot : scene.want[role]) fits = fits && !keep_off.count(slot);
+      }
+    }
+    if (!fits) continue;
+    for (const auto& item : scene.keys) scene.results.push_back(item.result);
+    return scene;
+  }
+  throw std::runtime_error("test: no scene fits the placement rule in 50 draws");
+}
+
+// Table 14 words of `slots` in one lane, one read after the other
+void read_slots(Bench& bench, std::shared_ptr<ExactPlane> plane, int lane,
+                std::shared_ptr<std::vector<Slot>> slots, std::shared_ptr<SlotWords> words) {
+  auto done = std::make_shared<bool>(false);
+  bench.then([&bench]() { return bench.axi_idle(); });
+  bench.then_do([plane, lane, slots, words, done]() {
+    words->clear();
+    *done = false;
+    auto step = std::make_shared<std::function<void(size_t)>>();
+    *step = [plane, lane, slots, words, done, step](size_t next) {
+      if (next == slots->size()) {
+        *done = true;
+        return;
+      }
+      Slot slot = (*slots)[next];
+      plane->read_entry(lane, slot.first, slot.second,
+                        [words, slot, step, next](const Word& word, uint32_t) {
+                          (*words)[slot] = word;
+                          (*step)(next + 1);
+                        });
+    };
+    (*step)(0);
+  });
+  bench.then([done]() { return *done; });
+}
+
+// Both lanes' words of the scene's slots, and STASH_USED after them
+struct Snapshot {
+  std::array<SlotWords, kLanes> lanes;
+  int stash_used = -1;
+};
+
+void snapshot(Bench& bench, std::shared_ptr<ExactPlane> plane, std::shared_ptr<Scene> scene,
+              std::shared_ptr<Snapshot> shot) {
+  auto slots = std::make_shared<std::vector<Slot>>();
+  bench.then_do([plane, scene, slots, shot]() {
+    *slots = scene->slots_read(*plane);
+    shot->stash_used = -1;
+  });
+  auto words0 = std::make_shared<SlotWords>();
+  auto words1 = std::make_shared<SlotWords>();
+  read_slots(bench, plane, 0, slots, words0);
+  read_slots(bench, plane, 1, slots, words1);
+  bench.then_do([&bench, shot, words0, words1]() {
+    shot->lanes[0] = *words0;
+    shot->lanes[1] = *words1;
+    bench.axi_read(kRegStashUsed, [shot](uint32_t value) {
+      shot->stash_used = static_cast<int>(value & 0x7F);
+    });
+  });
+  bench.then([shot]() { return shot->stash_used >= 0; });
+}
+
+// Checks of one snapshot against the scene. `present` tells which scene keys
+// must be present, the walker last. Returns the slots each one holds in lane 0.
+std::vector<std::vector<Slot>> check_snapshot(Bench& bench, const ExactPlane& plane,
+                                              const Scene& scene, const Snapshot& shot,
+                                              const std::vector<bool>& present,
+                                              const std::string& when) {
+  std::vector<std::vector<Slot>> holds;
+  for (int lane = 0; lane < kLanes; lane++) {
+    const SlotWords& words = shot.lanes[lane];
+    std::set<Slot> accounted;
+    for (size_t i = 0; i <= scene.keys.size(); i++) {
+      const ExactItem& item = i < scene.keys.size() ? scene.keys[i] : scene.walker;
+      uint32_t result = i < scene.keys.size() ? scene.results[i] : scene.walker.result;
+      std::string name = i < scene.keys.size() ? "scene key " + std::to_string(i) : "walker";
+      Found found = find_key(words, plane, item.key);
+      std::vector<Slot> slots = held(found);
+      std::string where = " in lane " + std::to_string(lane) + " " + when;
+      size_t copies = found.singles.size() + found.pairs.size();
+      if (present[i]) {
+        if (copies != 1) {
+          bench.fail(name + " held " + std::to_string(copies) + " times" + where + " (" +
+                     slots_text(slots) + ")");
+        } else if (found.results[0] != result) {
+          bench.fail(name + " holds result " + std::to_string(found.results[0]) + ", expected " +
+                     std::to_string(result) + where);
+        }
+        // A half that no pair accounts for is a stale copy
+        if (item.key.wide && (found.tops.size() != 1 || found.lows.size() != 1)) {
+          bench.fail(name + " has halves 0 at " + slots_text(found.tops) + " and halves 1 at " +
+                     slots_text(found.lows) + where);
+        }
+      } else if (copies || !found.tops.empty() || !found.lows.empty()) {
+        bench.fail(name + " must be gone but is found at " + slots_text(slots) + " " +
+                   slots_text(found.tops) + " " + slots_text(found.lows) + where);
+      }
+      if (present[i]) accounted.insert(slots.begin(), slots.end());
+      if (lane == 0) holds.push_back(slots);
+    }
+    for (const auto& [slot, word] : words) {
+      if (entry_of(word).valid && !accounted.count(slot)) {
+        bench.fail("slot " + slot_text(slot) + " holds a valid entry of no present key in lane " +
+                   std::to_string(lane) + " " + when);
+      }
+    }
+  }
+  if (shot.lanes[0] != shot.lanes[1]) bench.fail("the lanes' exact-match slots differ " + when);
+  return holds;
+}
+
+// Every scene key and the never-inserted twin in turn on both lanes, so that
+// each is looked up every few cycles
+Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<ExactItem>> watched) {
+  auto turn = std::make_shared<std::array<size_t, kLanes>>();
+  return [&plane, watched, turn](int lane, Key& key) {
+    if (watched->empty()) return plane.aimed_key(lane, key, 0.7);
+    key = plane.probe((*watched)[(*turn)[lane]++ % watched->size()]);
+    return true;
+  };
+}
+
+enum class Variant { kWalk, kAbort, kDelete, kShared };
+
+// em_half_walk, em_half_abort, em_half_delete, em_half_shared: the walker's
+// insert at kick-out bound 1 must go to the stash and at bound 2 must move a
+// half of `high`, while both lanes look up every key of the scene. The
+// variants abort that batch, delete `high` in it, or add two doubles that
+// share a half with `high`.
+void test_half_walk(Bench& bench, Variant variant) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto scene = std::make_shared<Scene>();
+  auto watched = std::make_shared<std::vector<ExactItem>>();
+  bool twins = variant == Variant::kShared;
+  bench.set_min_results(3000);
+  bench.set_max_cycles(400000);
+  bench.set_rate(0.8, 16);
+  bench.set_key_source(scene_source(*plane, watched));
+  open_exact(bench, *plane, setup);
+
+  bench.then_do([&bench, plane, setup, scene, watched, twins]() {
+    *scene = make_scene(bench, *plane, *setup, twins);
+    std::vector<int> order = {Scene::kLow, Scene::kUnder0, Scene::kUnder1, Scene::kHigh,
+                              Scene::kBlockUnder0, Scene::kBlockUnder1, Scene::kBlock};
+    if (twins) {
+      order.push_back(Scene::kShareTop);
+      order.push_back(Scene::kShareLow);
+    }
+    for (int role : order) plane->insert(scene->keys[role], 1);
+    plane->commit();
+    *watched = scene->keys;
+    watched->push_back(scene->walker);
+    watched->push_back(scene->never);
+    std::string text = "walker at";
+    for (int table = 0; table < 4; table++) {
+      text += " " + slot_text({table, plane->index(scene->walker.key, table)});
+    }
+    bench.log(text);
+  });
+  bench.wait_completions();
+  bench.then_do([&bench]() { bench.set_keys(true); });
+
+  // The scene as the placement rule puts it
+  auto before = std::make_shared<Snapshot>();
+  auto after = std::make_shared<Snapshot>();
+  auto present = std::make_shared<std::vector<bool>>();
+  snapshot(bench, plane, scene, before);
+  bench.then_do([&bench, plane, scene, before, present]() {
+    present->assign(scene->keys.size() + 1, true);
+    present->back() = false;
+    auto holds = check_snapshot(bench, *plane, *scene, *before, *present, "after the scene's batch");
+    for (size_t i = 0; i < scene->keys.size(); i++) {
+      auto want = scene->want[i];
+      std::sort(want.begin(), want.end());
+      if (holds[i] != want) {
+        bench.fail("scene key " + std::to_string(i) + " placed at " + slots_text(holds[i]) +
+                   ", the placement rule gives " + slots_text(want));
+      }
+    }
+    if (before->stash_used != 0) bench.fail("stash in use after the scene's batch");
+  });
+
+  // Bound 1: no path of one move exists, so the walker goes to the stash
+  // and nothing moves
+  bench.then_do([&bench, plane, scene]() {
+    bench.axi_write(kRegKickBound, 1);
+    plane->insert(scene->walker, 1);
+    plane->commit();
+  });
+  bench.wait_completions();
+  snapshot(bench, plane, scene, after);
+  bench.then_do([&bench, plane, scene, before, after, present]() {
+    check_snapshot(bench, *plane, *scene, *after, *present, "after the insert at bound 1");
+    if (after->lanes[0] != before->lanes[0]) bench.fail("an entry moved at kick-out bound 1");
+    if (after->stash_used != 1) {
+      bench.fail("STASH_USED " + std::to_string(after->stash_used) +
+                 " after the insert at bound 1, expected 1");
+    }
+    plane->remove(scene->walker.key);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(50);
+
+  // Bound 2: the walker's insert must move one single under `high` and then
+  // a half of `high`. Its partner's link is rewritten by the commit.
+  bench.then_do([&bench, plane, scene, variant]() {
+    bench.axi_write(kRegKickBound, 2);
+    plane->insert(scene->walker, variant == Variant::kAbort ? -1 : 1);
+    plane->allow_writes(2);
+    if (variant == Variant::kDelete) plane->remove(scene->key(Scene::kHigh).key);
+    if (variant == Variant::kAbort) {
+      std::vector<Beat> bad;
+      Beat header;
+      header.data = msg_header(7 + static_cast<int>(bench.random(9)), kTabAdj, 0, 0, 0);
+      bad.push_back(header);
+      Beat body;
+      body.data = bench.next();
+      body.last = true;
+      bad.push_back(body);
+      bench.inject(bad, kErrKind, header.data);
+    }
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(300);
+  snapshot(bench, plane, scene, after);
+  bench.then_do([&bench, plane, scene, before, after, present, variant]() {
+    present->back() = variant != Variant::kAbort;
+    if (variant == Variant::kDelete) (*present)[Scene::kHigh] = false;
+    std::vector<std::vector<Slot>> old_holds;
+    for (size_t i = 0; i < scene->keys.size(); i++) {
+      old_holds.push_back(held(find_key(before->lanes[0], *plane, scene->keys[i].key)));
+    }
+    auto holds = check_snapshot(bench, *plane, *scene, *after, *present,
+                                "after the insert at bound 2");
+    if (after->stash_used != 0) {
+      bench.fail("STASH_USED " + std::to_string(after->stash_used) +
+                 " after the insert at bound 2, expected 0");
+    }
+
+    // Which entries moved
+    std::string moved;
+    for (size_t i = 0; i < scene->keys.size(); i++) {
+      if ((*present)[i] && holds[i] != old_holds[i]) {
+        moved += " key " + std::to_string(i) + " from " + slots_text(old_holds[i]) + " to " +
+                 slots_text(holds[i]) + ",";
+      }
+    }
+    bench.log("entries moved at bound 2:" + (moved.empty() ? std::string(" none") : moved));
+    bool under_moved = holds[Scene::kUnder0] != old_holds[Scene::kUnder0] ||
+                       holds[Scene::kUnder1] != old_holds[Scene::kUnder1];
+    if (!under_moved) bench.fail("neither single under the moved half left its slot");
+    if (variant == Variant::kAbort) return;
+
+    // The walker took a slot of `high`, which moved one half onto the slot
+    // a single left
+    const ExactItem& walker = scene->walker;
+    std::vector<Slot> walker_slots = holds.size() > scene->keys.size() ? holds.back()
+                                                                      : std::vector<Slot>();
+    Slot x2{2, plane->index(walker.key, 2)};
+    Slot x3{3, plane->index(walker.key, 3)};
+    if (walker_slots.size() != 1 || (walker_slots[0] != x2 && walker_slots[0] != x3)) {
+      bench.fail("the walker is at " + slots_text(walker_slots) + ", expected " +
+                 slot_text(x2) + " or " + slot_text(x3));
+    }
+    for (int role : {Scene::kLow, Scene::kBlock, Scene::kBlockUnder0, Scene::kBlockUnder1}) {
+      if (holds[role] != old_holds[role]) {
+        bench.fail("scene key " + std::to_string(role) + " moved off a path of two moves");
+      }
+    }
+    if (variant == Variant::kShared) {
+      for (int role : {Scene::kShareTop, Scene::kShareLow}) {
+        if (holds[role] != old_holds[role]) {
+          bench.fail("a double that shares a half with the moved one moved too");
+        }
+      }
+    }
+    if (variant == Variant::kDelete) return;
+    const auto& high = holds[Scene::kHigh];
+    const auto& old_high = old_holds[Scene::kHigh];
+    int kept = 0;
+    for (const Slot& slot : high) kept += std::count(old_high.begin(), old_high.end(), slot);
+    Slot h0{0, plane->index(scene->key(Scene::kHigh).key, 0)};
+    Slot h1{1, plane->index(scene->key(Scene::kHigh).key, 1)};
+    bool landed = std::count(high.begin(), high.end(), h0) + std::count(high.begin(), high.end(), h1);
+    if (kept != 1 || !landed) {
+      bench.fail("the double on the walker's slots is at " + slots_text(high) + ", was at " +
+                 slots_text(old_high) + ": exactly one half must move, to " + slot_text(h0) +
+                 " or " + slot_text(h1));
+    }
+  });
+  bench.wait_cycles(2000);
+  close_exact(bench, plane);
+}
+
+// Keys on one lane only: `left` more keys back to back on `lane`
+struct Stream {
+  int lane = -1;
+  int left = 0;
+  std::vector<ExactItem> pool;
+  size_t turn = 0;
+};
+
+Bench::KeySource stream_source(ExactPlane& plane, std::shared_ptr<Stream> stream) {
+  return [&plane, stream](int lane, Key& key) {
+    if (lane != stream->lane || stream->left == 0 || stream->pool.empty()) return false;
+    key = plane.probe(stream->pool[stream->turn++ % stream->pool.size()]);
+    stream->left--;
+    return true;
+  };
+}
+
+// Until the spec states the longest wait, an insert must finish within one
+// period of the offered load: a burst of 256 keys and the 110 idle cycles
+// that the average of 0.7 keys per cycle leaves after it
+constexpr int kBurstKeys = 256;
+constexpr int kWaitBound = 366;
+constexpr int kWaitRounds = 8;
+
+// em_insert_wait: new keys at 80% fill, each inserted early in a burst of
+// 256 exact-match keys at one key per cycle on lane 0, then on lane 1, with
+// the other lane idle. The wait runs from the cycle the insert's last beat
+// is taken to the cycle its commit is taken, which the engine holds until
+// the insert is done. Inserts with no key load are measured first, for
+// reference only.
+void test_insert_wait(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto stream = std::make_shared<Stream>();
+  auto worst = std::make_shared<std::array<int, kLanes + 1>>();
+  bench.set_min_results(3000);
+  bench.set_max_cycles(2000000);
+  bench.set_rate(1.0, 1);
+  bench.set_key_source(stream_source(*plane, stream));
+  open_exact(bench, *plane, setup);
+  fill_exact(bench, *plane, setup, 0.8, true, 16);
+  bench.then_do([&bench, plane, stream]() {
+    stream->pool = present_of(*plane, false);
+    bench.set_keys(true);
+  });
+  bench.wait_cycles(200);
+
+  int mark = 1000;
+  for (int lane = -1; lane < kLanes; lane++) {
+    for (int round = 0; round < kWaitRounds; round++) {
+      mark += 2;
+      if (lane >= 0) {
+        bench.then_do([stream, lane]() {
+          stream->lane = lane;
+          stream->left = kBurstKeys;
+        });
+        bench.wait_cycles(8 + static_cast<int>(bench.random(40)));
+      }
+      bench.then_do([&bench, plane, setup, mark]() {
+        plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)), 1);
+        bench.mark_last(mark);
+        plane->commit();
+        bench.mark_last(mark + 1);
+      });
+      bench.then([&bench, mark]() { return bench.mark_cycle(mark + 1) != 0; });
+      bench.then_do([&bench, worst, lane, mark]() {
+        int wait = static_cast<int>(bench.mark_cycle(mark + 1) - bench.mark_cycle(mark));
+        int& top = (*worst)[lane + 1];
+        top = std::max(top, wait);
+        std::string load = lane < 0 ? "no key load" : "a burst on lane " + std::to_string(lane);
+        bench.log("insert wait under " + load + ": " + std::to_string(wait) + " cycles");
+        if (lane >= 0 && wait > kWaitBound) {
+          bench.fail("an insert waited " + std::to_string(wait) + " cycles under " + load +
+                     ", more than " + std::to_string(kWaitBound));
+        }
+      });
+      bench.then([stream]() { return stream->left == 0; });
+      bench.wait_completions();
+      bench.wait_cycles(kWaitBound - kBurstKeys);
+    }
+  }
+  bench.then_do([&bench, worst]() {
+    char text[200];
+    snprintf(text, sizeof text,
+             "longest insert wait at 80%% fill: %d cycles with no key load, %d under 256-key "
+             "bursts on lane 0, %d on lane 1 (bound %d)",
+             (*worst)[0], (*worst)[1], (*worst)[2], kWaitBound);
+    bench.log(text);
+  });
+  close_exact(bench, plane);
+}
+
+}  // namespace
+
+bool run_exact_walk_test(Bench& bench, const std::string& name) {
+  if (name == "em_half_walk") return test_half_walk(bench, Variant::kWalk), true;
+  if (name == "em_half_abort") return test_half_walk(bench, Variant::kAbort), true;
+  if (name == "em_half_delete") return test_half_walk(bench, Variant::kDelete), true;
+  if (name == "em_half_shared") return test_half_walk(bench, Variant::kShared), true;
+  if (name == "em_insert_wait") return test_insert_wait(bench), true;
+  return false;
+}
+
+}  // namespace ar
