@@ -2,6 +2,8 @@
 // under a key stream
 
 #include <algorithm>
+#include <climits>
+#include <cstdint>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -388,13 +390,22 @@ std::vector<std::vector<Slot>> check_snapshot(Bench& bench, const ExactPlane& pl
   return holds;
 }
 
-// Every scene key and the never-inserted twin in turn on both lanes, so that
-// each is looked up every few cycles
-Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<ExactItem>> watched) {
+// Three keys in four go to the entries a walk at bound 2 can move and to
+// the walker, in turn and one step apart in the two lanes, so that each of
+// them is looked up every other cycle of a burst. The rest go to every
+// scene key and the never-inserted twin in turn.
+Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<ExactItem>> hot,
+                              std::shared_ptr<std::vector<ExactItem>> watched) {
   auto turn = std::make_shared<std::array<size_t, kLanes>>();
-  return [&plane, watched, turn](int lane, Key& key) {
+  auto rest = std::make_shared<std::array<size_t, kLanes>>();
+  return [&plane, hot, watched, turn, rest](int lane, Key& key) {
     if (watched->empty()) return plane.aimed_key(lane, key, 0.7);
-    key = plane.probe((*watched)[(*turn)[lane]++ % watched->size()]);
+    size_t step = (*turn)[lane]++;
+    if (step % 4 == 3) {
+      key = plane.probe((*watched)[(*rest)[lane]++ % watched->size()]);
+    } else {
+      key = plane.probe((*hot)[(step + lane) % hot->size()]);
+    }
     return true;
   };
 }
@@ -411,14 +422,15 @@ void test_half_walk(Bench& bench, Variant variant) {
   auto plane = std::make_shared<ExactPlane>(bench);
   auto scene = std::make_shared<Scene>();
   auto watched = std::make_shared<std::vector<ExactItem>>();
+  auto hot = std::make_shared<std::vector<ExactItem>>();
   bool twins = variant == Variant::kShared;
   bench.set_min_results(3000);
   bench.set_max_cycles(400000);
   bench.set_rate(0.8, 16);
-  bench.set_key_source(scene_source(*plane, watched));
+  bench.set_key_source(scene_source(*plane, hot, watched));
   open_exact(bench, *plane, setup);
 
-  bench.then_do([&bench, plane, setup, scene, watched, twins]() {
+  bench.then_do([&bench, plane, setup, scene, watched, hot, twins]() {
     *scene = make_scene(bench, *plane, *setup, twins);
     std::vector<int> order = {Scene::kLow, Scene::kUnder0, Scene::kUnder1, Scene::kHigh,
                               Scene::kBlockUnder0, Scene::kBlockUnder1, Scene::kBlock};
@@ -431,6 +443,8 @@ void test_half_walk(Bench& bench, Variant variant) {
     *watched = scene->keys;
     watched->push_back(scene->walker);
     watched->push_back(scene->never);
+    *hot = {scene->key(Scene::kHigh), scene->key(Scene::kUnder0), scene->key(Scene::kUnder1),
+            scene->walker};
     std::string text = "walker at";
     for (int table = 0; table < 4; table++) {
       text += " " + slot_text({table, plane->index(scene->walker.key, table)});
@@ -482,11 +496,29 @@ void test_half_walk(Bench& bench, Variant variant) {
   bench.wait_completions();
   bench.wait_cycles(50);
 
+  // Lookups of the entries that can move, from the insert to its record
+  constexpr int kWalkMark = 10;
+  auto window = std::make_shared<std::array<uint64_t, 2>>();
+  auto looked = std::make_shared<std::array<uint64_t, kLanes>>();
+  bench.on_result([plane, hot, window, looked](int lane, const Key& key, uint64_t accepted,
+                                               const Answer&) {
+    if (!(*window)[0] || accepted < (*window)[0] || ((*window)[1] && accepted > (*window)[1])) {
+      return;
+    }
+    ExactKey built = plane->item_from(key, 0).key;
+    for (const auto& item : *hot) {
+      if (item.key == built) (*looked)[lane]++;
+    }
+  });
+
   // Bound 2: the walker's insert must move one single under `high` and then
   // a half of `high`. Its partner's link is rewritten by the commit.
-  bench.then_do([&bench, plane, scene, variant]() {
+  auto epoch = std::make_shared<uint64_t>(0);
+  bench.then_do([&bench, plane, scene, variant, epoch]() {
     bench.axi_write(kRegKickBound, 2);
     plane->insert(scene->walker, variant == Variant::kAbort ? -1 : 1);
+    bench.mark_last(kWalkMark);
+    *epoch = bench.open_epoch();
     plane->allow_writes(2);
     if (variant == Variant::kDelete) plane->remove(scene->key(Scene::kHigh).key);
     if (variant == Variant::kAbort) {
@@ -502,8 +534,27 @@ void test_half_walk(Bench& bench, Variant variant) {
     }
     plane->commit();
   });
+  bench.then([&bench, window]() {
+    (*window)[0] = bench.mark_cycle(kWalkMark);
+    return (*window)[0] != 0;
+  });
+  bench.then([&bench, window, epoch]() {
+    (*window)[1] = bench.record_cycle(*epoch);
+    return (*window)[1] != 0;
+  });
   bench.wait_completions();
   bench.wait_cycles(300);
+  bench.then_do([&bench, window, looked]() {
+    char text[200];
+    snprintf(text, sizeof text,
+             "lookups of the entries that can move in the %llu cycles from the insert to its "
+             "record: %llu in lane 0, %llu in lane 1",
+             static_cast<unsigned long long>((*window)[1] - (*window)[0]),
+             static_cast<unsigned long long>((*looked)[0]),
+             static_cast<unsigned long long>((*looked)[1]));
+    bench.log(text);
+    if ((*looked)[0] < 8 || (*looked)[1] < 8) bench.fail("too few lookups during the walk");
+  });
   snapshot(bench, plane, scene, after);
   bench.then_do([&bench, plane, scene, before, after, present, variant]() {
     present->back() = variant != Variant::kAbort;
@@ -580,6 +631,7 @@ struct Stream {
   int left = 0;
   std::vector<ExactItem> pool;
   size_t turn = 0;
+  std::array<uint64_t, kLanes> last_accepted{};
 };
 
 Bench::KeySource stream_source(ExactPlane& plane, std::shared_ptr<Stream> stream) {
@@ -591,32 +643,90 @@ Bench::KeySource stream_source(ExactPlane& plane, std::shared_ptr<Stream> stream
   };
 }
 
-// Until the spec states the longest wait, an insert must finish within one
-// period of the offered load: a burst of 256 keys and the 110 idle cycles
-// that the average of 0.7 keys per cycle leaves after it
+// Bound on the record of a batch whose messages move no entry (Waits of an
+// insert): max(c + 24m, e) + 100
+constexpr int kMessageCycles = 24;
+constexpr int kRecordCycles = 100;
 constexpr int kBurstKeys = 256;
-constexpr int kWaitBound = 366;
-constexpr int kWaitRounds = 8;
+constexpr int kBurstGap = 110;  // after 256 keys, for 0.7 keys per cycle
+constexpr int kWaitRounds = 4;
 
-// em_insert_wait: new keys at 80% fill, each inserted early in a burst of
-// 256 exact-match keys at one key per cycle on lane 0, then on lane 1, with
-// the other lane idle. The wait runs from the cycle the insert's last beat
-// is taken to the cycle its commit is taken, which the engine holds until
-// the insert is done. Inserts with no key load are measured first, for
-// reference only.
+// When the completion bit of IRQ_STATUS was last read clear and first read
+// set. The record was pushed after `clear_issued` and by `set_seen`.
+struct RecordPoll {
+  uint64_t clear_issued = 0;
+  uint64_t set_seen = 0;
+  bool reading = false;
+};
+
+void poll_record(Bench& bench, std::shared_ptr<RecordPoll> poll) {
+  bench.then([&bench, poll]() {
+    if (poll->set_seen) return true;
+    if (poll->reading || !bench.axi_idle()) return false;
+    poll->reading = true;
+    uint64_t issued = bench.now();
+    bench.axi_read(kRegIrqStatus, [&bench, poll, issued](uint32_t status) {
+      poll->reading = false;
+      if (status & 1) {
+        poll->set_seen = bench.now();
+      } else {
+        poll->clear_issued = issued;
+      }
+    });
+    return false;
+  });
+}
+
+// em_insert_wait: batches of 1, 4 and 8 new keys at half fill, each key
+// with a free slot so that nothing moves, sent early in a burst of 256
+// exact-match keys at one key per cycle on lane 0, then on lane 1, with
+// the other lane idle. Each completion record must be pushed by the bound
+// that the spec gives, with the burst's last key as `e`. The same batches
+// with no key load come first.
 void test_insert_wait(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
   auto stream = std::make_shared<Stream>();
-  auto worst = std::make_shared<std::array<int, kLanes + 1>>();
+  auto occupancy = std::make_shared<Occupancy>(*plane);
+  auto worst = std::make_shared<std::array<int64_t, kLanes + 1>>();
+  worst->fill(INT64_MIN);
   bench.set_min_results(3000);
   bench.set_max_cycles(2000000);
   bench.set_rate(1.0, 1);
   bench.set_key_source(stream_source(*plane, stream));
+  bench.on_result([stream](int lane, const Key&, uint64_t accepted, const Answer&) {
+    stream->last_accepted[lane] = std::max(stream->last_accepted[lane], accepted);
+  });
   open_exact(bench, *plane, setup);
-  fill_exact(bench, *plane, setup, 0.8, true, 16);
+
+  // A new key that finds a free slot, its slots then taken
+  auto free_key = [&bench, plane, setup, occupancy]() {
+    for (int tries = 0; tries < 1000; tries++) {
+      int profile = bench.chance(0.25) ? kDoubleProfile : kSingleProfile;
+      ExactItem item = new_item(bench, *plane, *setup, profile);
+      if (!occupancy->place(item.key).empty()) return item;
+    }
+    throw std::runtime_error("test: no new key with a free slot");
+  };
+
+  // Half fill, with no walk
+  auto placed = std::make_shared<int>(0);
+  bench.then([&bench, plane, placed, free_key]() {
+    if (*placed >= plane->slots() / 2) return true;
+    if (bench.stream_backlog() > 200) return false;
+    int writes = 0;
+    while (writes + 2 <= kMaxInPlace) {
+      ExactItem item = free_key();
+      plane->insert(item, 1);
+      writes += item.key.wide ? 2 : 1;
+    }
+    *placed += writes;
+    plane->commit();
+    return false;
+  });
+  bench.wait_completions();
   bench.then_do([&bench, plane, stream]() {
-    stream->pool = present_of(*plane, false);
+    stream->pool = plane->present();
     bench.set_keys(true);
   });
   bench.wait_cycles(200);
@@ -624,43 +734,57 @@ void test_insert_wait(Bench& bench) {
   int mark = 1000;
   for (int lane = -1; lane < kLanes; lane++) {
     for (int round = 0; round < kWaitRounds; round++) {
-      mark += 2;
-      if (lane >= 0) {
-        bench.then_do([stream, lane]() {
-          stream->lane = lane;
-          stream->left = kBurstKeys;
-        });
-        bench.wait_cycles(8 + static_cast<int>(bench.random(40)));
-      }
-      bench.then_do([&bench, plane, setup, mark]() {
-        plane->insert(new_item(bench, *plane, *setup, exact_profile(bench, true)), 1);
-        bench.mark_last(mark);
-        plane->commit();
-        bench.mark_last(mark + 1);
-      });
-      bench.then([&bench, mark]() { return bench.mark_cycle(mark + 1) != 0; });
-      bench.then_do([&bench, worst, lane, mark]() {
-        int wait = static_cast<int>(bench.mark_cycle(mark + 1) - bench.mark_cycle(mark));
-        int& top = (*worst)[lane + 1];
-        top = std::max(top, wait);
-        std::string load = lane < 0 ? "no key load" : "a burst on lane " + std::to_string(lane);
-        bench.log("insert wait under " + load + ": " + std::to_string(wait) + " cycles");
-        if (lane >= 0 && wait > kWaitBound) {
-          bench.fail("an insert waited " + std::to_string(wait) + " cycles under " + load +
-                     ", more than " + std::to_string(kWaitBound));
+      for (int inserts : {1, 4, 8}) {
+        mark++;
+        auto poll = std::make_shared<RecordPoll>();
+        bench.then_do([&bench]() { bench.axi_write(kRegIrqStatus, 1); });
+        bench.then([&bench]() { return bench.axi_idle(); });
+        if (lane >= 0) {
+          bench.then_do([stream, lane]() {
+            stream->lane = lane;
+            stream->left = kBurstKeys;
+          });
+          bench.wait_cycles(4 + static_cast<int>(bench.random(40)));
         }
-      });
-      bench.then([stream]() { return stream->left == 0; });
-      bench.wait_completions();
-      bench.wait_cycles(kWaitBound - kBurstKeys);
+        bench.then_do([&bench, plane, free_key, inserts, mark]() {
+          for (int i = 0; i < inserts; i++) plane->insert(free_key(), 1);
+          plane->commit();
+          bench.mark_last(mark);
+        });
+        poll_record(bench, poll);
+        bench.then([stream]() { return stream->left == 0; });
+        bench.wait_cycles(100);
+        bench.then_do([&bench, stream, poll, worst, lane, inserts, mark]() {
+          int64_t commit = static_cast<int64_t>(bench.mark_cycle(mark));
+          int64_t busy = lane < 0 ? 0 : static_cast<int64_t>(stream->last_accepted[lane]);
+          int64_t bound = std::max(commit + kMessageCycles * inserts, busy) + kRecordCycles;
+          int64_t cleared = static_cast<int64_t>(poll->clear_issued);
+          int64_t seen = static_cast<int64_t>(poll->set_seen);
+          int64_t& top = (*worst)[lane + 1];
+          top = std::max(top, seen - bound);
+          char text[240];
+          snprintf(text, sizeof text,
+                   "batch of %d inserts under %s: commit taken at %lld, burst's last key %lld, "
+                   "record pushed after %lld and by %lld, bound %lld",
+                   inserts, lane < 0 ? "no key load" : lane ? "a burst on lane 1" : "a burst on lane 0",
+                   static_cast<long long>(commit), static_cast<long long>(busy),
+                   static_cast<long long>(cleared), static_cast<long long>(seen),
+                   static_cast<long long>(bound));
+          bench.log(text);
+          if (cleared >= bound) bench.fail("a completion record was pushed after its bound");
+        });
+        bench.wait_completions();
+        bench.wait_cycles(kBurstGap);
+      }
     }
   }
   bench.then_do([&bench, worst]() {
-    char text[200];
+    char text[240];
     snprintf(text, sizeof text,
-             "longest insert wait at 80%% fill: %d cycles with no key load, %d under 256-key "
-             "bursts on lane 0, %d on lane 1 (bound %d)",
-             (*worst)[0], (*worst)[1], (*worst)[2], kWaitBound);
+             "insert batches at half fill, record seen minus bound at worst: %lld cycles with no "
+             "key load, %lld under 256-key bursts on lane 0, %lld on lane 1",
+             static_cast<long long>((*worst)[0]), static_cast<long long>((*worst)[1]),
+             static_cast<long long>((*worst)[2]));
     bench.log(text);
   });
   close_exact(bench, plane);
