@@ -16,6 +16,7 @@ namespace {
 
 constexpr int kExactPaths = 16;
 constexpr int kStashEntries = 64;
+constexpr uint32_t kRegStashUsed = 0x058;
 
 }  // namespace
 
@@ -841,7 +842,8 @@ struct FillRun {
   int doubles = 0;
   bool failed = false;
   bool undecided = false;
-  int stash = -1;
+  int stash = -1;       // valid in lane 0 once every batch is done
+  int stash_used = -1;  // STASH_USED when the failed insert's record was read
 };
 
 // em_fill_single, em_fill_double, em_fill_mixed: new keys at the default
@@ -856,7 +858,12 @@ void test_em_fill(Bench& bench, int mode) {
   bench.set_rate(0.05, 4);
   bench.set_key_source(exact_source(bench, *plane, setup, nullptr));
   open_exact(bench, *plane, setup);
-  plane->on_failure([plane, run](const ExactItem& item) {
+  plane->on_failure([&bench, plane, run](const ExactItem& item) {
+    if (!run->failed) {
+      bench.axi_read(kRegStashUsed, [run](uint32_t value) {
+        run->stash_used = static_cast<int>(value & 0x7F);
+      });
+    }
     run->failed = true;
     run->undecided = plane->totals().unknown > 0;
     (item.key.wide ? run->doubles : run->singles)--;
@@ -887,7 +894,7 @@ void test_em_fill(Bench& bench, int mode) {
   bench.then_do([&bench, plane, run]() {
     plane->count_stash(0, [run](int count) { run->stash = count; });
   });
-  bench.then([run]() { return run->stash >= 0; });
+  bench.then([run]() { return run->stash >= 0 && run->stash_used >= 0; });
   bench.then_do([&bench, plane, run, mode]() {
     static const char* kNames[] = {"single-width", "double-width", "mixed"};
     int slots = plane->slots();
@@ -899,14 +906,20 @@ void test_em_fill(Bench& bench, int mode) {
     int stash_doubles_min = std::max(0, run->stash - run->singles);
     double fill_low = static_cast<double>(demand - run->stash - stash_doubles_max) / slots;
     double fill_high = static_cast<double>(demand - run->stash - stash_doubles_min) / slots;
-    char text[400];
+    char text[500];
     snprintf(text, sizeof text,
              "exact-match fill (%s), %d slots, kick-out bound 10: first failed insert after %d "
-             "keys (%d single, %d double)%s, stash %d of 64, table fill %.2f%% to %.2f%%",
+             "keys (%d single, %d double)%s, stash %d of 64 when it was reported (STASH_USED), "
+             "%d of 64 valid in lane 0 at the end, table fill %.2f%% to %.2f%%",
              kNames[mode], slots, keys, run->singles, run->doubles,
-             run->undecided ? " with a batch undecided" : "", run->stash, 100.0 * fill_low,
-             100.0 * fill_high);
+             run->undecided ? " with a batch undecided" : "", run->stash_used, run->stash,
+             100.0 * fill_low, 100.0 * fill_high);
     bench.log(text);
+    // With no class limit an insert fails only on a full stash, and no
+    // entry is freed after it
+    if (run->stash_used != kStashEntries || run->stash != kStashEntries) {
+      bench.fail("the first insert failed with the stash not full");
+    }
     if (mode == 0 && fill_high < 0.9) bench.fail("single-width fill below the 90% target");
   });
   bench.wait_cycles(300);
