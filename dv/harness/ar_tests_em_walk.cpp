@@ -652,7 +652,9 @@ constexpr int kBurstGap = 110;  // after 256 keys, for 0.7 keys per cycle
 constexpr int kWaitRounds = 4;
 
 // When the completion bit of IRQ_STATUS was last read clear and first read
-// set. The record was pushed after `clear_issued` and by `set_seen`.
+// set. The record was pushed after `clear_issued` and by `set_seen`. A read
+// is queued behind the harness's own record polls, so the cycle it is asked
+// for is taken as its issue.
 struct RecordPoll {
   uint64_t clear_issued = 0;
   uint64_t set_seen = 0;
@@ -662,7 +664,7 @@ struct RecordPoll {
 void poll_record(Bench& bench, std::shared_ptr<RecordPoll> poll) {
   bench.then([&bench, poll]() {
     if (poll->set_seen) return true;
-    if (poll->reading || !bench.axi_idle()) return false;
+    if (poll->reading) return false;
     poll->reading = true;
     uint64_t issued = bench.now();
     bench.axi_read(kRegIrqStatus, [&bench, poll, issued](uint32_t status) {
@@ -747,7 +749,10 @@ void test_insert_wait(Bench& bench) {
           bench.wait_cycles(4 + static_cast<int>(bench.random(40)));
         }
         bench.then_do([&bench, plane, free_key, inserts, mark]() {
-          for (int i = 0; i < inserts; i++) plane->insert(free_key(), 1);
+          for (int i = 0; i < inserts; i++) {
+            plane->insert(free_key(), 1);
+            if (i == 0) bench.mark_last(mark + 500);
+          }
           plane->commit();
           bench.mark_last(mark);
         });
@@ -755,6 +760,7 @@ void test_insert_wait(Bench& bench) {
         bench.then([stream]() { return stream->left == 0; });
         bench.wait_cycles(100);
         bench.then_do([&bench, stream, poll, worst, lane, inserts, mark]() {
+          int64_t first = static_cast<int64_t>(bench.mark_cycle(mark + 500));
           int64_t commit = static_cast<int64_t>(bench.mark_cycle(mark));
           int64_t busy = lane < 0 ? 0 : static_cast<int64_t>(stream->last_accepted[lane]);
           int64_t bound = std::max(commit + kMessageCycles * inserts, busy) + kRecordCycles;
@@ -762,12 +768,13 @@ void test_insert_wait(Bench& bench) {
           int64_t seen = static_cast<int64_t>(poll->set_seen);
           int64_t& top = (*worst)[lane + 1];
           top = std::max(top, seen - bound);
-          char text[240];
+          char text[300];
           snprintf(text, sizeof text,
-                   "batch of %d inserts under %s: commit taken at %lld, burst's last key %lld, "
-                   "record pushed after %lld and by %lld, bound %lld",
+                   "batch of %d inserts under %s: first insert taken at %lld, commit at %lld, "
+                   "burst's last key %lld, record pushed after %lld and by %lld, bound %lld",
                    inserts, lane < 0 ? "no key load" : lane ? "a burst on lane 1" : "a burst on lane 0",
-                   static_cast<long long>(commit), static_cast<long long>(busy),
+                   static_cast<long long>(first), static_cast<long long>(commit),
+                   static_cast<long long>(busy),
                    static_cast<long long>(cleared), static_cast<long long>(seen),
                    static_cast<long long>(bound));
           bench.log(text);
