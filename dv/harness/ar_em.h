@@ -61,8 +61,6 @@ class ExactPlane {
   // Bit 29 of the open batch's record: 0 clear, 1 set, 2 either
   void expect_damage(int damage) { batch_.damage = damage; }
   int writes_max() const { return batch_.writes_max; }
-  // In-place writes the open batch may add beyond those of its messages
-  void allow_writes(int extra) { batch_.writes_max += extra; }
 
   // Keys and places
   int log2() const { return bench_.model().exact_log2(); }

@@ -213,11 +213,13 @@ ExactItem twin(Bench& bench, ExactPlane& plane, const ExactItem& base, bool keep
 }
 
 // Draws until the placement rule puts every key where the scene needs it
-Scene make_scene(Bench& bench, ExactPlane& plane, const ExactSetup& setup, bool twins) {
+Scene make_scene(Bench& bench, ExactPlane& plane, const ExactSetup& setup, bool twins,
+                 bool wide_walker) {
   for (int draw = 0; draw < 50; draw++) {
     Scene scene;
     std::array<int, 4> any = {-1, -1, -1, -1};
-    scene.walker = key_at(bench, plane, setup, kSingleProfile, any);
+    scene.walker =
+        key_at(bench, plane, setup, wide_walker ? kDoubleProfile : kSingleProfile, any);
     std::array<int, 4> x;
     for (int table = 0; table < 4; table++) x[table] = plane.index(scene.walker.key, table);
 
@@ -262,9 +264,10 @@ Scene make_scene(Bench& bench, ExactPlane& plane, const ExactSetup& setup, bool 
     bool fits = true;
     for (size_t role = 0; role < need.size(); role++) fits = fits && scene.want[role] == need[role];
 
-    // Each single under `high` has a free slot to go to, and the twins keep
-    // off every slot of the walker, `low`, `high` and the singles under it
-    for (int role : {Scene::kUnder0, Scene::kUnder1}) {
+    // Each single under a double has a free slot to go to, and the twins
+    // keep off every slot of the walker, `low`, `high` and the singles
+    // under it
+    for (int role : {Scene::kUnder0, Scene::kUnder1, Scene::kBlockUnder0, Scene::kBlockUnder1}) {
       bool free_end = false;
       for (int table = 0; table < 4; table++) {
         free_end = free_end || !occupancy.taken({table, plane.index(scene.keys[role].key, table)});
@@ -410,13 +413,15 @@ Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<Exa
   };
 }
 
-enum class Variant { kWalk, kAbort, kDelete, kShared };
+enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble };
 
 // em_half_walk, em_half_abort, em_half_delete, em_half_shared: the walker's
 // insert at kick-out bound 1 must go to the stash and at bound 2 must move a
 // half of `high`, while both lanes look up every key of the scene. The
 // variants abort that batch, delete `high` in it, or add two doubles that
-// share a half with `high`.
+// share a half with `high`. In em_half_double the walker is a double, which
+// needs two paths of at least two moves each: at bound 3 it must go to the
+// stash, and at bound 5 it must take two of its slots.
 void test_half_walk(Bench& bench, Variant variant) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
@@ -424,14 +429,17 @@ void test_half_walk(Bench& bench, Variant variant) {
   auto watched = std::make_shared<std::vector<ExactItem>>();
   auto hot = std::make_shared<std::vector<ExactItem>>();
   bool twins = variant == Variant::kShared;
+  bool wide = variant == Variant::kDouble;
+  int short_bound = wide ? 3 : 1;
+  int bound = wide ? 5 : 2;
   bench.set_min_results(3000);
   bench.set_max_cycles(400000);
   bench.set_rate(0.8, 16);
   bench.set_key_source(scene_source(*plane, hot, watched));
   open_exact(bench, *plane, setup);
 
-  bench.then_do([&bench, plane, setup, scene, watched, hot, twins]() {
-    *scene = make_scene(bench, *plane, *setup, twins);
+  bench.then_do([&bench, plane, setup, scene, watched, hot, twins, wide]() {
+    *scene = make_scene(bench, *plane, *setup, twins, wide);
     std::vector<int> order = {Scene::kLow, Scene::kUnder0, Scene::kUnder1, Scene::kHigh,
                               Scene::kBlockUnder0, Scene::kBlockUnder1, Scene::kBlock};
     if (twins) {
@@ -474,21 +482,22 @@ void test_half_walk(Bench& bench, Variant variant) {
     if (before->stash_used != 0) bench.fail("stash in use after the scene's batch");
   });
 
-  // Bound 1: no path of one move exists, so the walker goes to the stash
-  // and nothing moves
-  bench.then_do([&bench, plane, scene]() {
-    bench.axi_write(kRegKickBound, 1);
+  // Below the cheapest placement the walker goes to the stash and nothing
+  // moves
+  std::string short_text = "at bound " + std::to_string(short_bound);
+  bench.then_do([&bench, plane, scene, short_bound]() {
+    bench.axi_write(kRegKickBound, static_cast<uint32_t>(short_bound));
     plane->insert(scene->walker, 1);
     plane->commit();
   });
   bench.wait_completions();
   snapshot(bench, plane, scene, after);
-  bench.then_do([&bench, plane, scene, before, after, present]() {
-    check_snapshot(bench, *plane, *scene, *after, *present, "after the insert at bound 1");
-    if (after->lanes[0] != before->lanes[0]) bench.fail("an entry moved at kick-out bound 1");
+  bench.then_do([&bench, plane, scene, before, after, present, short_text]() {
+    check_snapshot(bench, *plane, *scene, *after, *present, "after the insert " + short_text);
+    if (after->lanes[0] != before->lanes[0]) bench.fail("an entry moved " + short_text);
     if (after->stash_used != 1) {
-      bench.fail("STASH_USED " + std::to_string(after->stash_used) +
-                 " after the insert at bound 1, expected 1");
+      bench.fail("STASH_USED " + std::to_string(after->stash_used) + " after the insert " +
+                 short_text + ", expected 1");
     }
     plane->remove(scene->walker.key);
     plane->commit();
@@ -512,14 +521,13 @@ void test_half_walk(Bench& bench, Variant variant) {
   });
 
   // Bound 2: the walker's insert must move one single under `high` and then
-  // a half of `high`. Its partner's link is rewritten by the commit.
+  // a half of `high`, whose partner gets an ordinary write of the new link
   auto epoch = std::make_shared<uint64_t>(0);
-  bench.then_do([&bench, plane, scene, variant, epoch]() {
-    bench.axi_write(kRegKickBound, 2);
+  bench.then_do([&bench, plane, scene, variant, epoch, bound]() {
+    bench.axi_write(kRegKickBound, static_cast<uint32_t>(bound));
     plane->insert(scene->walker, variant == Variant::kAbort ? -1 : 1);
     bench.mark_last(kWalkMark);
     *epoch = bench.open_epoch();
-    plane->allow_writes(2);
     if (variant == Variant::kDelete) plane->remove(scene->key(Scene::kHigh).key);
     if (variant == Variant::kAbort) {
       std::vector<Beat> bad;
@@ -556,18 +564,18 @@ void test_half_walk(Bench& bench, Variant variant) {
     if ((*looked)[0] < 8 || (*looked)[1] < 8) bench.fail("too few lookups during the walk");
   });
   snapshot(bench, plane, scene, after);
-  bench.then_do([&bench, plane, scene, before, after, present, variant]() {
+  bench.then_do([&bench, plane, scene, before, after, present, variant, bound]() {
     present->back() = variant != Variant::kAbort;
     if (variant == Variant::kDelete) (*present)[Scene::kHigh] = false;
     std::vector<std::vector<Slot>> old_holds;
     for (size_t i = 0; i < scene->keys.size(); i++) {
       old_holds.push_back(held(find_key(before->lanes[0], *plane, scene->keys[i].key)));
     }
-    auto holds = check_snapshot(bench, *plane, *scene, *after, *present,
-                                "after the insert at bound 2");
+    std::string text = "at bound " + std::to_string(bound);
+    auto holds = check_snapshot(bench, *plane, *scene, *after, *present, "after the insert " + text);
     if (after->stash_used != 0) {
-      bench.fail("STASH_USED " + std::to_string(after->stash_used) +
-                 " after the insert at bound 2, expected 0");
+      bench.fail("STASH_USED " + std::to_string(after->stash_used) + " after the insert " + text +
+                 ", expected 0");
     }
 
     // Which entries moved
@@ -578,9 +586,16 @@ void test_half_walk(Bench& bench, Variant variant) {
                  slots_text(holds[i]) + ",";
       }
     }
-    bench.log("entries moved at bound 2:" + (moved.empty() ? std::string(" none") : moved));
+    bench.log("entries moved " + text + ":" + (moved.empty() ? std::string(" none") : moved));
     bool under_moved = holds[Scene::kUnder0] != old_holds[Scene::kUnder0] ||
                        holds[Scene::kUnder1] != old_holds[Scene::kUnder1];
+    if (variant == Variant::kDouble) {
+      bool half_moved = holds[Scene::kHigh] != old_holds[Scene::kHigh] ||
+                        holds[Scene::kLow] != old_holds[Scene::kLow];
+      if (holds.back().size() != 2) bench.fail("the double-width walker holds no pair");
+      if (!half_moved) bench.fail("no half of the doubles on the walker's slots moved");
+      return;
+    }
     if (!under_moved) bench.fail("neither single under the moved half left its slot");
     if (variant == Variant::kAbort) return;
 
@@ -804,6 +819,7 @@ bool run_exact_walk_test(Bench& bench, const std::string& name) {
   if (name == "em_half_abort") return test_half_walk(bench, Variant::kAbort), true;
   if (name == "em_half_delete") return test_half_walk(bench, Variant::kDelete), true;
   if (name == "em_half_shared") return test_half_walk(bench, Variant::kShared), true;
+  if (name == "em_half_double") return test_half_walk(bench, Variant::kDouble), true;
   if (name == "em_insert_wait") return test_insert_wait(bench), true;
   return false;
 }
