@@ -413,7 +413,7 @@ Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<Exa
   };
 }
 
-enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble };
+enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble, kOneMove };
 
 // em_half_walk, em_half_abort, em_half_delete, em_half_shared: the walker's
 // insert at kick-out bound 1 must go to the stash and at bound 2 must move a
@@ -421,7 +421,10 @@ enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble };
 // variants abort that batch, delete `high` in it, or add two doubles that
 // share a half with `high`. In em_half_double the walker is a double, which
 // needs two paths of at least two moves each: at bound 3 it must go to the
-// stash, and at bound 5 it must take two of its slots.
+// stash, and at bound 5 it must take two of its slots. In em_half_one the
+// singles under `high` are deleted first, so that its half has a free slot
+// to go to: at bound 0 the walker goes to the stash, at bound 1 it must move
+// that half.
 void test_half_walk(Bench& bench, Variant variant) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
@@ -430,8 +433,9 @@ void test_half_walk(Bench& bench, Variant variant) {
   auto hot = std::make_shared<std::vector<ExactItem>>();
   bool twins = variant == Variant::kShared;
   bool wide = variant == Variant::kDouble;
-  int short_bound = wide ? 3 : 1;
-  int bound = wide ? 5 : 2;
+  bool one_move = variant == Variant::kOneMove;
+  int short_bound = wide ? 3 : one_move ? 0 : 1;
+  int bound = wide ? 5 : one_move ? 1 : 2;
   bench.set_min_results(3000);
   bench.set_max_cycles(400000);
   bench.set_rate(0.8, 16);
@@ -481,6 +485,21 @@ void test_half_walk(Bench& bench, Variant variant) {
     }
     if (before->stash_used != 0) bench.fail("stash in use after the scene's batch");
   });
+  if (one_move) {
+    bench.then_do([plane, scene, present]() {
+      for (int role : {Scene::kUnder0, Scene::kUnder1}) {
+        plane->remove(scene->key(static_cast<Scene::Role>(role)).key);
+        (*present)[role] = false;
+      }
+      plane->commit();
+    });
+    bench.wait_completions();
+    bench.wait_cycles(50);
+    snapshot(bench, plane, scene, before);
+    bench.then_do([&bench, plane, scene, before, present]() {
+      check_snapshot(bench, *plane, *scene, *before, *present, "after the singles' delete");
+    });
+  }
 
   // Below the cheapest placement the walker goes to the stash and nothing
   // moves
@@ -596,7 +615,9 @@ void test_half_walk(Bench& bench, Variant variant) {
       if (!half_moved) bench.fail("no half of the doubles on the walker's slots moved");
       return;
     }
-    if (!under_moved) bench.fail("neither single under the moved half left its slot");
+    if (!under_moved && variant != Variant::kOneMove) {
+      bench.fail("neither single under the moved half left its slot");
+    }
     if (variant == Variant::kAbort) return;
 
     // The walker took a slot of `high`, which moved one half onto the slot
@@ -820,6 +841,7 @@ bool run_exact_walk_test(Bench& bench, const std::string& name) {
   if (name == "em_half_delete") return test_half_walk(bench, Variant::kDelete), true;
   if (name == "em_half_shared") return test_half_walk(bench, Variant::kShared), true;
   if (name == "em_half_double") return test_half_walk(bench, Variant::kDouble), true;
+  if (name == "em_half_one") return test_half_walk(bench, Variant::kOneMove), true;
   if (name == "em_insert_wait") return test_insert_wait(bench), true;
   return false;
 }
