@@ -457,11 +457,22 @@ void test_half_walk(Bench& bench, Variant variant) {
     watched->push_back(scene->never);
     *hot = {scene->key(Scene::kHigh), scene->key(Scene::kUnder0), scene->key(Scene::kUnder1),
             scene->walker};
-    std::string text = "walker at";
-    for (int table = 0; table < 4; table++) {
-      text += " " + slot_text({table, plane->index(scene->walker.key, table)});
+    for (size_t i = 0; i <= scene->keys.size(); i++) {
+      const ExactItem& item = i < scene->keys.size() ? scene->keys[i] : scene->walker;
+      std::string text = i < scene->keys.size() ? "scene key " + std::to_string(i) : "walker";
+      text += " (class " + std::to_string(item.key.key_class) + ", " +
+              (item.key.wide ? "double" : "single") + ") ";
+      for (int j = 0; j < (item.key.wide ? kExactBytes : kHalfBytes); j++) {
+        char hex[4];
+        snprintf(hex, sizeof hex, "%02x", item.key.bytes[j]);
+        text += hex;
+      }
+      text += ", slots";
+      for (int table = 0; table < 4; table++) {
+        text += " " + slot_text({table, plane->index(item.key, table)});
+      }
+      bench.log(text);
     }
-    bench.log(text);
   });
   bench.wait_completions();
   bench.then_do([&bench]() { bench.set_keys(true); });
