@@ -737,8 +737,11 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     if (seen < 20) bench.fail("only " + std::to_string(seen) + " keys read the damaged slot");
   });
 
-  // Lane 0 alone serves the insert engine's reads, so only its damage is
-  // seen by the repair, which then leaves a double-width partner alone
+  // Keys stop for the repair. With no key in either lane both lanes answer
+  // its quad read in one cycle and lane 0's copy is used, so only lane 0's
+  // damage is seen, and the repair then leaves a double-width partner alone.
+  bench.then_do([&bench]() { bench.set_keys(false); });
+  bench.then([&bench]() { return bench.keys_idle(); });
   bench.then_do([&bench, plane, target, place, lane, wide]() {
     plane->repair(place->table, place->index, &target->key);
     if (wide && lane == 0) plane->repair(place->partner_table, place->partner_index);
@@ -746,6 +749,7 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     plane->commit();
   });
   bench.wait_completions();
+  bench.then_do([&bench]() { bench.set_keys(true); });
   bench.wait_cycles(1000);
 
   // The record of the repair says where the log must point
