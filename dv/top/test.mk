@@ -93,8 +93,9 @@ EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared em_hal
 EM_TESTS += $(EM_HALF_TESTS)
 $(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
-# A walk never moves a double-width half yet, so the walker goes to the stash
-KNOWN_FAIL += $(addprefix top_,$(EM_HALF_TESTS))
+# A single-width insert whose paths must move a single and then a half goes
+# to the stash at a bound that allows the path
+KNOWN_FAIL += top_em_half_walk top_em_half_abort top_em_half_delete top_em_half_shared
 
 # Inserts under 256-key bursts on one lane at a time
 EM_TESTS += em_insert_wait
