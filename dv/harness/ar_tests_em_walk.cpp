@@ -413,7 +413,7 @@ Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<Exa
   };
 }
 
-enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble, kOneMove };
+enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble };
 
 // em_half_walk, em_half_abort, em_half_delete, em_half_shared: the walker's
 // insert at kick-out bound 1 must go to the stash and at bound 2 must move a
@@ -421,11 +421,11 @@ enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble, kOneMove };
 // variants abort that batch, delete `high` in it, or add two doubles that
 // share a half with `high`. In em_half_double the walker is a double, which
 // needs two paths of at least two moves each: at bound 3 it must go to the
-// stash, and at bound 5 it must take two of its slots. In em_half_one the
-// singles under `high` are deleted first, so that its half has a free slot
-// to go to: at bound 0 the walker goes to the stash, at bound 1 it must move
-// that half.
-void test_half_walk(Bench& bench, Variant variant) {
+// stash, and at bound 5 it must take two of its slots. In em_half_one and
+// its variants the singles under `high` are deleted first, so that its half
+// has a free slot to go to: at bound 0 the walker goes to the stash, at
+// bound 1 it must move that half.
+void test_half_walk(Bench& bench, Variant variant, bool one_move) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
   auto scene = std::make_shared<Scene>();
@@ -433,7 +433,6 @@ void test_half_walk(Bench& bench, Variant variant) {
   auto hot = std::make_shared<std::vector<ExactItem>>();
   bool twins = variant == Variant::kShared;
   bool wide = variant == Variant::kDouble;
-  bool one_move = variant == Variant::kOneMove;
   int short_bound = wide ? 3 : one_move ? 0 : 1;
   int bound = wide ? 5 : one_move ? 1 : 2;
   bench.set_min_results(3000);
@@ -594,7 +593,7 @@ void test_half_walk(Bench& bench, Variant variant) {
     if ((*looked)[0] < 8 || (*looked)[1] < 8) bench.fail("too few lookups during the walk");
   });
   snapshot(bench, plane, scene, after);
-  bench.then_do([&bench, plane, scene, before, after, present, variant, bound]() {
+  bench.then_do([&bench, plane, scene, before, after, present, variant, bound, one_move]() {
     present->back() = variant != Variant::kAbort;
     if (variant == Variant::kDelete) (*present)[Scene::kHigh] = false;
     std::vector<std::vector<Slot>> old_holds;
@@ -626,25 +625,24 @@ void test_half_walk(Bench& bench, Variant variant) {
       if (!half_moved) bench.fail("no half of the doubles on the walker's slots moved");
       return;
     }
-    if (!under_moved && variant != Variant::kOneMove) {
+    if (!under_moved && !one_move) {
       bench.fail("neither single under the moved half left its slot");
     }
-    if (variant == Variant::kAbort) return;
 
     // The walker took a slot of `high`, which moved one half onto the slot
-    // a single left
+    // a single left. After an abort the moves stay and the walker is gone.
     const ExactItem& walker = scene->walker;
-    std::vector<Slot> walker_slots = holds.size() > scene->keys.size() ? holds.back()
-                                                                      : std::vector<Slot>();
+    std::vector<Slot> walker_slots = holds.back();
     Slot x2{2, plane->index(walker.key, 2)};
     Slot x3{3, plane->index(walker.key, 3)};
-    if (walker_slots.size() != 1 || (walker_slots[0] != x2 && walker_slots[0] != x3)) {
+    if (variant != Variant::kAbort &&
+        (walker_slots.size() != 1 || (walker_slots[0] != x2 && walker_slots[0] != x3))) {
       bench.fail("the walker is at " + slots_text(walker_slots) + ", expected " +
                  slot_text(x2) + " or " + slot_text(x3));
     }
     for (int role : {Scene::kLow, Scene::kBlock, Scene::kBlockUnder0, Scene::kBlockUnder1}) {
       if (holds[role] != old_holds[role]) {
-        bench.fail("scene key " + std::to_string(role) + " moved off a path of two moves");
+        bench.fail("scene key " + std::to_string(role) + " moved off the shortest paths");
       }
     }
     if (variant == Variant::kShared) {
@@ -847,12 +845,18 @@ void test_insert_wait(Bench& bench) {
 }  // namespace
 
 bool run_exact_walk_test(Bench& bench, const std::string& name) {
-  if (name == "em_half_walk") return test_half_walk(bench, Variant::kWalk), true;
-  if (name == "em_half_abort") return test_half_walk(bench, Variant::kAbort), true;
-  if (name == "em_half_delete") return test_half_walk(bench, Variant::kDelete), true;
-  if (name == "em_half_shared") return test_half_walk(bench, Variant::kShared), true;
-  if (name == "em_half_double") return test_half_walk(bench, Variant::kDouble), true;
-  if (name == "em_half_one") return test_half_walk(bench, Variant::kOneMove), true;
+  static const std::map<std::string, Variant> kVariants = {{"walk", Variant::kWalk},
+                                                           {"abort", Variant::kAbort},
+                                                           {"delete", Variant::kDelete},
+                                                           {"shared", Variant::kShared},
+                                                           {"double", Variant::kDouble}};
+  if (name == "em_half_one") return test_half_walk(bench, Variant::kWalk, true), true;
+  for (const auto& [tail, variant] : kVariants) {
+    if (name == "em_half_" + tail) return test_half_walk(bench, variant, false), true;
+    if (name == "em_half_one_" + tail && variant != Variant::kDouble) {
+      return test_half_walk(bench, variant, true), true;
+    }
+  }
   if (name == "em_insert_wait") return test_insert_wait(bench), true;
   return false;
 }

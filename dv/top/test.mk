@@ -89,7 +89,7 @@ top_em_batch_TIMEOUT := 1800
 # Walks that move a double-width half, built on keys whose slots collide.
 # The collisions are searched for at TABLE_SHIFT 6.
 EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared em_half_double \
-  em_half_one
+  em_half_one em_half_one_abort em_half_one_delete em_half_one_shared
 EM_TESTS += $(EM_HALF_TESTS)
 $(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
