@@ -8,6 +8,7 @@
 
 #include "ar_bench.h"
 #include "ar_em.h"
+#include "ar_tests_em.h"
 
 namespace ar {
 
@@ -15,14 +16,9 @@ namespace {
 
 constexpr int kExactPaths = 16;
 constexpr int kStashEntries = 64;
+constexpr uint32_t kRegStashUsed = 0x058;
 
-// Profiles: 0/1, 2/3 and 4/5 are twins that build the same key bytes under
-// another class or width, 6 and 7 have exact match disabled
-struct ExactSetup {
-  std::array<ExactProfile, kProfiles> profiles;
-  std::array<std::array<int, 3>, kProfiles> precedence{};
-  std::vector<int> vrfs = {1, 2, 3, 4};
-};
+}  // namespace
 
 uint32_t exact_result(Bench& bench) {
   switch (bench.random(10)) {
@@ -32,6 +28,8 @@ uint32_t exact_result(Bench& bench) {
     default: return make_result(kKindPath, static_cast<uint32_t>(bench.random(kExactPaths)));
   }
 }
+
+namespace {
 
 ExactProfile random_exact_profile(Bench& bench, bool wide, int key_class) {
   ExactProfile spec;
@@ -97,6 +95,8 @@ void write_exact_fib(Bench& bench) {
     bench.word(kTabPath, path, word_of((bench.chance(0.9) ? 1u << 14 : 0) | (path % 4)), false);
   }
 }
+
+}  // namespace
 
 // Profiles, result configuration, FIB and a few routes that compete with
 // exact match in the probe VRFs
@@ -286,6 +286,8 @@ void fill_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
   bench.wait_completions();
 }
 
+namespace {
+
 // top_em: random batches of inserts, rewrites and deletes on both lanes,
 // with in-place writes beside them and backpressure on the results
 void test_em(Bench& bench) {
@@ -335,6 +337,8 @@ void test_em(Bench& bench) {
   bench.wait_cycles(600);
   close_exact(bench, plane);
 }
+
+}  // namespace
 
 // Present keys of one width, in no particular order
 std::vector<ExactItem> present_of(ExactPlane& plane, bool wide) {
@@ -393,6 +397,8 @@ void locate_all(Bench& bench, std::shared_ptr<ExactPlane> plane,
   });
   bench.then([done]() { return *done; });
 }
+
+namespace {
 
 // top_em_moves: inserts at high fill under heavy key load on both lanes,
 // aimed at the entries the walk can move, at kick-out bounds 10, 2, 1 and 0.
@@ -731,8 +737,11 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     if (seen < 20) bench.fail("only " + std::to_string(seen) + " keys read the damaged slot");
   });
 
-  // Lane 0 alone serves the insert engine's reads, so only its damage is
-  // seen by the repair, which then leaves a double-width partner alone
+  // Keys stop for the repair. With no key in either lane both lanes answer
+  // its quad read in one cycle and lane 0's copy is used, so only lane 0's
+  // damage is seen, and the repair then leaves a double-width partner alone.
+  bench.then_do([&bench]() { bench.set_keys(false); });
+  bench.then([&bench]() { return bench.keys_idle(); });
   bench.then_do([&bench, plane, target, place, lane, wide]() {
     plane->repair(place->table, place->index, &target->key);
     if (wide && lane == 0) plane->repair(place->partner_table, place->partner_index);
@@ -740,6 +749,7 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     plane->commit();
   });
   bench.wait_completions();
+  bench.then_do([&bench]() { bench.set_keys(true); });
   bench.wait_cycles(1000);
 
   // The record of the repair says where the log must point
@@ -836,7 +846,8 @@ struct FillRun {
   int doubles = 0;
   bool failed = false;
   bool undecided = false;
-  int stash = -1;
+  int stash = -1;       // valid in lane 0 once every batch is done
+  int stash_used = -1;  // STASH_USED when the failed insert's record was read
 };
 
 // em_fill_single, em_fill_double, em_fill_mixed: new keys at the default
@@ -851,7 +862,12 @@ void test_em_fill(Bench& bench, int mode) {
   bench.set_rate(0.05, 4);
   bench.set_key_source(exact_source(bench, *plane, setup, nullptr));
   open_exact(bench, *plane, setup);
-  plane->on_failure([plane, run](const ExactItem& item) {
+  plane->on_failure([&bench, plane, run](const ExactItem& item) {
+    if (!run->failed) {
+      bench.axi_read(kRegStashUsed, [run](uint32_t value) {
+        run->stash_used = static_cast<int>(value & 0x7F);
+      });
+    }
     run->failed = true;
     run->undecided = plane->totals().unknown > 0;
     (item.key.wide ? run->doubles : run->singles)--;
@@ -882,7 +898,7 @@ void test_em_fill(Bench& bench, int mode) {
   bench.then_do([&bench, plane, run]() {
     plane->count_stash(0, [run](int count) { run->stash = count; });
   });
-  bench.then([run]() { return run->stash >= 0; });
+  bench.then([run]() { return run->stash >= 0 && run->stash_used >= 0; });
   bench.then_do([&bench, plane, run, mode]() {
     static const char* kNames[] = {"single-width", "double-width", "mixed"};
     int slots = plane->slots();
@@ -894,14 +910,20 @@ void test_em_fill(Bench& bench, int mode) {
     int stash_doubles_min = std::max(0, run->stash - run->singles);
     double fill_low = static_cast<double>(demand - run->stash - stash_doubles_max) / slots;
     double fill_high = static_cast<double>(demand - run->stash - stash_doubles_min) / slots;
-    char text[400];
+    char text[500];
     snprintf(text, sizeof text,
              "exact-match fill (%s), %d slots, kick-out bound 10: first failed insert after %d "
-             "keys (%d single, %d double)%s, stash %d of 64, table fill %.2f%% to %.2f%%",
+             "keys (%d single, %d double)%s, stash %d of 64 when it was reported (STASH_USED), "
+             "%d of 64 valid in lane 0 at the end, table fill %.2f%% to %.2f%%",
              kNames[mode], slots, keys, run->singles, run->doubles,
-             run->undecided ? " with a batch undecided" : "", run->stash, 100.0 * fill_low,
-             100.0 * fill_high);
+             run->undecided ? " with a batch undecided" : "", run->stash_used, run->stash,
+             100.0 * fill_low, 100.0 * fill_high);
     bench.log(text);
+    // With no class limit an insert fails only on a full stash, and no
+    // entry is freed after it
+    if (run->stash_used != kStashEntries || run->stash != kStashEntries) {
+      bench.fail("the first insert failed with the stash not full");
+    }
     if (mode == 0 && fill_high < 0.9) bench.fail("single-width fill below the 90% target");
   });
   bench.wait_cycles(300);
@@ -919,6 +941,7 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em_fill_single") return test_em_fill(bench, 0), true;
   if (name == "em_fill_double") return test_em_fill(bench, 1), true;
   if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;
+  if (run_exact_walk_test(bench, name)) return true;
   return false;
 }
 

@@ -89,6 +89,22 @@ top_em_batch_TIMEOUT := 1800
 # reads now take each table from a clean copy (doc/interface.rst, Waits of an insert)
 KNOWN_FAIL += top_em_ecc
 
+# Walks that move a double-width half, built on keys whose slots collide.
+# The collisions are searched for at TABLE_SHIFT 6.
+EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared em_half_double \
+  em_half_one em_half_one_abort em_half_one_delete em_half_one_shared
+EM_TESTS += $(EM_HALF_TESTS)
+$(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
+  $(eval top_$(test)_FILES := dv/top/tb_em.f))
+# A single-width insert whose paths must move a single and then a half goes
+# to the stash at a bound that allows the path
+KNOWN_FAIL += top_em_half_walk top_em_half_abort top_em_half_delete top_em_half_shared
+
+# Inserts under 256-key bursts on one lane at a time
+EM_TESTS += em_insert_wait
+$(eval $(call top_test,em_insert_wait))
+top_em_insert_wait_FILES := dv/top/tb_em.f
+
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.
