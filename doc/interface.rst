@@ -993,12 +993,11 @@ is found the key goes to a free stash entry.
 
 A double-width key needs two of its four slots, in two different tables, and
 its half 0 goes to the lower of the two tables (a later move may change
-that). It takes the two lowest free
-slots. When exactly one is free, it keeps that one and frees a second with
-one path of moves that starts from one of its other three slots, as a single
-does. When none is free, it frees two slots with two paths: the first starts
-from any of its four slots, the second from one of its slots in the three
-tables other than the first path's. Both paths are found before anything is
+that). It takes the two lowest free slots. When exactly one is free, it keeps
+that one and frees a second with one path of moves that starts from one of
+its other three slots, as a single does. When none is free, it frees two
+slots with two paths: the first starts from any of its four slots, the second
+from one of its slots in the three tables other than the first path's. Both paths are found before anything is
 moved, they write no slot in common, and together they move at most
 ``KICK_BOUND`` entries, so with ``KICK_BOUND`` 1 a double-width key with no
 free slot goes to the stash. When the slots it needs cannot be had, it goes to
