@@ -1146,6 +1146,147 @@ module ar_cuckoo_tb;
     kick_bound <= 8'd10;
   endtask
 
+  // A double-width key written straight into tables t (half 0) and u (half 1)
+  // of both lanes before any batch
+  function automatic void preload_wide(int unsigned id, int unsigned t, int unsigned u);
+    em_entry_t entry;
+    leaf_res_t result = new_result();
+    for (int unsigned half = 0; half < 2; half++) begin
+      int unsigned home = half == 0 ? t : u;
+      int unsigned other = half == 0 ? u : t;
+      int unsigned row = pool_slot[id][home];
+      check(slot_free(home, row), $sformatf("preload of key %0d into a taken slot", id));
+      entry = '0;
+      entry.key = half == 0 ? pool_key[id][KEY_W-1-:EM_HALF_W]
+                            : EM_HALF_W'(pool_key[id][EM_SINGLE_LSB-1:0]);
+      entry.side.valid = 1'b1;
+      entry.side.wide = 1'b1;
+      entry.side.half = half[0];
+      entry.side.key_class = pool_class[id];
+      entry.side.partner_table = EM_TABLE_W'(other);
+      entry.side.partner_index = EM_LOG2'(pool_slot[id][other]);
+      entry.side.result = result;
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) mem[lane][home][row] = entry;
+    end
+    done_present[id]  = 1'b1;
+    done_result[id]   = result;
+    batch_present[id] = 1'b1;
+    batch_result[id]  = result;
+    done_class[pool_class[id]]++;
+    batch_class[pool_class[id]]++;
+  endfunction
+
+  // Every alternative slot of a preloaded single gets a preloaded single of
+  // its own, unless it is one of the slots to keep free
+  task automatic crowd_around(int unsigned id, int unsigned home, int unsigned keep_table[2],
+                              int unsigned keep_row[2]);
+    for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+      int unsigned row = pool_slot[id][u];
+      bit kept = (u == keep_table[0] && row == keep_row[0]) ||
+          (u == keep_table[1] && row == keep_row[1]);
+      if (u != home && !kept && slot_free(u, row)) preload(key_in_slot(u, row), u);
+    end
+  endtask
+
+  // A double-width key D in tables 0 and 1 whose slots in tables 2 and 3 are
+  // free, and a new single X that shares D's slot in table 0 and whose other
+  // occupants cannot move in one step, so a walk that moves halves takes D's
+  function automatic int unsigned spare_double();
+    int unsigned d;
+    bit free;
+    do begin
+      d = new_key(1'b1, 0);
+      free = 1'b1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[d][t]);
+    end while (!free);
+    preload_wide(d, 0, 1);
+    return d;
+  endfunction
+
+  task automatic half_in_path(output int unsigned d, output int unsigned x);
+    int unsigned keep_table[2] = '{2, 3};
+    int unsigned keep_row[2];
+    d = spare_double();
+    keep_row = '{pool_slot[d][2], pool_slot[d][3]};
+    do
+      x = key_in_slot(0, pool_slot[d][0]);
+    while (pool_slot[x][2] == keep_row[0] || pool_slot[x][3] == keep_row[1]);
+    for (int unsigned t = 1; t < NUM_EM_TABLES; t++) begin
+      int unsigned row = pool_slot[x][t];
+      if (slot_free(t, row)) begin
+        int unsigned occupant = key_in_slot(t, row);
+        preload(occupant, t);
+        crowd_around(occupant, t, keep_table, keep_row);
+      end
+    end
+  endtask
+
+  // A walk moves a half of D, then the batch is aborted, and then the same
+  // insert is committed. The abort must clear the half's new copy, because
+  // the slot it left still holds the half that its partner names.
+  task automatic case_half_abort();
+    int unsigned d;
+    int unsigned x;
+    bit ok;
+
+    half_in_path(d, x);
+    insert(x, new_result(), ok);
+    check(ok, "insert next to a double-width key failed");
+    commit(0, 1'b1);
+    settle("abort after a half move");
+    insert(x, new_result(), ok);
+    check(ok, "insert next to a double-width key failed");
+    commit(0, 1'b0);
+    settle("half move");
+  endtask
+
+  // A half move followed, in the same batch, by a rewrite of its key, and
+  // in a second batch by a delete of that key after another half move. The
+  // rewrite must keep the partner link that the move changed.
+  task automatic case_half_view();
+    int unsigned d;
+    int unsigned x;
+    bit ok;
+
+    half_in_path(d, x);
+    insert(x, new_result(), ok);
+    insert(d, new_result(), ok);
+    check(ok, "rewrite of a double-width key failed");
+    commit(0, 1'b0);
+    settle("rewrite after a half move");
+
+    half_in_path(d, x);
+    insert(x, new_result(), ok);
+    delete(d);
+    commit(0, 1'b0);
+    settle("delete after a half move");
+  endtask
+
+  // A double-width key whose four slots all hold singles, so it needs two
+  // slots freed, once committed and once aborted
+  task automatic case_wide_walks();
+    int unsigned w;
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit free;
+      do begin
+        w = new_key(1'b1, 0);
+        free = 1'b1;
+        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[w][t]);
+      end while (!free);
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        occupant[t] = key_in_slot(t, pool_slot[w][t]);
+        preload(occupant[t], t);
+      end
+      insert(w, new_result(), ok);
+      check(ok, "double-width insert into four taken slots failed");
+      commit(0, round == 0);
+      settle(round == 0 ? "double-width walks aborted" : "double-width walks");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -1204,6 +1345,9 @@ module ar_cuckoo_tb;
         "stash_rewrite": case_stash_rewrite();
         "em_hold": case_em_hold();
         "limit_lift": case_limit_lift();
+        "half_abort": case_half_abort();
+        "half_view": case_half_view();
+        "wide_walks": case_wide_walks();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,

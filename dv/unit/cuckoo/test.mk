@@ -11,6 +11,7 @@ cuckoo_TIMEOUT := 900
 # Directed cases: the counterexamples of the cuckoo move model, and a stash
 # insert after a class limit is lifted
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift
+CUCKOO_CASES += half_abort half_view wide_walks
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
