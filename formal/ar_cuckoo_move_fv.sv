@@ -5,6 +5,13 @@ module ar_cuckoo_move_fv
   import ar_upd_pkg::*;
 #(
     parameter  int unsigned TABLE_SHIFT = 10,
+    // Small-size knobs: significant key bits, largest kick-out bound, double-width keys
+    parameter  int unsigned KEY_BITS    = KEY_W,
+    parameter  int unsigned KICK_MAX    = 255,
+    parameter  bit          WIDE_KEYS   = 1'b1,
+    // Covers of a run: 1 for the listing and the completed move, 2 for the
+    // replace, which needs a longer walk, and 3 for a moved half
+    parameter  int unsigned COVERS      = 1,
     localparam int unsigned INDEX_W     = scaled_log2(EM_LOG2, TABLE_SHIFT),
     localparam int unsigned READS_MAX   = 4,
     localparam int unsigned READS_W     = $clog2(READS_MAX + 1),
@@ -89,6 +96,17 @@ module ar_cuckoo_move_fv
       insert_ok_count, insert_fail_count, delete_count, dbe_count, em_insert_ok, em_insert_fail,
       em_delete, stash_used, req.idle, req.parts, req.overflow, stash.wr_en, stash.wr_index,
       stash.wr_entry};
+
+  // Message sizes
+  a_key_small :
+  assume property (@(posedge clk) KEY_BITS >= EM_HALF_W
+      || (req_key >> (EM_SINGLE_LSB + KEY_BITS)) == '0);
+
+  a_kick_small :
+  assume property (@(posedge clk) kick_bound <= 8'(KICK_MAX));
+
+  a_wide_keys :
+  assume property (@(posedge clk) WIDE_KEYS || !req_wide);
 
   // Inserts only, in one batch that never ends
   assign req.valid = req_valid;
@@ -285,14 +303,30 @@ module ar_cuckoo_move_fv
       || u_dut.op_d.kind != OP_WRITE || u_dut.path_table != watched_table
       || u_dut.path_index != EM_LOG2'(watched_index));
 
-  // Reachability: a valid occupant of the watched slot is replaced
-  c_move_replace :
-  cover property (@(posedge clk) checking && watched_write && content_q.side.valid
-      && write_entry != content_q);
+  // Reachability
+  if (COVERS == 1) begin : g_cover_move
+    c_move_publish :
+    cover property (@(posedge clk) checking && watched_listing
+        && u_dut.pend_write_entry.side.valid && content_q.side.valid
+        && u_dut.pend_write_entry.key != content_q.key);
 
-  c_move_publish :
-  cover property (@(posedge clk) checking && watched_listing && u_dut.pend_write_entry.side.valid
-      && content_q.side.valid && u_dut.pend_write_entry.key != content_q.key);
+    // A whole move: the watched entry sits in another slot and another key's
+    // publish is listed for the slot it left
+    c_move_complete :
+    cover property (@(posedge clk) checking && watched_listing
+        && u_dut.pend_write_entry.side.valid && content_q.side.valid
+        && u_dut.pend_write_entry.key != content_q.key && copied_q);
+  end else if (COVERS == 2) begin : g_cover_replace
+    // A valid occupant of the watched slot is replaced by the next move
+    c_move_replace :
+    cover property (@(posedge clk) checking && watched_write && content_q.side.valid
+        && write_entry != content_q);
+  end else begin : g_cover_half
+    // The watched entry is a double-width half and is copied to another slot
+    c_move_half :
+    cover property (@(posedge clk) checking && copy_write && content_q.side.valid
+        && content_q.side.wide);
+  end
 
   f_inv_reset :
   assert property (@(posedge clk) !(checking && first));

@@ -12,20 +12,21 @@ FORMAL_RUNS := $(foreach file,$(FORMAL_FILES), \
   $(foreach task,$(call formal_tasks,$(file)),$(basename $(notdir $(file)))-$(task)))
 FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(file)),,$(file)))
 
-# The insert engine's cover task has not finished at its depth, so it has a target of its
-# own and fails there until it does
-FORMAL_SEPARATE := ar_cuckoo_move-cover
+# The insert engine's cover of a replaced entry needs a walk of two moves and far more
+# depth than the other runs, so it has a target of its own
+FORMAL_SEPARATE := ar_cuckoo_move-replace
 FORMAL_MAIN_RUNS := $(filter-out $(FORMAL_SEPARATE),$(FORMAL_RUNS))
 
-.PHONY: formal formal-ci formal-cuckoo-cover
+.PHONY: formal formal-ci formal-cuckoo-replace
 
 # The CI set: every k-induction, which together take about half an hour of
-# wall clock on a loaded machine with two runs at a time. The insert engine's
-# bounded run and its cover task stay outside CI.
+# wall clock on a loaded machine with two runs at a time, and the insert
+# engine's bounded run with the cover task that shows what its depth reaches.
 FORMAL_CI_TIMEOUT ?= 1800
 FORMAL_CI_RUNS := ar_tmem_wave-prove ar_frr_live-prove ar_lane_ctrl-release ar_lane_ctrl-context \
   ar_lane_fifo-depth128 ar_lane_ctrl-mark ar_frr_log-prove ar_lane_fifo-depth64 \
-  ar_lane_ctrl-issue ar_lane_fifo-depth32 ar_lane_fifo-depth4
+  ar_lane_ctrl-issue ar_lane_fifo-depth32 ar_lane_fifo-depth4 ar_cuckoo_move-bmc \
+  ar_cuckoo_move-cover
 
 # Only a proof that ends in PASS counts. A failure, an undecided induction,
 # an error or a time-out each fail the target.
@@ -42,7 +43,7 @@ formal-ci: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_CI_RUNS))
 	echo "formal-ci: $$passed of $$total proofs passed"; \
 	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
 
-formal-cuckoo-cover: $(FORMAL_DIR)/ar_cuckoo_move-cover.result
+formal-cuckoo-replace: $(FORMAL_DIR)/ar_cuckoo_move-replace.result
 	@grep -q ': PASS ' $< || { cat $<; exit 1; }
 
 # Each run writes one line, pass or not, so that every proof is reported
