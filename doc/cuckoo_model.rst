@@ -7,8 +7,11 @@ keys up, and it publishes new keys with the in-place writes of a commit. The
 lanes take the moves through their own queues and apply the commit at
 different times. Whether a key can be missed, seen twice with two results, or
 lost along the way depends on the order of these writes, so we check the
-protocol with a Murphi model, ``model/cuckoo.m``. ``make model`` runs it with
-Rumur beside the two commit models (``doc/commit_model.rst``).
+protocol with two Murphi models. ``model/cuckoo.m`` covers single-width keys,
+deletes, the stash and aborts. ``model/cuckoo_wide.m`` (see Double-width
+entries) adds halves of double-width keys, repairs and an uncorrectable word
+in either lane. ``make model`` runs both with Rumur beside the two commit
+models (``doc/commit_model.rst``).
 
 The model
 ---------
@@ -337,15 +340,12 @@ and each belongs in the specification of the insert engine.
 What the model leaves out
 -------------------------
 
-* Double-width keys, entirely. The specification must still say how a half
-  is moved (its partner's link must name the new slot before the old one is
-  overwritten, which takes a rewrite of the partner in between), whether a
-  double can be displaced at all, how a double walk chooses its two tables,
-  and how its displaced singles count against the bound.
-* Repair messages, a double-bit error in lane 1 or one that appears during a
-  run, and inserts or deletes of the key in a flagged slot. What a delete
-  does when one of its key's slots reads uncorrectable is left open: the
-  engine cannot tell whether the key is there.
+* Double-width keys, repair messages and a double-bit error in lane 1. The
+  second model covers them.
+* A double-bit error that appears during a run, and inserts or deletes of
+  the key in a flagged slot. What a delete does when one of its key's slots
+  reads uncorrectable is left open: the engine cannot tell whether the key
+  is there.
 * Wave timing, admission and completion records. A wave lands in one step,
   which the commit models justify.
 * Malformed messages other than an aborted commit, and an abort known in the
@@ -370,3 +370,251 @@ are not a scalarset, because only lane 0 takes reads and carries the
 double-bit error. Every field that holds nothing (an empty slot, a free queue
 entry or register, the walk of an idle engine, the in-place writes of a
 landed commit) is undefined, so that equal states compare equal.
+
+Double-width entries
+--------------------
+
+``model/cuckoo_wide.m`` keeps the lanes, queues, pending registers, waves,
+stash and aborts of the first model, with the fixes of its decisions built in
+rather than behind switches. An entry may now be a half of a double-width key.
+A half carries its half number and the slot of its partner, and a lookup of a
+double-width key hits only on two halves that name each other, as
+``doc/interface.rst`` requires. The engine follows the design of double-width
+moves in ``doc/design.rst`` (Exact-match insert engine):
+
+* A walk may move a half anywhere in its path. The half's new copy is an
+  ordinary write to both lanes that keeps its old link, and the next
+  operation is an ordinary write of the partner, unchanged but for a link
+  that names the new slot. Only then is the old slot overwritten, by the next
+  move or by the commit's publish. A half moves only when its partner names
+  it back, reads clean and is neither locked nor on the path, and a walk
+  never takes the partner slot of a half on its path.
+* A double-width insert takes the two lowest free slots. With one free slot
+  it walks once, and with none it finds two paths, the first within the bound
+  less one move and the second with the rest, before it moves anything. The
+  second path takes no slot that the first one writes. If it finds none, the
+  key goes to the stash and nothing has been written. The model moves the
+  second path first and then the first, since the two share no slot.
+* An abort leaves the moves in place and clears the slots that the new key
+  would have taken with ordinary writes, as for single-width moves. A slot
+  that a half left then holds a half that no partner names.
+* A repair message clears its slot in both lanes, and the partner slot as
+  well when the read is clean and shows a half.
+
+The start state also picks at most one uncorrectable word, in lane 0's copy
+of ``B``'s slot or in lane 1's copy of a half of ``D``.
+
+.. list-table:: Sizes of the second model
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Parameter
+     - Model
+   * - Tables, rows per table
+     - 4, 2
+   * - Keys
+     - 5 single-width (4 at the start), 2 double-width (1 at the start)
+   * - Stash entries
+     - 1
+   * - Operation queue per lane
+     - 2
+   * - Kick-out bound
+     - 5
+   * - Batches per run
+     - 2, then the run starts over
+   * - Messages
+     - at most 2 a batch and 3 a run
+   * - Uncorrectable words
+     - none, lane 0's table 1 row 1, or lane 1's table 1 row 0
+   * - Walk pointer at the start
+     - 0 or 3
+
+.. list-table:: Hashes and start layout of the second model
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Key
+     - h0
+     - h1
+     - h2
+     - h3
+     - Start slot
+   * - A
+     - 1
+     - 1
+     - 0
+     - 1
+     - table 0 row 1
+   * - B
+     - 1
+     - 1
+     - 1
+     - 0
+     - table 1 row 1
+   * - C
+     - 1
+     - 0
+     - 0
+     - 0
+     - table 2 row 0
+   * - E
+     - 0
+     - 0
+     - 0
+     - 0
+     - table 3 row 0
+   * - X
+     - 0
+     - 0
+     - 0
+     - 0
+     - absent
+   * - D (double)
+     - 0
+     - 0
+     - 1
+     - 1
+     - half 0 in table 0 row 0, half 1 in table 1 row 0
+   * - W (double)
+     - 0
+     - 1
+     - 0
+     - 0
+     - absent
+
+Table 2 row 1 and table 3 row 1 start empty. Each message is one of six:
+insert X, insert W, insert D (a rewrite while D is present), delete D, repair
+table 1 row 0 (a half of D at the start) and repair table 1 row 1 (B). With
+this layout, insert X finds its four slots full and moves half 0 of D, insert
+W needs both of its slots freed, and after insert X a walk of W can reach a
+half of D in the second step. Which walks reach a half depends on the pointer
+and on the locks. The start state picks the pointer 0 or 3, which between
+them give every trace of the counterexamples below. Pointers 1 and 2 are left
+out at the start (the pointer still moves on during walks) because with all
+four the run went past five minutes on 2 threads.
+
+The checks are those of the first model, with a placement of a double-width
+key counted as one pair. A write may replace a half only when that half no
+longer forms a pair. Once a lane is drained at the engine's epoch, every half
+in it must form a pair. A lookup of a key with an uncorrectable word among its
+slots punts in that lane and is not checked. Rumur ``cover`` statements make
+sure that the run reaches a half moved out of the new key's slot and one moved
+deeper in a path, a double-width insert that frees one slot and one that frees
+two, a second path that is not found, an abort that clears a slot a half has
+left, a repair of an uncorrectable word, and a write that replaces one. A
+cover that is not reached is an error.
+
+Partner link in the commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the design settled on the ordinary rewrite, we modelled the other
+choice, in which the commit rewrites the partner's link. The model keeps it
+behind ``LINK_IN_COMMIT``. That choice needs three rules of its own, and with
+the first version of the model, which had only this choice, each of the three
+switches below it, set to ``false`` alone, gave back one of the traces that
+follow, while with all three on Rumur found no error in 510,095 states. The
+model has since changed (both paths of a double-width key are found first,
+and the stash view of W6), and we have not rerun it with ``LINK_IN_COMMIT``
+set. The traces show that the commit choice is harder to get right, besides
+costing in-place writes.
+
+**A half moved from the middle of a path** (``FIX_HALF_HEAD``). Lane 0 reads
+B's slot as uncorrectable and the pointer starts at 3. Batch 1 rewrites D,
+which locks both halves. Batch 2 inserts W, whose slots hold half 0 of D
+(locked), B (flagged), C and E. No occupant has a free alternative, so the
+walk follows E. Lane 1 then applies batch 1 and the locks go. E's slot in
+table 1 holds half 1 of D, whose slot in table 2 is free, so the path is W to
+table 3 row 0, E to table 1 row 0 and half 1 of D to table 2 row 1. The moves
+write the half at its new slot and then E over its old one, while half 0 still
+names table 1 row 0 until the commit. D misses in both lanes until then. With
+links in the commit, a half may only be the first move of a path.
+
+**An abort clears the live half** (``FIX_HALF_ABORT``). Insert X moves half 0
+of D from table 0 row 0 to table 2 row 1, and the batch is aborted. The slot
+that the move left still holds the half that its partner names, so clearing it
+loses D for good. The stale copy is the new one.
+
+**A rewrite undoes a link** (``FIX_HALF_VIEW``). Insert X moves half 0 of D to
+table 2 row 1 and lists a link rewrite of half 1. Insert D in the same batch
+then rewrites both halves. If the rewrite of half 1 starts from lane 0's word,
+it still names table 0 row 0, and since the later write to a slot wins, the
+commit leaves half 1 naming X's slot. Rewrites and repairs must start from the
+batch view.
+
+An earlier version of the model moved the first path of a double-width key
+before it searched for the second. When the second walk failed, the first
+walk's moves had left the old copy of a moved single in the won slot, or an
+unnamed copy of a moved half, in both lanes, and the stale-copy check failed.
+The design finds both paths before it moves anything, which the model now
+does.
+
+Decisions of the second model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the points where the model had to choose, and each belongs in the
+specification of the insert engine.
+
+W1. The partner of a moved half is written with the word that the walk read
+    for it, with only the link changed, so the walk must not move or take the
+    partner slot. A half whose partner is locked, flagged, on the path or
+    among the slots a double-width key has won is not moved.
+    With ``FIX_PARTNER_PATH`` off, a run of five minutes on 2 threads found
+    no error before it was stopped, so the model has no trace that shows this
+    rule to be needed at this size.
+W2. A double-width insert counts the moves of both paths against one bound,
+    and its first path leaves at least one move for the second.
+W3. The slots a double-width key has won (a free one or the start of its
+    first path) are neither free nor movable for its second path, and neither
+    are the first path's slots, free end and partner slots.
+W4. A repair clears its slot in both lanes and removes the key the slot holds
+    from the next epoch. When lane 0's read is uncorrectable, only that slot
+    is cleared, and the repair is the one write that may go to a word flagged
+    in lane 0. A clean repair clears the partner that the batch view names.
+W5. The engine cannot see lane 1's uncorrectable words. A write of any kind
+    to such a slot replaces the bad word with a whole good one, taken from
+    lane 0 or from the batch view, and lookups of keys that read the slot
+    punt in lane 1 until then. The rule that the engine never writes a
+    flagged word (R5) is therefore about words flagged in lane 0's reads only.
+W6. The engine tells whether a key is in the stash from the valid bits that
+    its applied commits leave (with the open batch on top), not from lane 0's
+    bits. A quad read is held only by a loaded wave that writes the four
+    tables, so it can pass a wave that sets nothing but a stash valid bit.
+    Lane 0's bit is then still clear, and an insert of the key that the
+    previous batch put in the stash would place it a second time. The first
+    run of this model, which read lane 0's bits, failed this way: insert W
+    went to the stash in batch 1, and insert W in batch 2 published W in two
+    table slots while lane 0 had loaded but not applied batch 1. Lane 1 then
+    found W both in the stash and in the tables with two results. The insert
+    engine keeps such bits of its own (``ar_cuckoo_stash``).
+
+What the second model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Deletes and inserts of single-width keys other than X, stash rewrites and
+  more than two messages a batch. The first model covers them.
+* The partner read of a walk step is part of the step's one read, as the
+  quad reads of a step are in the first model. Nothing else writes the tables
+  between them.
+* A repair of a half whose lane-0 read is uncorrectable, which leaves its
+  partner as a half that names a cleared slot. The walk does not move such a
+  half, and software clears it with a second repair. A repair that names a
+  half whose partner does not name it back would, as the interface states it,
+  still clear the slot that the link names. The model never builds that case.
+* A delete or rewrite of a double-width key while one of its halves reads
+  uncorrectable in lane 0.
+* Lane-1 errors other than one word of D, and errors that appear during a
+  run.
+
+Result of the second model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` reports no error for ``model/cuckoo_wide.m`` with the design's
+settings (``LINK_IN_COMMIT`` off, every switch on): 246,850 states and 746,091
+rules fired in 51 s on 8 threads, with every cover reached. The machine was
+shared, at a load average near 30 on 8 cores. Compiling the generated C took
+about nine minutes under that load, which the five-minute limit does not
+count. The directed cases ``cuckoo_half_abort``, ``cuckoo_half_view`` and
+``cuckoo_wide_walks`` of the insert engine testbench replay the traces of
+this model on the RTL (a half moved and the batch aborted, a half moved and
+its key rewritten or deleted in the same batch, and a double-width key that
+needs two slots freed), and pass.
