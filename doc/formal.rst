@@ -278,7 +278,13 @@ Make-before-break moves
 -----------------------
 
 ``ar_cuckoo_move_fv`` runs ``ar_cuckoo_insert`` at ``TABLE_SHIFT`` = 10, so
-each exact-match table has 16 slots. It keeps a shadow of two slots, both
+each exact-match table has 16 slots. Three harness parameters shrink the run
+further. ``KEY_BITS`` = 4 leaves only the low 4 bits of a single-width key's
+160 compared bits free, ``KICK_MAX`` = 2 limits the kick-out bound to 2, and
+``WIDE_KEYS`` = 0 keeps double-width keys out. Sixteen keys are enough, because
+the slot indices are free anyway (see below), and a bound of 2 still allows a
+walk of two moves, the shortest one in which an ordinary write replaces the
+entry that the previous move copied. The harness keeps a shadow of two slots, both
 picked by the solver with free initial contents: the watched slot and the slot
 that its entry is copied to. The shadow follows the operation stream as the
 lanes perform it, in acceptance order, and a quad read returns each shadowed
@@ -289,9 +295,11 @@ because a copy to any other slot is the same trace with the other pick, and it
 keeps the engine from being told that its own copy has gone.
 
 ``op_ready``, the ECC flags of quad reads and the stash valid bits are free.
-The messages are inserts of free keys, classes and widths in one batch that
-never ends, so no commit, abort or landing takes place, and the stash entries
-read as zero. The four slot indices of the hash unit are cut to free values in
+The messages are inserts of free single-width keys and classes in one batch
+that never ends, so no commit, abort or landing takes place, and the stash
+entries read as zero. The entries that quad reads return are free, so a walk
+meets double-width halves as well, and the engine moves a half when its
+partner read names it back. The four slot indices of the hash unit are cut to free values in
 every cycle. The moves must be safe whatever slots the hashes name, and the
 CRCs over 296-bit keys had held the run below 15 cycles after ten minutes.
 
@@ -329,10 +337,14 @@ in that register, and ``f_move_one_owner`` accepts that case.
      - Once the watched slot is listed, no move that takes its entry from it
        is loaded into the operation register.
      - ``a_move_source_unlocked``
-   * - ``c_move_publish``, ``c_move_replace``
+   * - ``c_move_publish``, ``c_move_complete``, ``c_move_replace``,
+       ``c_move_half``
      - Covers: a publish is listed for the watched slot while it holds another
-       valid key, and a move replaces a valid entry in it. They show the
-       depths at which the properties above stop being vacuous.
+       valid key, the same once the key's entry has been copied to the other
+       shadowed slot (a completed single-width move), a move replaces a valid
+       entry in the watched slot, and the watched entry is a double-width half
+       and is copied. They show the depths at which the properties above stop
+       being vacuous.
      - None
 
 The simulation twins check the engine's own view of the same rules in every
@@ -416,21 +428,35 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
      - 62
      - PASS, 44
    * - ``ar_cuckoo_move-bmc``
-     - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 20, passed
-     - 1090
-     - Not in the CI set, not run
+     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound up to 2
+     - Bounded at 22
+     - 1090 at depth 20 and full size
+     - Not run in ``formal-ci``. By hand: PASS, 1,190 s (361 s of CPU) at a
+       load average near 35
    * - ``ar_cuckoo_move-cover``
-     - ``TABLE_SHIFT`` = 10 (16 slots per table)
-     - Bounded at 32, not finished with the earlier harness
-     - Over 900
+     - As ``-bmc``
+     - Cover to 24
+     - Over 900 at full size, not finished
+     - Not run in ``formal-ci``. By hand: ``c_move_publish`` in step 19 after
+       790 s, ``c_move_complete`` not reached when stopped in step 19
+   * - ``ar_cuckoo_move-replace``
+     - As ``-bmc``
+     - Cover to 40
+     - 
+     - Own target. By hand, before half moves were merged: not reached in 25
+       steps (stopped after 26 min)
+   * - ``ar_cuckoo_move-half``
+     - As ``-bmc``
+     - Cover to 40
+     - 
      - Own target, not run
 
 CI set
 ~~~~~~
 
-``make formal-ci`` runs the eleven k-inductions, longest first, and leaves
-out the insert engine's bounded run and its cover task. In the earlier runs
+``make formal-ci`` runs the eleven k-inductions, longest first, then the
+insert engine's bounded run and its cover task, and leaves out the insert
+engine's ``replace`` and ``half`` covers. In the earlier runs
 the eleven took 1,891 s together, and the longest took 489 s, so with four
 runs at a time the work is about 500 s per run slot, which leaves room within
 half an hour beside the tests on a machine that is not overloaded.
@@ -470,12 +496,20 @@ wait. The same trace, one cycle on, failed ``f_move_locked_unmoved`` when the
 waiting move was accepted after the listing, so that property is now checked
 where a move is loaded, as its twin ``a_move_source_unlocked`` is.
 
-The bounded run now passes at depth 20, which covers every trace of 19
-cycles after reset. That is one insert whose walk moves one entry, up to and
-including the listing of its publish. It says nothing about longer walks or
-later messages, and ``c_move_replace`` has not been reached, so
-``f_move_before_break`` is still vacuous at this depth. The cover task was not
-rerun with the new harness, so ``make formal`` still fails on it.
+At the small sizes the bounded run passes at depth 22, which covers every
+trace of 21 cycles after reset. The cover task reached
+``c_move_publish`` in step 19, so the depth includes one insert whose walk
+moves one entry, up to the listing of its publish over the entry's old slot.
+``c_move_complete`` (the same with the copy accepted by the lanes) had not
+been reached when the cover run was stopped in step 19, so the cover task has
+not yet ended in PASS. It says nothing about
+longer walks or later messages. ``c_move_replace`` needs a walk of two moves,
+and the ``replace`` task, run on the engine before it moved double-width
+halves, had not reached it in 25 steps when we stopped it, so
+``f_move_before_break`` is still vacuous at depth 22. The listing that
+``f_move_one_owner`` and the two lock properties start from is reached. The
+``half`` task, whose cover ``c_move_half`` shows a moved double-width half,
+has not been run.
 
 What is left out
 ----------------
@@ -484,10 +518,14 @@ The failover bound is proved on the liveness map. That the resolver reads the
 map at ``ST_LIVE`` after issue is an assumption of the proof, covered by the
 resolver's elaboration check and the FIB unit tests.
 
-The insert engine proof is bounded and covers inserts within one open batch.
-Commits, aborts, deletes, repairs, double-width moves across commits and the
-landing locks are left to the simulation twins and the insert engine unit
-test. Two facts that the proof leans on are outside it: the update parser
+The insert engine proof is bounded, runs at small sizes and covers
+single-width inserts within one open batch. Commits, aborts, deletes,
+repairs, double-width messages, the partner's link rewrite of a moved half and
+the landing locks are left to the simulation twins, the insert engine unit
+test and the cuckoo move models (``doc/cuckoo_model.rst``). Sixteen distinct
+keys and a kick-out bound of 2 are assumptions of the run (``a_key_small``,
+``a_kick_small``, ``a_wide_keys``), so it says nothing about walks of three
+moves or more. Two facts that the proof leans on are outside it: the update parser
 starts a commit only on ``req.idle``, and a lane performs the commit wave
 after the ordinary operations queued before it. Slots outside the two-slot
 shadow read as free values. That only adds behaviour, so a pass still covers
@@ -511,14 +549,13 @@ Running
 -------
 
 ``make formal`` runs every task of every ``formal/*.sby`` file except the
-insert engine's cover task, each in its own folder under ``build/formal``, and
-prints one line per run. The target fails unless every run ends in PASS, so a
+insert engine's ``replace`` and ``half`` covers, each in its own folder under
+``build/formal``, and prints one line per run. The target fails unless every run ends in PASS, so a
 failed, undecided or timed-out proof (``FORMAL_TIMEOUT``, 3600 s by default)
 fails it. ``make formal-ci`` runs the CI set (see Runs) with a limit of 1,800 s per
 run (``FORMAL_CI_TIMEOUT``) and fails in the same way.
 
-The insert engine's cover task has a target of its own,
-``make formal-cuckoo-cover``, which is outside ``make formal`` and outside CI.
-It did not finish at its depth of 32 with the earlier harness and has not
-been run with the current one, and the target fails until it ends in PASS. Until then ``c_move_replace`` has not been
+The insert engine's ``replace`` and ``half`` covers have targets of their
+own, ``make formal-cuckoo-replace`` and ``make formal-cuckoo-half``, which are
+outside ``make formal`` and outside CI, and fail until they end in PASS. Until then ``c_move_replace`` has not been
 reached, so ``f_move_before_break`` has not been shown to be more than vacuous.

@@ -12,12 +12,12 @@ FORMAL_RUNS := $(foreach file,$(FORMAL_FILES), \
   $(foreach task,$(call formal_tasks,$(file)),$(basename $(notdir $(file)))-$(task)))
 FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(file)),,$(file)))
 
-# The insert engine's cover of a replaced entry needs a walk of two moves and far more
-# depth than the other runs, so it has a target of its own
-FORMAL_SEPARATE := ar_cuckoo_move-replace
+# The insert engine's covers of a replaced entry and of a moved half need longer walks and
+# far more depth than the other runs, so they have targets of their own
+FORMAL_SEPARATE := ar_cuckoo_move-replace ar_cuckoo_move-half
 FORMAL_MAIN_RUNS := $(filter-out $(FORMAL_SEPARATE),$(FORMAL_RUNS))
 
-.PHONY: formal formal-ci formal-cuckoo-replace
+.PHONY: formal formal-ci formal-cuckoo-replace formal-cuckoo-half
 
 # The CI set: every k-induction, which together take about half an hour of
 # wall clock on a loaded machine with two runs at a time, and the insert
@@ -44,6 +44,9 @@ formal-ci: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_CI_RUNS))
 	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
 
 formal-cuckoo-replace: $(FORMAL_DIR)/ar_cuckoo_move-replace.result
+	@grep -q ': PASS ' $< || { cat $<; exit 1; }
+
+formal-cuckoo-half: $(FORMAL_DIR)/ar_cuckoo_move-half.result
 	@grep -q ': PASS ' $< || { cat $<; exit 1; }
 
 # Each run writes one line, pass or not, so that every proof is reported
