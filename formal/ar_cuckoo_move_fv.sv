@@ -310,12 +310,11 @@ module ar_cuckoo_move_fv
         && u_dut.pend_write_entry.side.valid && content_q.side.valid
         && u_dut.pend_write_entry.key != content_q.key);
 
-    // A whole move: the watched entry sits in another slot and another key's
-    // publish is listed for the slot it left
+    // A whole move: the watched slot is listed and its entry has been
+    // accepted at the other shadowed slot. The copy can be accepted after the
+    // listing, so both are sticky here.
     c_move_complete :
-    cover property (@(posedge clk) checking && watched_listing
-        && u_dut.pend_write_entry.side.valid && content_q.side.valid
-        && u_dut.pend_write_entry.key != content_q.key && copied_q);
+    cover property (@(posedge clk) checking && locked_q && copied_q && content_q.side.valid);
   end else if (COVERS == 2) begin : g_cover_replace
     // A valid occupant of the watched slot is replaced by the next move
     c_move_replace :
