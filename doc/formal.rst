@@ -340,8 +340,9 @@ in that register, and ``f_move_one_owner`` accepts that case.
    * - ``c_move_publish``, ``c_move_complete``, ``c_move_replace``,
        ``c_move_half``
      - Covers: a publish is listed for the watched slot while it holds another
-       valid key, the same once the key's entry has been copied to the other
-       shadowed slot (a completed single-width move), a move replaces a valid
+       valid key, the watched slot has been listed and its entry accepted at
+       the other shadowed slot, in either order (a completed single-width
+       move), a move replaces a valid
        entry in the watched slot, and the watched entry is a double-width half
        and is copied. They show the depths at which the properties above stop
        being vacuous.
@@ -438,7 +439,8 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
      - Cover to 24
      - Over 900 at full size, not finished
      - Not run in ``formal-ci``. By hand: ``c_move_publish`` in step 19 after
-       790 s, ``c_move_complete`` not reached when stopped in step 19
+       213 s, ``c_move_complete`` not reached in step 19 (stopped after 16
+       min)
    * - ``ar_cuckoo_move-replace``
      - As ``-bmc``
      - Cover to 40
@@ -449,7 +451,8 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
      - As ``-bmc``
      - Cover to 40
      - 
-     - Own target, not run
+     - Own target. By hand: ``c_move_half`` in step 26 after 452 s, the run
+       stopped while it wrote the trace
 
 CI set
 ~~~~~~
@@ -500,16 +503,18 @@ At the small sizes the bounded run passes at depth 22, which covers every
 trace of 21 cycles after reset. The cover task reached
 ``c_move_publish`` in step 19, so the depth includes one insert whose walk
 moves one entry, up to the listing of its publish over the entry's old slot.
-``c_move_complete`` (the same with the copy accepted by the lanes) had not
-been reached when the cover run was stopped in step 19, so the cover task has
-not yet ended in PASS. It says nothing about
+``c_move_complete`` (the listing and the copy accepted by the lanes) had not
+been reached in step 19 after 13 minutes when we stopped the cover run, so
+the cover task has not ended in PASS and a completed move is not yet shown to
+lie within depth 22. It says nothing about
 longer walks or later messages. ``c_move_replace`` needs a walk of two moves,
 and the ``replace`` task, run on the engine before it moved double-width
 halves, had not reached it in 25 steps when we stopped it, so
 ``f_move_before_break`` is still vacuous at depth 22. The listing that
 ``f_move_one_owner`` and the two lock properties start from is reached. The
-``half`` task, whose cover ``c_move_half`` shows a moved double-width half,
-has not been run.
+``half`` task reached ``c_move_half`` in step 26, so a moved double-width half
+needs a bounded run of depth 27 or more, which has not been run. The run at
+depth 22 says nothing about half moves.
 
 What is left out
 ----------------
