@@ -458,8 +458,9 @@ CI set
 ~~~~~~
 
 ``make formal-ci`` runs the eleven k-inductions, longest first, then the
-insert engine's bounded run and its cover task, and leaves out the insert
-engine's ``replace`` and ``half`` covers. In the earlier runs
+insert engine's bounded run. It leaves out the insert engine's cover task,
+which does not reach a completed move within its depth and so does not pass,
+and the ``replace`` and ``half`` covers. In the earlier runs
 the eleven took 1,891 s together, and the longest took 489 s, so with four
 runs at a time the work is about 500 s per run slot, which leaves room within
 half an hour beside the tests on a machine that is not overloaded.
