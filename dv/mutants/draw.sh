@@ -6,6 +6,7 @@ set -euo pipefail
 
 here=$(dirname "$0")
 table=$here/mutants.tsv
+retired=$here/retired.tsv
 seed_file=$here/seed
 count=30
 
@@ -56,7 +57,9 @@ for kind in control data; do
   fi
 done
 
-last_id=$(awk -F'\t' 'NR > 1 { sub(/^m/, "", $1); if ($1 + 0 > last) last = $1 + 0 } END { print last + 0 }' "$table")
+# Numbers of rows that left the table are not given out again
+last_id=$(awk -F'\t' 'FNR > 1 { sub(/^m/, "", $1); if ($1 + 0 > last) last = $1 + 0 } END { print last + 0 }' \
+  "$table" $([[ -f $retired ]] && echo "$retired"))
 cat "$work/control" "$work/data" | sort -t$'\t' -k1,1 -k2,2n |
   while IFS= read -r row; do
     file=$(cut -f1 <<< "$row")

@@ -3,6 +3,7 @@
 
   mutate.py candidates FILE...   prints file, line, kind, operators, text (TSV)
   mutate.py apply OPERATOR TEXT  prints TEXT with the fault applied
+  mutate.py relocate TABLE       moves each row's line to where its old text now stands
 """
 
 import re
@@ -27,6 +28,7 @@ OPERATORS = [
     "bitor_to_bitand",
     "drop_term",
     "constant_plus_one",
+    "swap_arms",
 ]
 
 TOKEN_SWAPS = {
@@ -178,7 +180,65 @@ def apply_to_code(operator, text):
             value = int(match.group(group))
             return text[: match.start(group)] + str(value + 1) + text[match.end(group) :]
         return None
+    if operator == "swap_arms":
+        return swap_arms(text)
     raise SystemExit("unknown operator " + operator)
+
+
+def swap_arms(text):
+    """Exchanges the two arms of the first conditional operator whose arms both end on the line."""
+    question = text.find(" ? ")
+    if question < 0:
+        return None
+    depth = 0
+    for c in text[:question]:
+        depth += c in "([{"
+        depth -= c in ")]}"
+    # The true arm ends at the colon that pairs with this question mark
+    level = depth
+    nested = 0
+    colon = -1
+    i = question + 3
+    while i < len(text):
+        c = text[i]
+        if c in "([{":
+            level += 1
+        elif c in ")]}":
+            level -= 1
+        elif level == depth and text.startswith(" ? ", i):
+            nested += 1
+        elif level == depth and text.startswith(" : ", i):
+            if nested == 0:
+                colon = i
+                break
+            nested -= 1
+        i += 1
+    if colon < 0:
+        return None
+    # The false arm ends where the enclosing bracket, list or statement does
+    level = depth
+    end = colon + 3
+    while end < len(text):
+        c = text[end]
+        if c in "([{":
+            level += 1
+        elif c in ")]}":
+            level -= 1
+            if level < depth:
+                break
+        elif level == depth and c in ",;":
+            break
+        end += 1
+    if level >= depth and end == len(text):
+        return None
+    true_arm = text[question + 3 : colon]
+    false_arm = text[colon + 3 : end].rstrip()
+    tail = text[colon + 3 + len(false_arm) :]
+
+    def wrapped(arm):
+        return "(" + arm + ")" if " ? " in arm else arm
+
+    return text[: question + 3] + wrapped(false_arm) + " : " + wrapped(true_arm) + tail
 
 
 def operators_for(text):
@@ -242,6 +302,46 @@ def candidates(paths):
                     print("\t".join([path, str(number), kind_of(code), ",".join(operators), text]))
 
 
+def relocate(table_path):
+    """Points each row at the line that now holds its old text, nearest the recorded line
+    where several do, and sets the line of a row whose text is gone to "gone"."""
+    with open(table_path, encoding="utf-8") as table:
+        header, *rows = [line.rstrip("\n").split("\t") for line in table]
+    sources = {}
+    groups = {}
+    for row in rows:
+        groups.setdefault((row[1], row[3]), []).append(row)
+    moved = gone = 0
+    for (path, old), members in groups.items():
+        if path not in sources:
+            try:
+                with open(path, encoding="utf-8") as source:
+                    sources[path] = [text.strip() for text in source]
+            except FileNotFoundError:
+                sources[path] = []
+        matches = [number for number, text in enumerate(sources[path], start=1) if text == old]
+        # Rows with the same text take distinct lines, the nearest first
+        members.sort(key=lambda row: int(row[2]) if row[2].isdigit() else 0)
+        for row in members:
+            recorded = int(row[2]) if row[2].isdigit() else 0
+            if not matches:
+                if row[2] != "gone":
+                    print("%s %s:%s gone" % (row[0], path, row[2]))
+                    gone += 1
+                row[2] = "gone"
+                continue
+            nearest = min(matches, key=lambda number: (abs(number - recorded), number))
+            matches.remove(nearest)
+            if nearest != recorded:
+                print("%s %s:%s moved to %d" % (row[0], path, row[2], nearest))
+                moved += 1
+                row[2] = str(nearest)
+    with open(table_path, "w", encoding="utf-8") as table:
+        for row in [header] + rows:
+            table.write("\t".join(row) + "\n")
+    print("relocate: %d rows moved, %d rows gone, %d rows in all" % (moved, gone, len(rows)))
+
+
 def main():
     if len(sys.argv) >= 3 and sys.argv[1] == "candidates":
         candidates(sys.argv[2:])
@@ -250,6 +350,8 @@ def main():
         if result is None:
             raise SystemExit("operator %s does not fit: %s" % (sys.argv[2], sys.argv[3]))
         print(result)
+    elif len(sys.argv) == 3 and sys.argv[1] == "relocate":
+        relocate(sys.argv[2])
     else:
         raise SystemExit(__doc__)
 
