@@ -45,16 +45,25 @@ awk -F'\t' 'NR > 1 { print $2 "\t" $3 }' "$table" > "$work/taken"
 python3 "$here/mutate.py" candidates "${files[@]}" |
   awk -F'\t' 'FILENAME != "-" { taken[$0] = 1; next } !(($1 "\t" $2) in taken)' "$work/taken" - > "$work/candidates"
 
+# Half control, and where a unit has too few lines of one kind the other
+# kind makes up the count
+for kind in control data; do
+  awk -F'\t' -v kind="$kind" '$3 == kind' "$work/candidates" > "$work/$kind.lines"
+done
+control_lines=$(wc -l < "$work/control.lines")
+data_lines=$(wc -l < "$work/data.lines")
 control_count=$(((count + 1) / 2))
+((control_count > control_lines)) && control_count=$control_lines
 data_count=$((count - control_count))
+((data_count > data_lines)) && data_count=$data_lines
+control_count=$((count - data_count))
+((control_count > control_lines)) && control_count=$control_lines
+if ((control_count + data_count < count)); then
+  echo "draw: only $((control_count + data_count)) lines for $count faults"
+fi
 for kind in control data; do
   wanted=${kind}_count
-  awk -F'\t' -v kind="$kind" '$3 == kind' "$work/candidates" |
-    shuf -n "${!wanted}" --random-source=<(random_source "$kind") > "$work/$kind"
-  drawn=$(wc -l < "$work/$kind")
-  if [[ $drawn -lt ${!wanted} ]]; then
-    echo "draw: only $drawn $kind lines for ${!wanted} faults"
-  fi
+  shuf -n "${!wanted}" --random-source=<(random_source "$kind") "$work/$kind.lines" > "$work/$kind"
 done
 
 # Numbers of rows that left the table are not given out again
