@@ -29,12 +29,14 @@ module tb_table_mem;
   localparam int unsigned MIN_SCRUB_PASSES = 2;
   localparam int unsigned CLEAN_PASSES = 2;
   localparam int unsigned MIN_RACE_HITS = 0;
+  localparam int unsigned MIN_RACE_READS = 0;
   localparam int unsigned MIN_WRITE_BACK_WAITS = 0;
   localparam int unsigned MIN_MULTI_REPORTS = 0;
 `else
   localparam int unsigned MIN_SCRUB_PASSES = 5;
   localparam int unsigned CLEAN_PASSES = 1;
   localparam int unsigned MIN_RACE_HITS = 10;
+  localparam int unsigned MIN_RACE_READS = 10;
   localparam int unsigned MIN_WRITE_BACK_WAITS = 5;
   localparam int unsigned MIN_MULTI_REPORTS = 8;
 `endif
@@ -572,6 +574,7 @@ module tb_table_mem;
   int unsigned scrub_reports;
   int unsigned scrub_passes;
   int unsigned race_hits;
+  int unsigned race_reads;
 
   assign op_bus.valid = op_valid_q;
   assign op_bus.op    = op_data_q;
@@ -1772,7 +1775,8 @@ module tb_table_mem;
   // Writes to words with a single error that land between their scrub read and the write-back,
   // and writes to clean words of the same RAM that keep its pending register busy when a
   // write-back is due. The newer writes must survive, and one pass must leave every bad word
-  // clean.
+  // clean. Reads of clean words in the same window leave other data on the RAM's output, which
+  // the write-back must not take.
   localparam int unsigned RACE_TABLE = 2;
   localparam int unsigned RACE_SPACING = 3;
 
@@ -1785,6 +1789,12 @@ module tb_table_mem;
         && int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE) begin
       word = int'(dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.ram_addr);
       if (word == int'(dut.u_scrub.word_q) && word % RACE_SPACING == 0) race_hits++;
+    end
+    if (rst_n && dut.op_read[TGT_EM_FIRST+RACE_TABLE] && dut.u_scrub.busy_q
+        && int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE
+        && int'(dut.u_scrub.word_q) % RACE_SPACING == 0) begin
+      word = int'(dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.ram_addr);
+      if (word != int'(dut.u_scrub.word_q)) race_reads++;
     end
     if (rst_n && dut.u_scrub.held_q && !dut.u_scrub.offer && !write_back_waited)
       write_back_waits++;
@@ -1824,8 +1834,11 @@ module tb_table_mem;
         end else if (chance(60)) begin
           clean = rand_below(words);
           if (clean % RACE_SPACING == 0) clean = (clean == 0) ? 1 : clean - 1;
-          op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, clean),
-                                     rand_word() & width_mask(TBL_EM), 0));
+          if (chance(50))
+            op_queue.push_back(make_op(OP_READ, TBL_EM, em_addr(RACE_TABLE, clean), '0, 0));
+          else
+            op_queue.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, clean),
+                                       rand_word() & width_mask(TBL_EM), 0));
         end
       end
       step();
@@ -1875,6 +1888,7 @@ module tb_table_mem;
     scrub_reports = 0;
     scrub_passes = 0;
     race_hits = 0;
+    race_reads = 0;
     write_back_waits = 0;
     write_back_waited = 1'b0;
     stash_mirror = '0;
@@ -2023,8 +2037,9 @@ module tb_table_mem;
              stash_ops_total + stash_ops);
     $display("table_mem: %0d scrub passes, %0d scrub reports, %0d writes inside a scrub window,",
              scrub_passes, scrub_reports, race_hits);
-    $display("table_mem: %0d write-backs that waited, %0d reports of several errors",
+    $display("table_mem: %0d write-backs that waited, %0d reports of several errors,",
              write_back_waits, multi_reports);
+    $display("table_mem: %0d reads of other words inside a scrub window", race_reads);
     if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
     if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
     if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
@@ -2042,6 +2057,7 @@ module tb_table_mem;
     if (stash_ops_total < MIN_STASH_OPS) fail("too few stash operations");
     if (scrub_passes < MIN_SCRUB_PASSES) fail("too few scrub passes");
     if (race_hits < MIN_RACE_HITS) fail("too few writes between a scrub read and its write-back");
+    if (race_reads < MIN_RACE_READS) fail("too few reads between a scrub read and its write-back");
     if (write_back_waits < MIN_WRITE_BACK_WAITS) fail("too few write-backs that waited");
     if (multi_reports < MIN_MULTI_REPORTS) fail("too few reports of several errors in a cycle");
     if (errors == 0) $display("TEST PASSED");
