@@ -17,7 +17,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-definitions \
-  model synth synth-units pnr mutants mutants-baseline mutants-draw tools-check clean FORCE coverage
+  model synth synth-units pnr mutants mutants-baseline mutants-draw mutants-relocate mutants-seed tools-check clean FORCE coverage
 
 all: lint test elab
 
@@ -314,25 +314,55 @@ $(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.p
 	$(call equivalence_check,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
 	@touch $@
 
-# Mutants: one-line RTL faults, each run against its catching test
+# Mutants: one-line RTL faults, each run against its catching test at one
+# seed, the row's own or the test's first
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_COUNT ?= 30
 MUTANT_TIMEOUT ?= 1800
-MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && $$7 != "" { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
-MUTANT_TESTS := $(sort $(shell awk -F'\t' 'NR > 1 && $$7 != "" { sub(/:.*/, "", $$7); print $$7 }' $(MUTANT_TABLE) 2>/dev/null))
+MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 && $$7 != "" { split($$7, test, ":"); print $$1 ":" test[1] ":" test[2] }' $(MUTANT_TABLE) 2>/dev/null)
+mutant_field = $(word $(2),$(subst :, ,$(1)))
+mutant_seed = $(or $(call mutant_field,$(1),3),$(firstword $($(call mutant_field,$(1),2)_SEEDS)))
+mutant_baseline = $(BUILD)/$(call mutant_field,$(1),2)/sim/seed$(call mutant_seed,$(1)).result
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),1))
+MUTANT_BASELINES := $(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_baseline,$(row))))
 
 mutants: $(patsubst %,$(BUILD)/mutants/%.outcome,$(MUTANT_IDS))
 	@test -n '$(MUTANT_IDS)' || { echo "mutants: no row of $(MUTANT_TABLE) names a catching test"; exit 1; }
 	@dv/mutants/summary.sh $(MUTANT_TABLE) $^
 
-# Every catching test must pass on the unchanged RTL first
-mutants-baseline:
-	@test -n '$(MUTANT_TESTS)' || { echo "mutants: no catching test"; exit 1; }
-	$(MAKE) test TESTS='$(MUTANT_TESTS)' KNOWN_FAIL= BUILD=$(BUILD)/mutants/baseline
+# The baseline of a mutant is its test's run on the unchanged RTL, the same
+# result file that make test writes, so a run is not repeated when both goals
+# are given. A mutant of a test whose baseline did not pass gets no verdict.
+mutants-baseline: $(MUTANT_BASELINES)
+	@test -n '$(MUTANT_BASELINES)' || { echo "mutants: no catching test"; exit 1; }
+	@failed=$$(grep -L '^PASS' $^ || true); \
+	if [ -n "$$failed" ]; then echo "mutants-baseline: failed: $$failed"; exit 1; fi; \
+	echo "mutants-baseline: $(words $^) runs passed"
 
-$(BUILD)/mutants/%.outcome: mutants-baseline FORCE
-	@MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $* $@
+define mutant_rule
+$(BUILD)/mutants/$(call mutant_field,$(1),1).outcome: $(call mutant_baseline,$(1)) FORCE
+	@if grep -q '^PASS' $$<; then \
+	  MUTANT_SEED=$(call mutant_seed,$(1)) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(call mutant_field,$(1),1) $$@; \
+	else \
+	  printf 'error\tbaseline %s did not pass\n' $$< > $$@; \
+	  echo "mutant $(call mutant_field,$(1),1) error (baseline $$< did not pass)"; \
+	fi
+endef
+
+# A seed named by a row but not in its test's list gets a run rule of its own
+MUTANT_EXTRA_RUNS :=
+$(foreach row,$(MUTANT_ROWS), \
+  $(if $(filter $(call mutant_seed,$(row)),$($(call mutant_field,$(row),2)_SEEDS))$(filter $(call mutant_baseline,$(row)),$(MUTANT_EXTRA_RUNS)),, \
+    $(eval MUTANT_EXTRA_RUNS += $(call mutant_baseline,$(row))) \
+    $(eval $(call sim_run,$(call mutant_field,$(row),2),$(call mutant_seed,$(row))))) \
+  $(eval $(call mutant_rule,$(row))))
+
+mutants-relocate:
+	dv/mutants/relocate.sh
+
+mutants-seed:
+	@echo $(firstword $($(MUTANT_TEST)_SEEDS))
 
 mutants-draw:
 	@test -n '$(MUTANT_UNITS)' || { echo "mutants-draw: set MUTANT_UNITS to the RTL files or folders to draw from"; exit 1; }

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Usage: run.sh MUTANT_ID [OUTCOME_FILE]
 # Applies one fault from mutants.tsv to a copy of the tree under
-# build/mutants/ID and runs its catching test there. Outcomes: killed,
+# build/mutants/ID and runs its catching test there at one seed. Outcomes: killed,
 # survived, equivalent, no-build, line-gone, timeout, error. Only killed counts
 # as a kill. A survivor with a proof in proofs/ID.eqy is equivalent when the
 # proof passes.
@@ -30,6 +30,11 @@ seed=
 if [[ -z $test ]]; then
   echo "mutant $id: no catching test"
   exit 1
+fi
+# One seed: the row's own, else the one make passes, else the test's first
+[[ -z $seed ]] && seed=${MUTANT_SEED:-}
+if [[ -z $seed ]]; then
+  seed=$(make -s --no-print-directory -C "$root" mutants-seed MUTANT_TEST="$test")
 fi
 
 report() {
@@ -71,8 +76,7 @@ if ! OLD=${fields[3]} NEW=${fields[4]} awk -v number="$line" '
 fi
 mv "$copy/$file.mutant" "$copy/$file"
 
-make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "TEST_TIMEOUT=$MUTANT_TIMEOUT")
-[[ -n $seed ]] && make_arguments+=("${test}_SEEDS=$seed")
+make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "TEST_TIMEOUT=$MUTANT_TIMEOUT" "${test}_SEEDS=$seed")
 make -C "$copy" --no-print-directory "${make_arguments[@]}" > "$copy/mutant.log" 2>&1 || true
 
 results=("$copy"/build/"$test"/sim/seed*.result)
@@ -103,12 +107,14 @@ elif [[ -n $no_build ]]; then
 elif [[ -n $timed_out ]]; then
   report timeout "$test seed$timed_out ran past $MUTANT_TIMEOUT s"
 elif [[ -f $here/proofs/$id.eqy ]]; then
-  # A survivor with an equivalence proof: the original file is gold, the mutant gate
+  # A survivor with an equivalence proof: the original file is gold, the mutant
+  # gate, with the packages beside them
   proof=$copy/proof
   mkdir -p "$proof"
   cp "$root/$file" "$proof/gold.sv"
   cp "$copy/$file" "$proof/gate.sv"
   cp "$here/proofs/$id.eqy" "$proof/$id.eqy"
+  cp "$root"/rtl/pkg/*.sv "$proof/"
   if (cd "$proof" && timeout "$MUTANT_TIMEOUT" eqy -f "$id.eqy" > eqy.log 2>&1) &&
     grep -q 'Successfully proved designs equivalent' "$proof/eqy.log"; then
     report equivalent "$test passed $passed run(s), proved equivalent by $id.eqy"
