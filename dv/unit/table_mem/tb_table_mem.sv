@@ -579,9 +579,14 @@ module tb_table_mem;
   assign op_bus.valid = op_valid_q;
   assign op_bus.op    = op_data_q;
 
+  // A run stops at its twentieth error, because the rest of it can only fail
   function automatic void fail(string message);
     errors++;
-    if (errors <= 20) $error("cycle %0d: %s", cycle, message);
+    $error("cycle %0d: %s", cycle, message);
+    if (errors == 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
   endfunction
 
   // Operation generation
