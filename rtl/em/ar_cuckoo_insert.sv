@@ -1,10 +1,10 @@
 // The insert engine takes exact-match messages one at a time. It reads the
 // key's four slots with a quad read through lane 0, and when an insert finds
-// no free slot it walks: one quad read per occupant of the last step, issued
-// back to back, until a free alternative slot turns up or the kick-out bound
-// is reached. The path is then moved from its free end with ordinary writes
-// to both lanes, and every publish or clear waits in the pending list until
-// the commit copies it into the commit buffer.
+// no free slot it walks (halves after a read of their partners, twice for a
+// double-width key with no free slot): one quad read per occupant of the last
+// step, back to back, until a free slot turns up or the kick-out bound is
+// reached. The path is then moved from its free end with ordinary writes to
+// both lanes, and publishes and clears wait in the pending list for the commit.
 module ar_cuckoo_insert
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -107,7 +107,7 @@ module ar_cuckoo_insert
   logic op_free;
   logic op_load;
   logic [NUM_LANES-1:0] op_lanes_d;
-  op_t op_d;
+  op_t op_d, partner_op;
 
   // Quad read returns
   logic ret_valid_q;
@@ -139,19 +139,19 @@ module ar_cuckoo_insert
   logic walking;
   logic [TABLE_IDX_W-1:0] rotate_q;
   logic [PATH_PTR_W:0] bound;
-  slot_index_t walk_query_index;
-  logic [NUM_EM_TABLES-1:0] issue_pending;
-  logic [EM_HALF_W-1:0] issue_key;
+  slot_index_t walk_query_index, partner_slots;
+  logic [NUM_EM_TABLES-1:0] issue_pending, ret_dbe_mask;
+  logic [KEY_W-1:0] issue_key;
   logic step_done;
   logic end_found_q;
   logic [NUM_EM_TABLES-1:0] next_valid_q;
-  logic [PATH_PTR_W-1:0] depth_q;
-  logic reserved_valid_q;
-  logic [EM_TABLE_W-1:0] reserved_table_q;
+  logic [PATH_PTR_W+1:0] walk_len, walk_bound;
+  logic second_q, need_two_q, second_start, phase_switch, partner_phase, reserved_valid_q;
+  logic [EM_TABLE_W-1:0] reserved_table;
 
   // Path and moves
-  logic [PATH_PTR_W-1:0] move_ptr_q;
-  em_entry_t path_entry;
+  logic move_partner_q, move_last;
+  em_entry_t path_entry, path_partner;
   logic [EM_TABLE_W-1:0] path_table;
   logic [EM_LOG2-1:0] path_index;
   logic [EM_TABLE_W-1:0] dest_table_q;
@@ -237,7 +237,7 @@ module ar_cuckoo_insert
   end
 
   // Hashes of the message key, or of the walk member being issued
-  assign hash_key = state_q == S_HASH ? req_key_q : {issue_key, EM_SINGLE_LSB'(0)};
+  assign hash_key = state_q == S_HASH ? req_key_q : issue_key;
 
   ar_cuckoo_hash #(
       .INDEX_W(INDEX_W)
@@ -247,7 +247,7 @@ module ar_cuckoo_insert
   );
 
   for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash_slot
-    assign hash_slots[t] = EM_LOG2'(hash_out[t]);
+    assign hash_slots[t] = partner_phase ? partner_slots[t] : EM_LOG2'(hash_out[t]);
   end
 
   // Operation register
@@ -323,7 +323,7 @@ module ar_cuckoo_insert
 
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
 
-  // The kick-out bound counts moved entries and the path holds at most MAX_KICK
+  // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK
   assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
       (PATH_PTR_W + 1)'(kick_bound);
 
@@ -461,7 +461,7 @@ module ar_cuckoo_insert
       end
       S_MOVE: begin
         op_load = op_free;
-        op_d = write_op(dest_table_q, dest_index_q, path_entry);
+        op_d = move_partner_q ? partner_op : write_op(dest_table_q, dest_index_q, path_entry);
         op_lanes_d = '1;
       end
       S_APPLY: begin
@@ -523,7 +523,7 @@ module ar_cuckoo_insert
               state_q <= S_IDLE;
             end else if ((!req_wide_q && free_count != '0) || (req_wide_q && free_count > 3'd1)) begin
               state_q <= S_APPLY;
-            end else if ((!req_wide_q || free_count == 3'd1) && bound != '0 && movable_q != '0) begin
+            end else if (movable_q != '0 && bound > (PATH_PTR_W + 1)'(req_wide_q && free_count == '0)) begin
               state_q <= S_WALK_HASH;
             end else begin
               state_q <= S_STASH;
@@ -535,12 +535,12 @@ module ar_cuckoo_insert
           else state_q <= S_WALK_READ;
         end
         S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
-        S_WALK_WAIT: if (step_done) state_q <= S_WALK_NEXT;
+        S_WALK_WAIT: if (step_done) state_q <= partner_phase ? S_WALK_HASH : S_WALK_NEXT;
         S_WALK_NEXT: begin
           if (end_found_q) begin
-            state_q <= S_MOVE;
-          end else if (32'(depth_q) + 2 <= 32'(bound) && next_valid_q != '0 &&
-                       32'(depth_q) + 1 < MAX_KICK) begin
+            state_q <= second_start ? S_WALK_HASH : S_MOVE;
+          end else if (32'(walk_len) + 2 <= 32'(walk_bound) && next_valid_q != '0 &&
+                       32'(walk_len) + 1 < MAX_KICK) begin
             state_q  <= S_WALK_HASH;
             rotate_q <= rotate_q + 1'b1;
           end else begin
@@ -548,7 +548,7 @@ module ar_cuckoo_insert
           end
         end
         S_MOVE: begin
-          if (op_free && move_ptr_q == '0) begin
+          if (op_free && move_last) begin
             apply_ptr_q <= '0;
             state_q <= S_APPLY;
           end
@@ -579,25 +579,18 @@ module ar_cuckoo_insert
     end
   end
 
-  // Key slots
-  always_ff @(posedge clk) begin
-    if (state_q == S_HASH) begin
-      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
-      end
-    end
-  end
-
   ar_cuckoo_frontier u_frontier (
       .clk             (clk),
       .rst_n           (rst_n),
       .decide          (state_q == S_DECIDE),
+      .second_start    (second_start),
       .walk_hash       (state_q == S_WALK_HASH),
       .walk_read       (state_q == S_WALK_READ),
       .walking         (walking),
       .walk_next       (state_q == S_WALK_NEXT),
+      .phase_switch    (phase_switch),
       .move            (state_q == S_MOVE),
-      .capture_clear   (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT}),
+      .capture_clear   (state_q inside {S_HOME_READ, S_DECIDE, S_WALK_NEXT} || phase_switch),
       .op_free         (op_free),
       .emq_valid       (emq.valid),
       .emq_entry       (emq.entry),
@@ -605,6 +598,7 @@ module ar_cuckoo_insert
       .ret_valid_q     (ret_valid_q),
       .ret_entry_q     (ret_entry_q),
       .ret_dbe_q       (ret_dbe_q),
+      .ret_dbe_mask    (ret_dbe_mask),
       .home            (home_q),
       .movable         (movable_q),
       .raw             (raw_q),
@@ -612,6 +606,8 @@ module ar_cuckoo_insert
       .wide            (req_wide_q),
       .first_free_table(first_free_table),
       .hash_slots      (hash_slots),
+      .partner_phase   (partner_phase),
+      .partner_slots   (partner_slots),
       .query_index     (walk_query_index),
       .listed_hit      (listed_hit),
       .lock_hit        (lock_hit),
@@ -620,15 +616,18 @@ module ar_cuckoo_insert
       .step_done       (step_done),
       .end_found_q     (end_found_q),
       .next_valid_q    (next_valid_q),
-      .depth_q         (depth_q),
-      .move_ptr_q      (move_ptr_q),
+      .walk_len        (walk_len),
+      .second_q        (second_q),
+      .move_partner_q  (move_partner_q),
+      .move_last       (move_last),
       .dest_table_q    (dest_table_q),
       .dest_index_q    (dest_index_q),
       .path_entry      (path_entry),
       .path_table      (path_table),
       .path_index      (path_index),
+      .path_partner    (path_partner),
       .reserved_valid_q(reserved_valid_q),
-      .reserved_table_q(reserved_table_q)
+      .reserved_table  (reserved_table)
   );
 
   ar_cuckoo_plan #(
@@ -637,7 +636,7 @@ module ar_cuckoo_insert
       .clk               (clk),
       .rst_n             (rst_n),
       .decide            (state_q == S_DECIDE),
-      .publish           (state_q == S_MOVE && op_free && move_ptr_q == '0),
+      .publish           (state_q == S_MOVE && op_free && move_last),
       .stashing          (state_q == S_STASH),
       .msg_kind          (req_kind_q),
       .msg_key           (req_key_q),
@@ -660,7 +659,8 @@ module ar_cuckoo_insert
       .path_table        (path_table),
       .path_index        (path_index),
       .reserved_valid    (reserved_valid_q),
-      .reserved_table    (reserved_table_q),
+      .reserved_table    (reserved_table),
+      .reserved_abort    (second_q),
       .stash_match       (stash_match),
       .stash_match_index (stash_match_index),
       .stash_match_listed(stash_match_listed),
@@ -685,8 +685,43 @@ module ar_cuckoo_insert
   assign stash_write_index = (stash_match && stash_match_listed) ? stash_match_index :
       stash_free_index;
 
+  // Key slots
+  always_ff @(posedge clk) begin
+    if (state_q == S_HASH) begin
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
+      end
+    end
+  end
 
-  assign dbe_now = ret_valid_q && (walking || state_q == S_HOME_WAIT) && ret_dbe_q != '0;
+  // A double-width key with none of its slots free walks twice. The first
+  // walk leaves one move to the second, so the second
+  // always has room when the first has found its end
+  assign walk_bound = (need_two_q && !second_q) ? (PATH_PTR_W + 2)'(bound) - 1'b1 :
+      (PATH_PTR_W + 2)'(bound);
+  assign second_start = state_q == S_WALK_NEXT && end_found_q && need_two_q && !second_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) need_two_q <= 1'b0;
+    else if (state_q == S_DECIDE) need_two_q <= req_wide_q && free_count == '0;
+  end
+
+  // The partner reads of a step are all back and checked
+  assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
+
+  // A moved half's partner, linked to the half's new slot
+  always_comb begin
+    em_entry_t relinked;
+    relinked = path_partner;
+    relinked.side.partner_table = dest_table_q;
+    relinked.side.partner_index = dest_index_q;
+    partner_op = write_op(path_entry.side.partner_table, path_entry.side.partner_index, relinked);
+  end
+
+
+  // A partner read counts only the partner's slot
+  assign dbe_now = ret_valid_q && ((walking && (ret_dbe_q & ret_dbe_mask) != '0) ||
+      (state_q == S_HOME_WAIT && ret_dbe_q != '0));
 
   ar_cuckoo_counts u_counts (
       .clk              (clk),
