@@ -319,7 +319,8 @@ $(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.p
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_COUNT ?= 30
-MUTANT_TIMEOUT ?= 1800
+# Wall-clock limit of one mutant run, which never counts as a kill
+MUTANT_TIMEOUT ?= 600
 MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 && $$7 != "" { split($$7, test, ":"); print $$1 ":" test[1] ":" test[2] }' $(MUTANT_TABLE) 2>/dev/null)
 mutant_field = $(word $(2),$(subst :, ,$(1)))
 mutant_seed = $(or $(call mutant_field,$(1),3),$(firstword $($(call mutant_field,$(1),2)_SEEDS)))

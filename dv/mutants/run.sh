@@ -13,7 +13,7 @@ root=$(cd "$here/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 copy=$root/build/mutants/$id
 outcome_file=${2:-$copy.outcome}
-: "${MUTANT_TIMEOUT:=1800}"
+: "${MUTANT_TIMEOUT:=600}"
 
 mapfile -t fields < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
 if [[ ${#fields[@]} -ne 8 ]]; then
@@ -76,7 +76,7 @@ if ! OLD=${fields[3]} NEW=${fields[4]} awk -v number="$line" '
 fi
 mv "$copy/$file.mutant" "$copy/$file"
 
-make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "TEST_TIMEOUT=$MUTANT_TIMEOUT" "${test}_SEEDS=$seed")
+make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "${test}_TIMEOUT=$MUTANT_TIMEOUT" "${test}_SEEDS=$seed")
 make -C "$copy" --no-print-directory "${make_arguments[@]}" > "$copy/mutant.log" 2>&1 || true
 
 results=("$copy"/build/"$test"/sim/seed*.result)
