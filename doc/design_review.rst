@@ -4,8 +4,9 @@ Design review
 Each row is a case that broke the architecture when worked through step by
 step, with the fix the design now carries and the test or run that covers it.
 Rows R1 to R10 come from the first review of the architecture, rows S1 to
-S5 from the second, and rows F1 to F8 from the review of the fast-reroute
-plan.
+S5 from the second, rows F1 to F8 from the review of the fast-reroute
+plan, and rows E1 to E6 from the review of the walk that moves double-width
+halves and of quad reads answered by either lane.
 
 .. list-table::
    :header-rows: 1
@@ -274,3 +275,62 @@ plan.
        accepted 8 or more cycles after an event reads its new state.
      - ``fib_live`` (an event in every cycle while the lanes read) and the
        checker in every top-level test.
+   * - E1
+     - When quad reads are answered by whichever lane performs them first, an
+       uncorrectable error in one lane's copy of a slot becomes a wrong
+       result in the other lane. Key ``K`` sits in table 1 and lane 0's copy
+       of its slot is damaged. Lane 1 is busy, so lane 0 answers an insert of
+       ``K``, which looks absent and is published again in table 2. Lane 1
+       then hits both copies and the lower table answers with the old result.
+       A delete of ``K`` in that state finds nothing.
+     - high
+     - When the first answer flags a table, the merge waits for the other
+       lane's answer of the same read and takes each table from the copy
+       that is not flagged. A slot counts as uncorrectable only when both
+       copies are.
+     - ``emq_merge`` (flagged first answers from either lane, in one or
+       several tables, with later answers arriving while one is held) and
+       ``top_em_ecc`` (a slot damaged in one lane alone, then in both)
+   * - E2
+     - A repair follows a partner link without checking that the slot still
+       holds what was damaged. Double-width ``B`` has halves in table 0 and
+       table 2. The table 0 half reads uncorrectable, so its repair clears
+       that slot alone. A single-width key is then published there, and the
+       repair of the table 2 half follows its link and clears the new key.
+     - high
+     - None yet. Software must repair both halves before it inserts again.
+       Listed in the README's known issues.
+     - ``top_em_repair_stale``, which fails and is a known failure
+   * - E3
+     - The cuckoo move model sent quad reads through lane 0 only, forbade any
+       write to a flagged slot, and left out double-width keys and repairs,
+       so neither change was checked by it.
+     - medium
+     - A second model (``model/cuckoo_wide.m``) has double-width halves,
+       the partner's link rewrite, repairs and one damaged word in either
+       lane (``doc/cuckoo_model.rst``). It still sends quad reads through one
+       lane, so the merge of both lanes' answers is checked by ``emq_merge``
+       and not by a model.
+     - ``make model``
+   * - E4
+     - The completion bound of an exact-match batch ignored the batch's own
+       shadow writes and a full completion FIFO. A fill of 4,096 words in
+       the same batch delays the wave by about 4,000 cycles.
+     - low
+     - The bound is stated only for batches without shadow writes or
+       uncorrectable quad reads whose completion FIFO has room.
+     - ``top_em_insert_wait``
+   * - E5
+     - The merge checker compared both lanes' answers in every table,
+       although a flagged table's entry is undefined.
+     - low
+     - Tables flagged in either answer are left out of the comparison.
+     - ``emq_merge``, ``top_em_ecc``
+   * - E6
+     - A write of ``KICK_BOUND`` during a double-width insert that walks
+       twice could leave the second walk a negative share of the bound.
+     - low
+     - The engine takes the bound with each message, so a write applies from
+       the next message on.
+     - ``cuckoo`` (the bound is written while one message in eight is in
+       the engine, and the moves are checked against the bound taken)
