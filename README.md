@@ -40,43 +40,54 @@ effect atomically in each lane between two keys.
 
 ## Features
 
-- Two lanes, one key per cycle each, a fixed latency of 72 cycles from key to
-  result, in-order results with backpressure through credits.
-- Profile choice from VRF and port bindings, 16 profiles, byte select and
-  masks over the 320-bit header vector, CRC-16 hashes for the four cuckoo
-  tables, ECMP and the CPU queues.
-- LPM over range trees: per-VRF IPv4 and IPv6 root nodes for 4,096 VRFs and
-  eight search columns of four banks each, shared with the ACL through the
-  carve map.
-- Exact match: four cuckoo tables of 16K 160-bit entries per lane with side
-  words, single and double-width keys (IPv6 5-tuples in any two tables), and
-  a 64-entry stash shared by the lanes with per-lane valid bits.
-- Hardware insert, delete and repair: a breadth-first kick-out walk over
-  quad reads, a programmable kick-out bound (10 after reset), make-before-break
-  moves, locks on pending publishes and clears, stash fallback, per-class
-  entry limits, all published by the batch's commit.
-- ACL: 16 rule sets over 8K rules, a root range lookup per rule set, n-ary
-  compare and hash instructions with skip in the ACL banks of the eight
-  columns, four candidate rules per leaf checked in full from four rule
-  copies, lowest rule number wins, a 48-bit hit counter per rule and lane, with
-  check bits, with
-  read and read-and-clear.
-- Precedence merge of LPM, exact match and ACL, and the default unit (hash,
-  round robin or action).
-- FIB walk: path list, ECMP group, two member-row copies (hashed row and a
-  per-flow partner row), one protected pair, adjacency. The fast-reroute
-  selector keeps a flow on its hashed member while it is alive, moves the
-  flows of a dead member over the live candidates by highest random weight,
-  and applies the both-down policy only when all eight candidates are dead.
-- A 4,096-bit liveness map taking one event per cycle, visible to selector
-  reads two cycles later, and a 64-entry failover log for the CPU.
+This is release 1.0. Each item below is exercised and checked against the
+reference model by the top-level tests (`top_*`), at the reduced table sizes of
+the test command unless a full-size run is named.
+
+- Two lanes that each take one key per cycle, with results in order exactly
+  72 cycles after the key and backpressure through 128 credits per lane.
+- Profile choice from VRF and port bindings over 16 profiles, with byte select
+  and masks over the 320-bit header vector. CRC-16 hashes pick the cuckoo
+  slots, the ECMP row and the CPU queue.
+- LPM over range trees, with IPv4 and IPv6 roots for each of the 4,096 VRFs.
+  The trees sit in eight search columns of four banks, and the carve map gives
+  banks to the ACL. 128K IPv4 and 32K IPv6 prefixes are loaded and looked up
+  at full size by `make capacity`.
+- Exact match in four cuckoo tables of 160-bit entries per lane (16K each at
+  full size, filled by `make em-fill`), with single and double-width keys and
+  a 64-entry stash for keys whose slots are all taken.
+- Hardware insert and delete: a breadth-first kick-out walk over quad reads
+  answered by either lane, a programmable kick-out bound, make-before-break
+  moves of single-width entries and of double-width halves, locks on pending
+  publishes and clears, and per-class entry limits. Nothing of a batch shows
+  before its commit.
+- ACL with 16 rule sets, a root range lookup per set, and compare and hash
+  instructions in the ACL banks. The lowest matching rule number wins. 8K
+  rules over 16 sets are checked at full size by `make capacity` and
+  `top_acl_spread`. Every rule has a 48-bit hit counter per lane with check
+  bits, read with or without clear.
+- Precedence merge of LPM with exact match or with the ACL, and a default unit
+  that hashes, round-robins or applies an action.
+- FIB walk through path list, ECMP group, one protected pair and adjacency.
+  The fast-reroute selector keeps a flow on its hashed member while it is
+  alive, moves the flows of a dead member over the live candidates by highest
+  random weight, and applies the both-down policy only when all eight
+  candidates are dead.
+- A 4,096-bit liveness map taking one event per cycle, with a fixed window
+  from key to map read, and a 64-entry failover log for the CPU.
 - Update stream with writes, bursts, fills and commits of up to 16 in-place
-  writes applied as a wave, epochs, completion records with insert and delete
-  counts, and malformed-message handling.
-- SECDED on every table word, clearing after reset, a background scrubber
-  that rewrites corrected words and never writes back an uncorrectable one,
-  AXI4-Lite registers with per-lane and shared counters, interrupts, the
-  failover log, the liveness map and indirect table reads.
+  writes applied as a wave. Epochs, completion records with insert and delete
+  counts, and malformed-message handling are included.
+- SECDED on the binding, root, search column, FIB and hit counter words,
+  tables cleared after reset, and a scrubber that rewrites corrected words
+  but leaves uncorrectable ones. AXI4-Lite registers give per-lane and shared
+  counters, interrupt status, the failover log, the liveness map and indirect
+  table reads.
+
+The design has more than this list claims (SECDED on every table word, repair
+messages, two member-row copies, the interrupt pin and its enables), as
+`doc/interface.rst` specifies, but those parts are not yet checked at the top
+level.
 
 ## Folders
 
