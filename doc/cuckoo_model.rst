@@ -267,7 +267,9 @@ for table 1. The write of 1 to table 2 row 0 sits in table 2's register, is
 not held, and is performed, which overwrites 5 before its new copy exists.
 Every lookup of 5 in lane 1 misses until the wave lands. This follows from
 decision 3 of the commit model, which holds ordinary operations per RAM, and
-from the per-RAM registers of R6. The fix is decision 10.
+from the per-RAM registers of R6. The fix is decision 10. The insert
+engine's side of it is the directed case ``cuckoo_em_hold``, and the table
+memory's side is ``table_mem_em_hold``.
 
 Decisions
 ---------

@@ -356,6 +356,26 @@ Unit tests
    * - ``cuckoo_limit_lift``
      - A class limit reached, two failed inserts, the limit lifted, then
        stash inserts of that class
+   * - ``cuckoo_double``, ``cuckoo_mixed``
+     - The ``cuckoo`` run with double-width or mixed keys: fill to the first
+       failure, churn, aborts and uncorrectable slots, with walks that move
+       halves and every key that reads a written slot looked up before and
+       after each ordinary write
+   * - ``cuckoo_half_walk``, ``cuckoo_half_batch``, ``cuckoo_half_locks``,
+       ``cuckoo_half_abort``, ``cuckoo_half_view``, ``cuckoo_wide_walks``
+     - Directed walks that move halves: lane 1 held, rewrites, deletes and
+       aborts in the batch, locked, listed or uncorrectable partners, and a
+       double-width key that walks twice (the last three from the
+       double-width model, ``doc/cuckoo_model.rst``)
+   * - ``emq_merge``
+     - The merge of both lanes' quad answers against the testbench's own
+       rule: answers from either lane first, ties, a flagged copy held for
+       the other lane's, and the lag at its bound of 136
+   * - ``table_mem_em_hold``
+     - A commit write waiting on one exact-match table while moves into it
+       and into two other tables queue behind it, with a lookup that must
+       find the moving entry (the fifth cuckoo model counterexample on the
+       table memory side)
    * - ``update_em``
      - The update engine with the insert engine on: records, aborts and the
        key set in both lanes
@@ -753,9 +773,8 @@ accepts either.
 Not covered yet
 ---------------
 
-The exact-match engine, the cuckoo insert engine, the ACL pipeline, the
-fast-reroute selector and the scrubber are not built, so their tests (review
-findings R2, R3, R9, R10 and the second-review cases S1, S2, S4 and S5) wait
-for them. For R5 we can only check today that a damaged word stays punted
-until software rewrites it. The full scrub pass over a damaged node waits for
-the scrubber.
+The parts of the design that no top-level test checks are listed beside the
+README's features. Repair messages are checked at the top only by
+``top_em_ecc``, and the unit tests ``em``, ``cuckoo`` and ``fib`` damage
+the exact-match slots and the second member copy that the top-level error
+tests leave alone.
