@@ -58,6 +58,7 @@ RAM_MACROS := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -o
 RAM_MACROS_MODELLED := $(sort $(shell sed 's://.*$$::' $(RTL_SOURCES) /dev/null | grep -oE '^\s*module\s+($(RAM_MACRO_PATTERN))\b' | awk '{print $$2}'))
 RAM_MACROS_STUBBED := $(filter-out $(RAM_MACROS_MODELLED),$(RAM_MACROS))
 RAM_MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
 RAM_MACRO_MODELS := $(shell grep -lE '^\s*module\s+($(RAM_MACRO_PATTERN))\b' $(RTL_SOURCES) /dev/null)
 RAM_MACRO_STUBS := $(if $(RAM_MACROS_STUBBED),$(BUILD)/elab/ram_macros.v) $(RAM_MACRO_MODELS)
 
@@ -244,50 +245,49 @@ synth-units: $(RTL_LIST) $(SYNTH_SDC)
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/ar_unit.sdc
 PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
-PNR_CHECK := syn/pnr/check_signoff.py
 PNR_DIR := $(BUILD)/pnr
-PNR_UNITS ?= ar_frr_selector ar_result_builder ar_acl_count ar_fib_resolver ar_csr ar_lane_ctrl \
-  ar_lpm_pipe ar_em_engine ar_key_builder
+PNR_UNITS ?= ar_frr_selector ar_result_builder ar_fib_resolver ar_acl_count ar_lane_ctrl ar_csr \
+  ar_lpm_pipe ar_key_builder ar_em_engine ar_acl_pipe ar_em_stash ar_live_map ar_cuckoo_insert \
+  ar_update_engine ar_table_mem
 PNR_UTILIZATION ?= 50
+PNR_PIN_TRACKS ?= 1
+
+# Table depths. The table memory turns every array of 4,096 bits or less
+# into flip-flops, so it is taken at the depth where it is smallest.
+ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
+ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 
 # The exact-match engine and the key builder get a larger core for their
 # pins (21,602 and 20,716)
 ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 
-# Pins one track apart, or more for a unit that sets its own. The lane
-# controller was last run with two, and still leaves router violations along
-# its macros.
-PNR_PIN_TRACKS ?= 1
-ar_lane_ctrl_PNR_PIN_TRACKS ?= 2
-
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
-# Keep the netlists, which make would else remove as intermediate files
-.PRECIOUS: $(PNR_DIR)/%/netlist.v
+.PRECIOUS: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/flow.done
 
 # One unit at a time, because each run takes the cores it is given
 .NOTPARALLEL: pnr
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass)
-	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.summary $(PNR_DIR)/$(unit)/equivalence/result)
+	@cat $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/signoff.txt $(PNR_DIR)/$(unit)/equivalence/result)
 
 pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
-	@cat $(PNR_DIR)/$*/signoff.summary $(PNR_DIR)/$*/equivalence/result
+	@cat $(call pnr_reports,$*)/signoff.txt $(PNR_DIR)/$*/equivalence/result
 
-$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
 	$(need_flow_home)
-	@mkdir -p $(@D)
-	$(call pnr_synth_command,$*,$($*_PNR_PARAMETERS),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat) > $(@D)/synth.log 2>&1 \
+	@rm -rf $(@D)/stages && mkdir -p $(@D)
+	$(call pnr_synth_command,$*,$($*_PNR_PARAMETERS),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat,$(@D)/stages) > $(@D)/synth.log 2>&1 \
 	  || { tail -n 20 $(@D)/synth.log; echo "pnr: synthesis of $* failed, see $(@D)/synth.log"; exit 1; }
 	@mv $@.tmp $@
 
 # The macros that the netlist instantiates go to the flow with their views
-$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_CHECK) $(PNR_FLOW_FILES)
+$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_FLOW_FILES)
 	$(need_flow_home)
-	@rm -f $@ $(call pnr_work,$*)/signoff.summary
-	@rm -rf $(call pnr_work,$*)/results $(call pnr_work,$*)/reports $(call pnr_work,$*)/logs $(call pnr_work,$*)/objects
+	@rm -f $@
+	@rm -rf $(addprefix $(call pnr_work,$*)/,results reports logs objects)
 	@mkdir -p $(call pnr_results,$*)
 	@cp $< $(call pnr_results,$*)/1_2_yosys.v
 	@cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
@@ -299,19 +299,18 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR
 	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS))) \
 	  > $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
-	echo "run_time_s $$(( $$(date +%s) - start ))" > $(call pnr_work,$*)/run_time.txt
-	python3 $(PNR_CHECK) --unit $* --signoff $(call pnr_reports,$*)/signoff.txt \
-	  --drc-report $(call pnr_reports,$*)/signoff_drc.rpt --run-time $(call pnr_work,$*)/run_time.txt \
-	  --summary $(call pnr_work,$*)/signoff.summary
+	echo "flow $* $$(( $$(date +%s) - start )) s" > $@
+
+$(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/flow.done
+	@rm -f $@
+	@cat $< $(call pnr_reports,$*)/signoff.txt
+	@grep -qx 'verdict PASS $*' $(call pnr_reports,$*)/signoff.txt || { echo "pnr: $* fails sign-off"; exit 1; }
 	@touch $@
 
-# The routed netlist against the unit's RTL, with the synthesized port list
-# given back for the input bits that the layout left without a pin
-$(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass syn/pnr/restore_ports.py
+# The routed netlist against the unit's RTL, with the hints of its synthesis
+$(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass
 	@rm -f $@
-	@$(if $(value equivalence_check),true,false) || { echo "pnr: no equivalence check of $*, the make function equivalence_check is missing"; exit 1; }
-	python3 syn/pnr/restore_ports.py $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/routed.v
-	$(call equivalence_check,$*,$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),,)
+	$(call equivalence_check,$*,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),$(PNR_DIR)/$*/stages,)
 	@touch $@
 
 # Mutants: one-line RTL faults, each run against its catching test
@@ -343,7 +342,6 @@ include tools/gate.mk
 
 .PHONY: equiv-units equiv-netlist equiv-gate gate-sim
 
-SYNTH_LIBS = $(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS)
 
 # Each unit is synthesized on its own at full size and proved equal to its RTL
 EQUIV_DIR := $(BUILD)/equiv

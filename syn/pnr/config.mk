@@ -33,6 +33,7 @@ export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Repair every failing end, and leave a little hold margin at the fast corner

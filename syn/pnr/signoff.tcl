@@ -1,9 +1,10 @@
-# Sign-off figures of a routed unit, one "name value" line each. The flow runs
-# this after its final report, with the routed design, its extracted
-# parasitics and both corners loaded.
+# Sign-off of a routed unit, run by the flow after its final report
 
-set report_file $::env(REPORTS_DIR)/signoff.txt
-set figures {}
+# Figures are written to signoff.txt, one "name value" line each, then the
+# verdict. A figure that cannot be measured is written as "none" and fails.
+set unit $::env(DESIGN_NAME)
+set figures [dict create]
+set failures {}
 
 proc worst_slack {corner delay} {
   set paths [find_timing_paths -corner $corner -path_delay $delay \
@@ -23,12 +24,12 @@ proc total_negative_slack {corner delay} {
   return [format %.1f $total]
 }
 
-# Timing, setup and hold at each corner
+# Timing at both corners
 foreach corner {WC BC} {
-  lappend figures setup_wns_$corner [worst_slack $corner max]
-  lappend figures setup_tns_$corner [total_negative_slack $corner max]
-  lappend figures hold_wns_$corner [worst_slack $corner min]
-  lappend figures hold_tns_$corner [total_negative_slack $corner min]
+  dict set figures setup_wns_$corner [worst_slack $corner max]
+  dict set figures setup_tns_$corner [total_negative_slack $corner max]
+  dict set figures hold_wns_$corner [worst_slack $corner min]
+  dict set figures hold_tns_$corner [total_negative_slack $corner min]
 }
 
 # Cells and area, without fill and tap cells
@@ -53,11 +54,11 @@ set cell_area [expr {$cell_area / $microns / $microns}]
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $microns / $microns}]
 set die [$block getDieArea]
-lappend figures cells $cells
-lappend figures macros $macros
-lappend figures cell_area_um2 [format %.1f $cell_area]
-lappend figures utilization_percent [format %.1f [expr {100.0 * $cell_area / $core_area}]]
-lappend figures die_um [format %.2fx%.2f \
+dict set figures cells $cells
+dict set figures macros $macros
+dict set figures cell_area_um2 [format %.1f $cell_area]
+dict set figures utilization_percent [format %.1f [expr {100.0 * $cell_area / $core_area}]]
+dict set figures die_um [format %.2fx%.2f \
   [expr {double([$die dx]) / $microns}] [expr {double([$die dy]) / $microns}]]
 
 # Routing. A signal net with two or more pins must have wires.
@@ -77,20 +78,48 @@ foreach net [$block getNets] {
     incr routed
   }
 }
-lappend figures routed_nets $routed
-lappend figures unrouted_nets $unrouted
+dict set figures routed_nets $routed
+dict set figures unrouted_nets $unrouted
 
-# Design rules of the finished layout, filler cells included
-drt::check_drc -output_file $::env(REPORTS_DIR)/signoff_drc.rpt -marker_name SIGNOFF
+# Design rules of the finished layout, fill cells included. The check stores
+# no marker category when it finds nothing, so its report must exist as well.
+set drc_report $::env(REPORTS_DIR)/signoff_drc.rpt
+file delete $drc_report
+drt::check_drc -output_file $drc_report -marker_name SIGNOFF
 set category [$block findMarkerCategory SIGNOFF]
-if {$category eq "NULL"} {
-  lappend figures drc_violations 0
+if {![file exists $drc_report]} {
+  dict set figures drc_violations none
+} elseif {$category eq "NULL"} {
+  dict set figures drc_violations 0
 } else {
-  lappend figures drc_violations [$category getMarkerCount]
+  dict set figures drc_violations [$category getMarkerCount]
 }
 
-set handle [open $report_file w]
-foreach {name value} $figures {
+# Rules of a pass
+proc need {name test rule} {
+  upvar figures figures failures failures
+  set value [dict get $figures $name]
+  if {![string is double -strict $value]} {
+    lappend failures "$name was not measured"
+  } elseif {![expr $test]} {
+    lappend failures "$name is $value, must be $rule"
+  }
+}
+need setup_wns_WC {$value >= 0} "0 or more"
+need hold_wns_BC {$value >= 0} "0 or more"
+need setup_wns_BC {1} ""
+need hold_wns_WC {1} ""
+need unrouted_nets {$value == 0} 0
+need routed_nets {$value > 0} "more than 0"
+need drc_violations {$value == 0} 0
+need cells {$value > 0} "more than 0"
+
+set handle [open $::env(REPORTS_DIR)/signoff.txt w]
+dict for {name value} $figures {
   puts $handle "$name $value"
 }
+foreach failure $failures {
+  puts $handle "failed $failure"
+}
+puts $handle "verdict [expr {[llength $failures] ? {FAIL} : {PASS}}] $unit"
 close $handle
