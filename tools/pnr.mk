@@ -2,9 +2,11 @@
 
 PNR_CORES ?= 4
 
-# Synthesis of one unit as top, with its parameters, as the synth target does
-# $(call pnr_synth_command,UNIT,PARAMETERS,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,NETLIST,STAT)
-pnr_synth_command = $(call synth_command,$(1) $(addprefix -G ,$(2)),$(3),$(4),$(5),$(6),$(7),$(8),$(9))
+# Synthesis of one unit as top, with its parameters, as the synth target does.
+# The stages guide the equivalence check of the routed netlist.
+# $(call pnr_synth_command,UNIT,PARAMETERS,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,NETLIST,STAT,STAGES_DIR)
+pnr_synth_command = $(call synth_command,$(1),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) \
+  --stages $(10) $(addprefix -G ,$(2))
 
 # The stock flow from the netlist to a finished layout. The netlist and SDC
 # are copied in as the synthesis results beforehand, and -o keeps make from
