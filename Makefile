@@ -262,6 +262,10 @@ ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 
+# The counter macros of the ACL unit sit back to back in pairs, with their pins
+# facing channels that a 2 um halo leaves too narrow
+ar_acl_count_PNR_HALO ?= 10 10
+
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
@@ -296,7 +300,8 @@ $(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HO
 	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* \
 	  PNR_NETLIST=$(abspath $<) PNR_MACROS="$$macros" \
 	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION)) \
-	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS))) \
+	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS)) \
+	  $(if $($*_PNR_HALO),MACRO_PLACE_HALO="$($*_PNR_HALO)")) \
 	  > $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
 	echo "flow $* $$(( $$(date +%s) - start )) s" > $@
