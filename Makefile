@@ -257,14 +257,17 @@ PNR_PIN_TRACKS ?= 1
 ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
 ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 
-# The exact-match engine and the key builder get a larger core for their
-# pins (21,602 and 20,716)
+# The exact-match engine, the key builder and the stash get a larger core
+# for their pins (21,602, 20,716 and 20,758)
 ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
+ar_em_stash_PNR_UTILIZATION ?= 25
 
-# The counter macros of the ACL unit sit back to back in pairs, with their pins
-# facing channels that a 2 um halo leaves too narrow
+# The macro placer sets register files back to back and leaves the halo on
+# the pin side. In these two units 2 um left the pins facing the back of
+# another macro across 2 to 5 um, too little to reach them.
 ar_acl_count_PNR_HALO ?= 10 10
+ar_update_engine_PNR_HALO ?= 10 10
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
