@@ -263,11 +263,9 @@ ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 ar_em_stash_PNR_UTILIZATION ?= 25
 
-# The macro placer sets register files back to back and leaves the halo on
-# the pin side. In these two units 2 um left the pins facing the back of
-# another macro across 2 to 5 um, too little to reach them.
+# The counter macros leave router violations at their pins with a 2 um halo
+# and none with 10 um
 ar_acl_count_PNR_HALO ?= 10 10
-ar_update_engine_PNR_HALO ?= 10 10
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
