@@ -213,56 +213,10 @@ when the machine ran out of memory. The unit was then run alone with
 proved equal after 51 minutes, close to that budget, so its budget must stay
 at an hour or more.
 
-Routed netlists are checked by hand with ``make equiv-netlist
-EQUIV_TOP=<unit> EQUIV_NETLIST=<final netlist>``. The routed netlists that
-the layout flow had written for seven units at the time were checked this way,
-without hints and with one thread each. Cells count the instances of the
-routed netlist, macros included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 22 12 28
-
-   * - Unit
-     - Cells
-     - Input ports restored (added, widened)
-     - Check (s)
-     - Result
-   * - ``ar_frr_selector``
-     - 2,834
-     - 0, 0
-     - 11
-     - equivalent
-   * - ``ar_result_builder``
-     - 2,757
-     - 7, 0
-     - 9
-     - equivalent
-   * - ``ar_acl_count``
-     - 11,435
-     - 0, 1
-     - 16
-     - equivalent, 64 macros at their pins
-   * - ``ar_fib_resolver``
-     - 6,107
-     - 11, 6
-     - 16
-     - equivalent
-   * - ``ar_csr``
-     - 21,524
-     - 2, 2
-     - 57
-     - equivalent
-   * - ``ar_lane_ctrl``
-     - 25,150
-     - 0, 1
-     - 29
-     - equivalent, 11 macros at their pins
-   * - ``ar_lpm_pipe``
-     - 34,918
-     - 12, 12
-     - 60
-     - equivalent
+``make pnr`` proves every routed netlist with the same function, with the
+stages of the unit's own layout synthesis as hints. Those results are in
+``doc/layout.rst``. ``make equiv-netlist EQUIV_TOP=<unit>
+EQUIV_NETLIST=<netlist>`` checks one netlist by hand.
 
 The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
 ``TABLE_SHIFT`` 4:
@@ -287,5 +241,4 @@ Not run
 
 ``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole, was
 not run. At 1.7 million cells it is far past what the checker takes in one
-piece, and the machine had no memory to spare. Routed netlists of the other
-units were not checked, because layout had not written them.
+piece, and the machine had no memory to spare.

@@ -2,18 +2,18 @@ Layout
 ======
 
 The whole block is 1.67 million cells with 4,500 RAM macros, so we lay it
-out unit by unit. Each unit is synthesized
-on its own, with itself as top, and then placed and routed by the stock flow
-from the same config and the same SDC. A unit passes when every net is
-routed, the router finds no design-rule violation, and neither setup slack at
-the slow corner nor hold slack at the fast corner is negative at 2,352 ps
-(425 MHz). The routed netlist is then proved equal to the unit's RTL.
+out unit by unit. Each unit that ``ar_top`` instantiates is synthesized on
+its own, with itself as top, and then placed and routed by the stock flow
+from one config and one SDC. The insert engine, which sits inside the update
+engine, is also taken alone. A unit passes when every net is routed, the
+router finds no design-rule violation, neither setup slack at the slow corner
+nor hold slack at the fast corner is negative at 2,352 ps (425 MHz), and the
+routed netlist is proved equal to the unit's RTL.
 
 ``make pnr`` runs every unit of ``PNR_UNITS`` one after the other and fails
-when a unit misses any of these checks. ``make pnr-UNIT`` runs one
-unit, for example ``make pnr-ar_csr``. Everything lands in
-``build/pnr/UNIT``. Which tool runs each step is listed in
-``tools/README.rst``.
+when a unit misses any of these checks. ``make pnr-UNIT`` runs one unit, for
+example ``make pnr-ar_csr``. Everything lands in ``build/pnr/UNIT``. Which
+tool runs each step is listed in ``tools/README.rst``.
 
 Flow
 ----
@@ -21,23 +21,23 @@ Flow
 For each unit the target takes these steps:
 
 #. Synthesis of the unit as top, at the slow corner (RVT, SS), with the same
-   don't-use list as ``make synth`` and the unit's own parameters, if it has
-   any. The RAM macros stay black boxes.
-#. The stock flow from floorplan to the finished layout, with the
-   synthesized netlist as ``SYNTH_NETLIST_FILES``. The netlist and the SDC
-   are copied in as the flow's synthesis results, so the flow's own
+   don't-use list as ``make synth`` and the unit's table depth. The RAM
+   macros stay black boxes. The synthesis also writes its inner stages,
+   which later guide the equivalence check.
+#. The stock flow from floorplan to the finished layout. The netlist and the
+   SDC are copied in as the flow's synthesis results, so the flow's own
    synthesis step is skipped.
-#. ``syn/pnr/signoff.tcl`` runs after the flow's final report, on the
-   routed design with its extracted parasitics, and writes one figure per
-   line to ``reports/asap7/UNIT/base/signoff.txt``.
-#. ``syn/pnr/check_signoff.py`` reads that file and fails the unit on a
-   missing file, a missing figure, a line it cannot parse, or a figure out
-   of bounds. It writes ``build/pnr/UNIT/signoff.summary``.
-#. The equivalence check of the routed netlist against the unit's RTL, by
-   the make function ``equivalence_check`` (see ``doc/gate.rst``). Its verdict
-   is written to ``build/pnr/UNIT/equivalence/result``.
+#. ``syn/pnr/signoff.tcl`` runs after the flow's final report, on the routed
+   design with its extracted parasitics. It writes one figure per line to
+   ``reports/asap7/UNIT/base/signoff.txt``, then a line for each rule that
+   fails, then ``verdict PASS UNIT`` or ``verdict FAIL UNIT``. A figure that
+   cannot be measured is written as ``none`` and fails. The target passes
+   only on the ``PASS`` line.
+#. The routed netlist is proved equal to the unit's RTL by the make function
+   ``equivalence_check`` (see ``doc/gate.rst``), with the stages of step 1
+   as hints. Its verdict goes to ``build/pnr/UNIT/equivalence/result``.
 
-The sign-off figures are taken as follows.
+The figures are taken as follows.
 
 .. list-table::
    :header-rows: 1
@@ -90,8 +90,11 @@ utilization and the pin spacing.
    * - ``ADDITIONAL_LEFS``
      - the platform's LEF of each macro in the netlist
      -
+   * - ``MACRO_PLACE_HALO``
+     - 2 um each way, 10 um for ``ar_acl_count``
+     - ``UNIT_PNR_HALO`` for one unit. See "RAM macro pins" below.
    * - ``CORE_UTILIZATION``
-     - 50 %, and less for the units below
+     - 50 %, and less for two units below
      - ``PNR_UTILIZATION``, or ``UNIT_PNR_UTILIZATION`` for one unit
    * - ``PLACE_PINS_ARGS``, ``IO_PLACER_H``, ``IO_PLACER_V``
      - one pin per track, on M4 and M6 along the sides, M5 and M7 along the
@@ -111,29 +114,41 @@ utilization and the pin spacing.
      - 4
      - ``PNR_CORES``
 
-Two units get a larger core than the default, because their pins need the
-die edge, and the lane controller gets its pins two tracks apart.
+Three units get a larger core for their pins. The exact-match engine (18 %)
+reads the whole stash and has 21,602 pins, the key builder (22 %) reads the
+profile table and has 20,716, and the stash (25 %) has 20,758. At 50 % the
+stash stopped at pin placement (``PPL-0024``), because they did not fit
+along the die edge.
+
+Table depths
+------------
+
+A unit's parameters are set by ``UNIT_PNR_PARAMETERS``. Four units have a
+table depth (``TABLE_SHIFT``, which divides every table by 2 to that power,
+down to 16 rows). The others have no table of their own and are laid out as
+they are built into the chip.
 
 .. list-table::
    :header-rows: 1
    :widths: 26 18 56
 
    * - Unit
-     - Setting
+     - ``TABLE_SHIFT``
      - Why
-   * - ``ar_em_engine``
-     - 18 %
-     - It reads the whole stash (20,288 bits) and has 21,602 pins
-   * - ``ar_key_builder``
-     - 22 %
-     - It reads the profile table (24,576 bits) and has 20,716 pins
-   * - ``ar_lane_ctrl``
-     - pins two tracks apart
-     - Its last run, see the results
-
-A unit's parameters can be set by ``UNIT_PNR_PARAMETERS`` (for example
-``ar_acl_count_PNR_PARAMETERS = TABLE_SHIFT=4``). None of the units that we
-run needs one.
+   * - ``ar_acl_count``
+     - 3
+     - 1,024 counters in 8 ``fakeregfile_128x64`` instead of 8,192 in 64.
+       See "RAM macro pins" below.
+   * - ``ar_table_mem``
+     - 6
+     - The RAM wrappers build every array of 4,096 bits or less from
+       flip-flops, so a smaller depth gives more cells, not fewer. At 6 the
+       unit is 476,035 cells with 691 macros, against 505,648 at full size
+       and 565,737 at 10 on earlier RTL.
+   * - ``ar_em_engine``, ``ar_update_engine``, ``ar_cuckoo_insert``
+     - 0 (full size)
+     - These units shrink little with the tables, and each fits the flow at
+       full size
 
 Constraints
 -----------
@@ -157,412 +172,288 @@ timing exception.
    * - Outputs
      - 470 ps maximum delay, 20 ps minimum, on ``clk_port``
 
-Unlike ``syn/ar_top.sdc``, the reset is timed too, because the layout
-buffers it like any other input.
+The delays are the same as in ``syn/ar_top.sdc``, but two rules differ, and
+on purpose.
 
-A port of a unit faces a register of the neighbouring unit, not the clock
-pin of the chip, so the port delays count from the clock as it arrives at
-the registers. We give them on the virtual clock ``clk_port``, and the flow
-keeps its source latency equal to the arrival of ``clk`` at the registers
-at every step after the floorplan, with separate early and late values. The
-neighbour is taken to have a tree like this one. In a first run the delays
-were given on ``clk`` itself, and the LPM pipeline then missed hold by 58 ps
-at the fast corner. A 20 ps input met a clock that reached the registers
-149 ps late (at the slow corner), and 2,521 endpoints needed delay cells, more
-than the hold repair may insert.
+The reset is timed. Synthesis leaves ``rst_n`` untimed because it is one
+unbuffered net until placement. The layout builds its buffer tree like that
+of any other input, so here it gets the same minimum and maximum delay as the
+data ports, and every port of the unit is timed both ways.
+
+The port delays are given on a virtual clock. A port of a unit faces a
+register of the neighbouring unit, not the clock pin of the chip, so its
+delays count from the clock as it arrives at the registers. The flow keeps
+the source latency of ``clk_port`` equal to that arrival at every step after
+the floorplan, with separate early and late values, and the neighbour is
+taken to have a tree like this one. With the delays on ``clk`` itself, a
+20 ps input met a clock that reached the registers of the LPM pipeline
+149 ps late (at the slow corner), and 2,521 endpoints needed hold delay
+cells, more than the hold repair may insert.
 
 Unused inputs
 -------------
 
 The units are connected by interfaces that carry whole tables of settings.
-The configuration interface alone has 34,111 bits (the profile table and the
-ACL rule-set roots among them), and a unit reads a few fields of it. The
-result builder has 35,031 input bits, of which it reads 134. A pin for
-every bit would make the die edge, not the logic, set the die size.
+The configuration interface alone has 34,111 bits, and a unit reads a few
+fields of it. The result builder has 35,031 input bits, of which it reads
+134. A pin for every bit would make the die edge, not the logic, set the die
+size.
 
 ``syn/pnr/unused_inputs.tcl`` therefore removes every input bit that no cell
 reads before the floorplan is made, and lists the removed bits in
-``reports/asap7/UNIT/base/unused_inputs.txt``. The flow warns once for each
-such bit that its input delay is gone. The routed netlist lacks these ports,
-and the equivalence checker compares ports by name, so
-``syn/pnr/restore_ports.py`` gives the routed netlist the port declarations
-of the synthesized one before the check. Only declarations are added, and
-the added inputs stay unconnected, so an input that the RTL does read would
-still make the check fail.
+``reports/asap7/UNIT/base/unused_inputs.txt``. The equivalence checker
+compares ports by name, so the equivalence function puts those bits back into
+a copy of the routed netlist, unconnected. An RTL that does read such a bit
+still fails the proof.
+
+RAM macro pins
+--------------
+
+Three units contain the PDK's RAM macros: the ACL hit counters
+(``fakeregfile_128x64``), the lane controller (three ``fakeregfile_128x64``
+and eight ``fakeregfile_32x46``), and the update engine's operation queues.
+Each macro has its signal pins in one column of 24 nm squares on M4 along
+one edge. Its M4 supply stripes start 24 nm inside that column, and its M4
+obstruction only 100 nm inside it, so there is a thin strip of free M4 between
+the pins and the obstruction that the stripes cross. Nearly all the router
+violations at these macros are spacing, end-of-line and short faults on M4
+between a signal wire and ``VDD`` or ``VSS``, 0.04 to 0.09 um inside the
+macro edge, so the router ends wires inside that strip. We think this comes
+from the minimum area of M4, which asks for about 0.08 um of a 24 nm wire at
+the pin: where the channel in front of the pins is crowded, that length goes
+inward. Extraction then refuses the layout (``RCX-0577``).
+
+The halo is what we can set to give the pins room. The tool notes give 2 um
+for the ASAP7 macros, the platform's default is 10 um, and the earlier runs
+had that default. In ``ar_acl_count`` at 10 um the macro placer set the
+macros back to back in pairs with their pins facing open channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 16 44
+
+   * - Unit
+     - Depth (macros)
+     - Halo (um)
+     - Router violations left
+   * - ``ar_acl_count``
+     - full (64)
+     - 10
+     - 5,856 to 9,115 in three runs on older RTL
+   * - ``ar_acl_count``
+     - full (64)
+     - 2
+     - 10,081
+   * - ``ar_acl_count``
+     - 3 (8)
+     - 2
+     - 101, pins 2 to 5 um from the back of the next macro
+   * - ``ar_acl_count``
+     - 3 (8)
+     - 10
+     - 0
+   * - ``ar_lane_ctrl``
+     - full (11)
+     - 10
+     - 346 to 741 in three runs on older RTL, and 388 on this tree
+   * - ``ar_lane_ctrl``
+     - full (11)
+     - 2
+     - 0
+   * - ``ar_update_engine``
+     - full (30)
+     - 2
+     - 883, nearly all at three macros whose pins face another macro 2 to
+       5 um away
+   * - ``ar_update_engine``
+     - full (30)
+     - 10
+     - 1,682, at six macros, some of them with 10 um of free channel in
+       front of their pins
+
+The rows on this tree used the same config with only the halo changed, and
+``make pnr-UNIT UNIT_PNR_HALO='10 10'`` repeats them.
+
+So the halo alone is not the cure. It cleared the counter macros and the
+lane controller, each at its own value, but neither value clears the update
+engine, and the channel width in front of the pins does not explain its
+violations. The default stays at 2 um, with 10 um for ``ar_acl_count``, and
+the update engine is still open (see "Units that fail").
+
+We also tried a routing blockage on M4 over each macro from one spacing
+behind its pin column, to keep the stubs out of the strip. The router then
+kept the spacing to the blockage as well, and found fewer ways into the
+pins, so the lane controller went from 0 to 5,056 violations with the same
+placement, and the blockage was dropped.
+
+At full size the 64 counter macros of ``ar_acl_count`` fill half the die
+and share wide address and data buses, and neither halo left their pins
+enough room. We therefore lay the counters out at ``TABLE_SHIFT`` 3.
 
 Results
 -------
 
-The figures below come from ``make pnr`` on this tree. Cells count every
-instance of the routed netlist, so they include the port buffers, repair
-buffers and hold delay cells that the flow adds to the synthesized netlist.
-Slack is in ps, and a total negative slack of 0 means that no endpoint
-fails. The run time is that of the flow alone, on 4 cores of the shared
-machine.
-
-Seven of the nine units pass, and each of their routed netlists is proved
-equal to its RTL. ``make pnr`` fails on this tree because of the other two
-(see below). Run on the seven alone, with ``PNR_UNITS`` set to them, it
-passes.
+Every figure below comes from ``make pnr-UNIT`` on the tree of commit
+22dd638, whose RTL is that of ``main`` at 59d3be8. Slack is in ps at
+2,352 ps, setup at the slow corner and hold at the fast corner, and a unit's
+total negative slack was 0 wherever its worst slack is positive. Cells count
+every instance of the routed netlist but fill and tap cells, so they include
+the port buffers, repair buffers and hold delay cells that the flow adds.
+The flow time is that of the flow alone, on 2 cores of the shared machine
+under heavy load, and the equivalence time covers the reference and the
+proof.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 60
+   :widths: 22 14 13 13 12 12 8 18 10
 
    * - Unit
-     - Synthesized cells
-     - Outcome
+     - Cells (macros)
+     - Die (um)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Flow (s)
    * - ``ar_frr_selector``
-     - 2,158
-     - passes
-   * - ``ar_result_builder``
-     - 2,434
-     - passes
-   * - ``ar_acl_count``
-     - 3,408
-     - fails, router violations at the macro pins
-   * - ``ar_fib_resolver``
-     - 4,468
-     - passes
-   * - ``ar_csr``
-     - 17,918
-     - passes
-   * - ``ar_lane_ctrl``
-     - 18,654
-     - fails, router violations at the macro pins
-   * - ``ar_lpm_pipe``
-     - 21,475
-     - passes
-   * - ``ar_em_engine``
-     - 35,505
-     - passes
-   * - ``ar_key_builder``
-     - 36,735
-     - passes
-
-``ar_frr_selector``
-~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
-     - 2,834 (0)
-   * - Cell area (um2)
-     - 338.2
-   * - Utilization
-     - 59.6 %
-   * - Die (um)
-     - 27.94 x 27.94
-   * - Setup WNS / TNS, WC (ps)
-     - 198.2 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1054.3 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 39.6 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 29.6 / 0
-   * - DRC violations
+     - 2,256 (0)
+     - 27.30 x 27.30
+     - 55.3
+     - 358.6
+     - 9.0
      - 0
-   * - Routed / unrouted nets
-     - 3,286 / 0
-   * - Run time of the flow
-     - 1 min 20 s
-   * - Equivalence with the RTL
-     - proved (5 s)
-   * - Make target
-     - ``make pnr-ar_frr_selector``
-
-``ar_result_builder``
-~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
-     - 2,757 (0)
-   * - Cell area (um2)
-     - 397.0
-   * - Utilization
-     - 54.9 %
-   * - Die (um)
-     - 31.12 x 31.12
-   * - Setup WNS / TNS, WC (ps)
-     - 1035.2 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1442 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 21.7 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 33.6 / 0
-   * - DRC violations
-     - 0
-   * - Routed / unrouted nets
-     - 2,889 / 0
-   * - Run time of the flow
-     - 1 min 8 s
-   * - Equivalence with the RTL
      - proved (7 s)
-   * - Make target
-     - ``make pnr-ar_result_builder``
-
-``ar_fib_resolver``
-~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
-     - 6,107 (0)
-   * - Cell area (um2)
-     - 828.6
-   * - Utilization
-     - 60 %
-   * - Die (um)
-     - 41.37 x 41.37
-   * - Setup WNS / TNS, WC (ps)
-     - 399.2 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1106.2 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 11 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 26.3 / 0
-   * - DRC violations
+     - 128
+   * - ``ar_result_builder``
+     - 2,757 (0)
+     - 31.12 x 31.12
+     - 54.9
+     - 1035.2
+     - 21.7
      - 0
-   * - Routed / unrouted nets
-     - 6,737 / 0
-   * - Run time of the flow
-     - 1 min 17 s
-   * - Equivalence with the RTL
-     - proved (11 s)
-   * - Make target
-     - ``make pnr-ar_fib_resolver``
-
-``ar_csr``
-~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
-     - 21,524 (0)
-   * - Cell area (um2)
-     - 2,895.7
-   * - Utilization
-     - 56.8 %
-   * - Die (um)
-     - 75.62 x 75.62
-   * - Setup WNS / TNS, WC (ps)
-     - 720.9 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1261.3 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 12.9 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 22.9 / 0
-   * - DRC violations
+     - proved (17 s)
+     - 199
+   * - ``ar_acl_count``
+     - 3,604 (8)
+     - 76.29 x 76.29
+     - 51.4
+     - 1187.1
+     - 22.7
      - 0
-   * - Routed / unrouted nets
-     - 22,961 / 0
-   * - Run time of the flow
-     - 2 min 16 s
-   * - Equivalence with the RTL
-     - proved (35 s)
-   * - Make target
-     - ``make pnr-ar_csr``
-
-``ar_lpm_pipe``
-~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
+     - proved (3 s)
+     - 71
+   * - ``ar_fib_resolver``
+     - 5,956 (0)
+     - 41.25 x 41.25
+     - 59.3
+     - 472.5
+     - 7.3
+     - 0
+     - proved (22 s)
+     - 208
+   * - ``ar_csr``
+     - 22,240 (0)
+     - 76.53 x 76.53
+     - 57.6
+     - 917.3
+     - 16.2
+     - 0
+     - proved (27 s)
+     - 241
+   * - ``ar_lane_ctrl``
+     - 25,985 (11)
+     - 97.83 x 97.83
+     - 57.3
+     - 749.3
+     - 13.5
+     - 0
+     - proved (32 s)
+     - 515
+   * - ``ar_lpm_pipe``
      - 34,918 (0)
-   * - Cell area (um2)
-     - 4,549.2
-   * - Utilization
-     - 66.1 %
-   * - Die (um)
      - 87.05 x 87.05
-   * - Setup WNS / TNS, WC (ps)
-     - 367.7 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1059.5 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 12.2 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 34.2 / 0
-   * - DRC violations
+     - 66.1
+     - 367.7
+     - 12.2
      - 0
-   * - Routed / unrouted nets
-     - 39,792 / 0
-   * - Run time of the flow
-     - 3 min 4 s
-   * - Equivalence with the RTL
-     - proved (60 s)
-   * - Make target
-     - ``make pnr-ar_lpm_pipe``
-
-``ar_em_engine``
-~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
-     - 66,466 (0)
-   * - Cell area (um2)
-     - 7,162.4
-   * - Utilization
-     - 26.6 %
-   * - Die (um)
-     - 168.22 x 168.22
-   * - Setup WNS / TNS, WC (ps)
-     - 376.3 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1085.4 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 19.2 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 45.1 / 0
-   * - DRC violations
-     - 0
-   * - Routed / unrouted nets
-     - 87,977 / 0
-   * - Run time of the flow
-     - 17 min 16 s
-   * - Equivalence with the RTL
-     - proved (59 s)
-   * - Make target
-     - ``make pnr-ar_em_engine``
-
-``ar_key_builder``
-~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells (macros)
+     - proved (30 s)
+     - 239
+   * - ``ar_key_builder``
      - 66,606 (0)
-   * - Cell area (um2)
-     - 7,707.4
-   * - Utilization
-     - 31.5 %
-   * - Die (um)
      - 160.74 x 160.74
-   * - Setup WNS / TNS, WC (ps)
-     - 1034.6 / 0
-   * - Setup WNS / TNS, BC (ps)
-     - 1222.9 / 0
-   * - Hold WNS / TNS, BC (ps)
-     - 13.6 / 0
-   * - Hold WNS / TNS, WC (ps)
-     - 26.8 / 0
-   * - DRC violations
+     - 31.5
+     - 1034.6
+     - 13.6
      - 0
-   * - Routed / unrouted nets
-     - 86,464 / 0
-   * - Run time of the flow
-     - 8 min 9 s
-   * - Equivalence with the RTL
-     - proved (41 s)
-   * - Make target
-     - ``make pnr-ar_key_builder``
+     - proved (38 s)
+     - 288
+   * - ``ar_acl_pipe``
+     - 83,546 (0)
+     - 136.28 x 136.28
+     - 62.3
+     - 584.4
+     - 10.2
+     - 0
+     - proved (64 s)
+     - 596
+   * - ``ar_cuckoo_insert``
+     - 150,907 (0)
+     - 178.72 x 178.72
+     - 59.9
+     - 379.3
+     - 18.1
+     - 0
+     - proved (198 s)
+     - 796
+
+Each unit in the table passes: every net is routed, the router leaves no
+violation, setup at the slow corner meets by 358 ps or more, hold at the
+fast corner meets by 7 ps or more, and the routed netlist is proved equal to
+its RTL.
 
 Units that fail
 ~~~~~~~~~~~~~~~
 
-Two units contain the PDK's register-file macros: ``ar_acl_count`` holds its
-hit counters in 64 ``fakeregfile_128x64``, and ``ar_lane_ctrl`` has three
-``fakeregfile_128x64`` and eight ``fakeregfile_32x46``. In both, the detailed
-router leaves violations along the macro edges. The signal pins of these
-macros are 24 nm squares on M4 at the edge, beside the macros' own M4 supply
-stripes, and most violations are spacing and end-of-line faults on M4
-between a signal wire and such a stripe. Extraction then refuses the shorts
-among them (``RCX-0577``), so the flow stops before the final timing and
-these units have no sign-off figures.
+``ar_em_stash`` (full size, 20,758 pins) is routed with no violation and
+meets setup at the slow corner by 1,196 ps, but misses hold at the fast
+corner by 58.5 ps, with a total of -593,867 ps over its outputs
+(``make pnr-ar_em_stash``). The worst path runs from an entry register
+(``entry_q[63][276]``) straight to the output ``stash.entry[276]``. The
+fault is in the constraints, not the RTL. The virtual clock ``clk_port``
+carries one late source latency for both corners, 304 ps, which is about
+the arrival of ``clk`` at the registers at the slow corner. A hold check at
+an output takes that late value on the capturing side, while the launching
+register is clocked at 168 ps at the fast corner. The hold repair then tried
+to pad more than 17,000 outputs and stopped at its buffer limit (18,560
+cells). A source latency for each corner would remove the fault, and it
+needs a timing mode for each corner in the flow. Other units meet the same
+check because they have far fewer outputs to pad.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 56 20
-
-   * - Unit
-     - Run
-     - Violations left
-   * - ``ar_acl_count``
-     - 50 %, port delays on ``clk``
-     - 5,856
-   * - ``ar_acl_count``
-     - 30 %
-     - 9,115
-   * - ``ar_acl_count``
-     - 50 % (the committed setting)
-     - 8,425, and the router stops on unrouted nets
-   * - ``ar_lane_ctrl``
-     - 50 %, pins on every track, port delays on ``clk``
-     - 346
-   * - ``ar_lane_ctrl``
-     - 35 %, pins on every track
-     - 741
-   * - ``ar_lane_ctrl``
-     - 50 %, pins two tracks apart (the committed setting)
-     - 388
-
-A larger core did not help, so the pin access of these macros has to be
-solved first, for example with views whose pins reach past the supply
-stripes or with a macro placement that leaves a wiring channel at each pin
-edge.
+``ar_update_engine`` (full size, 129,533 synthesized cells, eighteen
+``fakeregfile_128x64`` and twelve ``fakeregfile_32x46``) leaves 883 router
+violations at 2 um (``make pnr-ar_update_engine``), nearly all on M4 at the
+pin columns of the operation queues' macros. Extraction then refuses the
+layout (``RCX-0577``), so the flow stops before its final report and the
+unit has no sign-off figures and no routed netlist to prove. At 10 um it
+left 1,682. Its insert engine, which holds most of its logic, passes alone.
 
 Units not run
 ~~~~~~~~~~~~~
 
-A unit of more than 40,000 cells is laid out only at a reduced table size.
-These units cannot be brought under that figure by a parameter, so they are
-not run.
+``ar_live_map`` (full size, 101,785 synthesized cells) stopped at global
+routing at 50 %, with 93 % of the die asking for more tracks than detailed
+routing can fill. A run at 30 % was started and had not finished when these
+results were written.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+``ar_table_mem`` at ``TABLE_SHIFT`` 6 (476,035 synthesized cells, 99,379 of
+them registers, and 691 macros, from ``make build/pnr/ar_table_mem/netlist.v``)
+was not laid out, because the shared machine had no time left for it after
+the other units. Its equivalence proof at full size had no answer within the
+hour (``doc/gate.rst``), and no proof at the reduced depth or by submodules
+was run, so the table memory has no proof of its netlist.
 
-   * - Unit
-     - Reason
-   * - ``ar_acl_pipe``
-     - 57,705 cells at full size (``make synth-units``), and it has no size
-       parameter
-   * - ``ar_em_stash``
-     - 61,912 cells, no size parameter
-   * - ``ar_live_map``
-     - 105,513 cells, no size parameter
-   * - ``ar_update_engine``
-     - 118,904 cells at ``TABLE_SHIFT=10``, the smallest size, because most
-       of the engine does not scale with the tables
-   * - ``ar_table_mem``
-     - 565,737 cells at ``TABLE_SHIFT=10``, more than at full size, because
-       arrays of up to 4,096 bits become flip-flops and the profile table
-       and the wave buffer do not scale
-
-The insert engine, the quad-read unit and the scrubber are parts of the
-update engine and the table memory, and are not taken alone.
+``ar_em_engine`` was not laid out again on this tree for lack of time. Its
+last layout, on the RTL before the second round of timing repairs, passed
+with 376 ps of setup slack and 19 ps of hold slack, and its routed netlist
+was proved equal to that RTL.
