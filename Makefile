@@ -253,7 +253,8 @@ PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
 # Table depths. The table memory turns every array of 4,096 bits or less
-# into flip-flops, so it is taken at the depth where it is smallest.
+# into flip-flops, so a smaller depth does not make it smaller, and 6 is
+# taken as a middle depth with fewer macros than full size.
 ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
 ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 
