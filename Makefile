@@ -264,6 +264,9 @@ ar_em_engine_PNR_UTILIZATION ?= 18
 ar_key_builder_PNR_UTILIZATION ?= 22
 ar_em_stash_PNR_UTILIZATION ?= 25
 
+# The liveness map is congested at 50 %
+ar_live_map_PNR_UTILIZATION ?= 30
+
 # The counter macros leave router violations at their pins with a 2 um halo
 # and none with 10 um
 ar_acl_count_PNR_HALO ?= 10 10
