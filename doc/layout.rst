@@ -294,7 +294,7 @@ Results
 -------
 
 Every figure below comes from ``make pnr-UNIT`` on the tree of commit
-22dd638, whose RTL is that of ``main`` at 59d3be8. Slack is in ps at
+39e7111, whose RTL is that of ``main`` at 59d3be8. Slack is in ps at
 2,352 ps, setup at the slow corner and hold at the fast corner, and a unit's
 total negative slack was 0 wherever its worst slack is positive. Cells count
 every instance of the routed netlist but fill and tap cells, so they include
@@ -406,11 +406,25 @@ proof.
      - 0
      - proved (198 s)
      - 796
+   * - ``ar_live_map``
+     - 154,141 (0)
+     - 221.32 x 221.32
+     - 39.5
+     - 35.7
+     - 19.4
+     - 0
+     - not run
+     - 1655
 
 Each unit in the table passes: every net is routed, the router leaves no
-violation, setup at the slow corner meets by 358 ps or more, hold at the
-fast corner meets by 7 ps or more, and the routed netlist is proved equal to
-its RTL.
+violation, setup at the slow corner and hold at the fast corner are met, and
+the routed netlist is proved equal to its RTL. The exception is
+``ar_live_map``, laid out at 30 % (``ar_live_map_PNR_UTILIZATION``) because at
+50 % it stopped at global routing with 93 % of the die asking for more tracks
+than detailed routing can fill. Its layout passes, with only 36 ps of setup
+slack at the slow corner, but its routed netlist was not proved before these
+results were written, so ``make pnr-ar_live_map`` is not yet known to pass.
+The proof of its synthesized netlist took 51 minutes (``doc/gate.rst``).
 
 Units that fail
 ~~~~~~~~~~~~~~~
@@ -440,11 +454,6 @@ left 1,682. Its insert engine, which holds most of its logic, passes alone.
 
 Units not run
 ~~~~~~~~~~~~~
-
-``ar_live_map`` (full size, 101,785 synthesized cells) stopped at global
-routing at 50 %, with 93 % of the die asking for more tracks than detailed
-routing can fill. A run at 30 % was started and had not finished when these
-results were written.
 
 ``ar_table_mem`` at ``TABLE_SHIFT`` 6 (476,035 synthesized cells, 99,379 of
 them registers, and 691 macros, from ``make build/pnr/ar_table_mem/netlist.v``)
