@@ -180,17 +180,24 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Cuckoo move model coverage | The model leaves out double-width keys, repair messages and double-bit errors in lane 1 or arising mid-run. Its fifth counterexample (the commit hold over all four exact-match tables) is tested on the insert engine's side only, not in the table memory. |
-| Double-width exact-match fill | A walk never moves a double-width entry and a double takes at most one walk, so random double-width keys fail at 26.1% fill and a mixed table at 35.8% (`make em-fill`), against the near-50% and above that the design review case R3 asks for. A half holds only 160 key bits, so a walk that moves it must first read its partner half to hash its other slots, then rewrite the partner's link in the same commit. |
-| Insert engine formal proof | The bounded run passed at depth 20 on the engine before it was split into modules and its timing repaired, and was not run again. Depth 20 covers one insert whose walk moves one entry, so the make-before-break property is not reached, and the cover task (`make formal-cuckoo-cover`, outside `make formal`) has not finished. The proof assumes that the update parser starts a commit only when the engine is idle and that each lane performs a wave after the operations queued before it. |
-| Insert waits without bound | Quad reads take lane 0's free exact-match cycles, so a key stream with an exact-match profile at one key per cycle on lane 0 stops the insert engine until the stream pauses. Damage in lane 1 never reaches the walk, because quad reads go to lane 0 only. |
+| Walks through a half after a single | A single-width insert whose every path moves a single-width entry and then a double-width half goes to the stash at a bound that allows the path (`top_em_half_walk`, `top_em_half_abort`, `top_em_half_delete`, `top_em_half_shared`, in `KNOWN_FAIL`). The same path works inside a double-width key's two walks. |
+| Repair of a half after its partner's slot was reused | A repair follows the half's partner link without checking that the partner still names it back, so a key inserted into the slot that an earlier repair cleared is removed by the repair of the other half (design review E2, `top_em_repair_stale` in `KNOWN_FAIL`). Software must repair both halves of a damaged pair before it inserts again. |
+| `top_em_ecc` | The test expects a slot damaged in one lane alone to read as damaged, while the quad reads now take each table from a clean copy (`doc/interface.rst`, Waits of an insert). It is in `KNOWN_FAIL` until it checks the current rule. |
+| Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The completion bound is stated only for batches that move no entry (`doc/interface.rst`, Waits of an insert). |
+| Walk reads from one lane | While the quad answer merge waits for the second copy of a flagged answer, the first lane's answers to the later reads of the same walk step are dropped and the other lane answers them alone. A slot damaged only in that lane is then neither moved nor free and sets bit 29. |
+| Insert engine formal proof | The bounded run (`ar_cuckoo_move-bmc`, in `make formal-ci`) passes at depth 22 at small sizes (16 slots per table, 4 key bits, kick-out bound 2, single-width messages), but its cover task reaches the listing of a publish in step 19 and no completed move within depth 24, so the make-before-break property is not reached and the cover task is outside CI. A moved half first appears in step 26 of the `half` cover. Two attempts were made. |
+| Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
+| Insert engine mutants | m075, m077, m080 and m082, drawn on the engine that moves halves, survive their catching test, and m078 ends at the wall-clock limit (`dv/mutants/README.rst`, Open rows), so `make mutants` fails. |
 | 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
-| Timing margin below 150 ps | In the last `make synth-units` the table memory is at -72 ps (the clearing address after reset to the read register), the register block at -31 ps (repaired since, not synthesized), the FIB resolver at +35 ps (member read data to the selector), the update engine at +62 ps and the ACL column read at +149 ps. The whole design meets the clock by +32 ps by the layout estimate there, and by +102 ps in the flat `make synth`. The table memory has had four attempts and the insert engine and selector two each (`doc/timing.rst`). |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
-| Layout | `make pnr` fails: `ar_acl_count` and `ar_lane_ctrl` leave router DRC violations on M4 between signal wires and their fakeregfile macros' supply stripes beside the edge pins, which a larger core did not clear. `ar_acl_pipe`, `ar_em_stash`, `ar_live_map`, `ar_update_engine` and `ar_table_mem` are not laid out, because they stay over 40,000 cells with no parameter that brings them under. The layout SDC times `rst_n` and puts the port delays on a virtual clock that follows the clock tree, unlike `syn/ar_top.sdc`. The units were laid out on the RTL before the second round of repairs. |
-| Equivalence and netlist simulation | `ar_table_mem` ends without an answer after about 54 minutes. The netlist of the whole block (`make equiv-gate`) was not proved, because it is too large for one run. `make gate-sim` synthesizes at the lowest effort, because the normal build ran out of memory on the shared machine. Both ran on the RTL before the second round of repairs. |
-| Coverage | `make coverage` has not run to completion and is not in CI. 38 of its 111 runs were made under heavy load (95.5% of line points, 96.8% of branch points). The `csr` unit test does not build in Verilator (its front end passed 5.6 GB). The cover points `c_flap_in_commit`, `c_scrub_race` and `c_scrub_write_back` were zero in those runs, so the target fails. |
-| Formal proofs outside CI | The insert engine's bounded run and cover task stay outside CI (above). The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
 | RAM wrapper models | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. |
+| Timing margin | Every unit meets the clock in `make synth-units`, but the fast-reroute selector's score compares (+37 ps) and the table memory's scrub write-back (+41 ps) are thin, and the insert engine came out at +25 ps alone by the layout estimate after the half moves were added (`doc/timing.rst`). The full-size synthesis was not repeated after the half moves and the quad answer merge. |
+| Layout | `make pnr` fails. `ar_em_stash` misses hold at the fast corner by 58.5 ps, because the layout SDC gives its virtual clock one latency for both corners. `ar_update_engine` leaves 883 router violations at its register-file pins, which neither halo cleared. `ar_live_map` routes clean at 30 % utilization but its routed netlist is not proved. `ar_table_mem` (`TABLE_SHIFT` 6, 476,035 cells, 691 macros) is not laid out. `ar_acl_count` runs at `TABLE_SHIFT` 3 with a 10 um halo, because 64 macros left 10,081 violations at 2 um. The units ran on the RTL before the timing repairs and the exact-match changes (`doc/layout.rst`). |
+| Equivalence and netlist simulation | `ar_table_mem` has no proof, neither at full size (no answer within the hour) nor at a reduced depth. The netlist of the whole block (`make equiv-gate`) was not proved. `make gate-sim` synthesizes at the lowest effort and was not repeated on this tree. |
+| Coverage | `make coverage` ran the first seed of 46 of its 58 tests (the rest were unfinished when it was stopped), before the half moves. `ar_tmem_scrub` is at 80.0 % of branches, because no run finished a scrub pass, so the target fails. |
+| `acl` in Verilator | Seed 1 of the `acl` unit test gets wrong hit-counter answers in Verilator and passes in the simulator. It is in `VERILATOR_KNOWN_FAIL` and the cause is not known. |
+| `update_em` seeds | The `update_em` unit test takes no seed argument, so its three seeds run the same case. |
+| Features not checked at the top | SECDED on exact-match, ACL rule, profile, carve and stash words, repair messages, the second member copy, and the interrupt pin and its enables are checked only in unit tests or not at all (see Features). |
+| Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
