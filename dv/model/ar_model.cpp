@@ -144,6 +144,7 @@ void Model::reset() {
   pending_.exact = std::make_shared<const ExactSet>();
   owned_.clear();
   exact_owned_ = false;
+  exact_orphans_.fill(0);
   next_insert_ = 1;
   outcomes_.clear();
   observed_.clear();

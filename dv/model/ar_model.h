@@ -201,6 +201,12 @@ class Model {
   uint64_t em_insert(uint64_t epoch, const ExactKey& key, uint32_t result);
   int em_delete(uint64_t epoch, const ExactKey& key);  // the state before
   int em_state(const ExactKey& key) const;             // in the open batch
+  // A repair of a slot holding a valid entry of `key`. A read that is
+  // uncorrectable in both lanes clears the slot but keeps the class count,
+  // and a clean read of a half left behind by such a repair lowers it.
+  static bool em_uncorrectable(bool lane0, bool lane1) { return lane0 && lane1; }
+  void em_repair(uint64_t epoch, const ExactKey& key, bool clean);
+  int em_class_count(int key_class) const;  // as the engine counts, in the open batch
   std::string em_outcome(uint64_t insert, bool inserted);
   void em_outcome_unknown(uint64_t insert);
   bool em_certain(const ExactEntry& entry) const;
@@ -255,6 +261,7 @@ class Model {
   std::map<uint64_t, Outcome> outcomes_;
   std::map<uint64_t, std::pair<uint64_t, uint64_t>> observed_;  // answers as present, as absent
   std::map<uint64_t, ExactKey> insert_keys_;
+  std::array<int, 4> exact_orphans_{};  // class counts of entries cleared unread
   std::string alternative_;
 };
 

@@ -75,6 +75,20 @@ int Model::em_delete(uint64_t epoch, const ExactKey& key) {
   return before;
 }
 
+void Model::em_repair(uint64_t epoch, const ExactKey& key, bool clean) {
+  bool present = em_delete(epoch, key) == kExactPresent;
+  if (present && !clean) exact_orphans_[key.key_class]++;
+  if (!present && clean && exact_orphans_[key.key_class] > 0) exact_orphans_[key.key_class]--;
+}
+
+int Model::em_class_count(int key_class) const {
+  int count = exact_orphans_[key_class];
+  for (const auto& [key, entry] : *pending_.exact) {
+    if (key.key_class == key_class && em_certain(entry)) count++;
+  }
+  return count;
+}
+
 std::string Model::em_outcome(uint64_t insert, bool inserted) {
   outcomes_[insert] = inserted ? Outcome::kInserted : Outcome::kFailed;
   auto key = insert_keys_.find(insert);
