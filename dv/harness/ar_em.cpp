@@ -109,7 +109,8 @@ void ExactPlane::remove(const ExactKey& key) {
   bench_.queue_beats(message);
 }
 
-// `cleared` names the key that the harness found in the slot
+// `cleared` names the key that the harness found in the slot. The store
+// tells whether both lanes' copies are uncorrectable, which sets bit 29.
 void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
   std::vector<Beat> message;
   Beat header;
@@ -119,12 +120,20 @@ void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
   body.data = bench_.next();
   body.last = true;
   message.push_back(body);
+
+  std::array<bool, kLanes> damaged{};
+  for (int lane = 0; lane < kLanes; lane++) {
+    Site site{lane, kTabExact, (table << 14) | index, 0};
+    damaged[lane] = bench_.store().severity(site, bench_.current_epoch()) == kUncorrectable;
+  }
+  bool clean = !Model::em_uncorrectable(damaged[0], damaged[1]);
+  if (!clean) batch_.damage = 1;
   if (cleared) {
     touch(*cleared);
-    bench_.model().em_delete(bench_.open_epoch(), *cleared);
+    bench_.model().em_repair(bench_.open_epoch(), *cleared, clean);
   }
   batch_.writes_min += 1;
-  batch_.writes_max += 2;
+  batch_.writes_max += clean ? 2 : 1;
   bench_.queue_beats(message);
 }
 
