@@ -176,9 +176,20 @@ Top-level tests
        sharing a half, a class limit set and lifted, the stash filled to the
        first failed insert, re-inserts after deletes (R2, R3, S4)
    * - ``top_em_ecc``
-     - A double-bit error in an exact-match slot (single and double keys, each
-       lane): keys that read it punt, ``ECC_LOG`` and the interrupt, then the
-       repair message and a re-insert (R5, S5)
+     - A double-bit error in an exact-match slot of a single or double key,
+       in lane 0, lane 1 or both. Keys of a damaged lane that read it punt,
+       and ``ECC_LOG`` names that lane. The repair runs with keys stopped or
+       in the other lane alone. Damage in one lane reads clean, so bit 29
+       stays clear and a double's partner goes with one repair. Damage in
+       both lanes sets bit 29 and leaves the partner for a second repair.
+       Each repair is followed by the slots in both lanes, the class count
+       (a limit one above the model's count admits exactly one key) and a
+       re-insert (R5, S5)
+   * - ``top_em_repair_stale``
+     - A double key with halves in tables 0 and 2 whose table 0 half is
+       damaged in both lanes and repaired alone. A single key is then
+       published in that slot, and the clean repair of the table 2 half,
+       which follows its link, must leave it in place
    * - ``top_reset_busy``
      - Reset three times while the insert engine walks at 85 to 90% fill,
        then the tables rebuilt from zero

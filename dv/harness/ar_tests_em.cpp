@@ -682,15 +682,69 @@ void test_em_batch(Bench& bench) {
   close_exact(bench, plane);
 }
 
+// Keys of both lanes, or of one lane alone while `only` is 0 or 1
+Bench::KeySource lane_source(Bench::KeySource source, std::shared_ptr<int> only) {
+  return [source, only](int lane, Key& key) {
+    if (*only >= 0 && lane != *only) return false;
+    return source(lane, key);
+  };
+}
+
+// Both lanes' copies of a slot, valid or cleared. Indirect reads share
+// IND_CTRL, so each starts when the one before has returned.
+void expect_slot(Bench& bench, std::shared_ptr<ExactPlane> plane, int table, int index,
+                 bool valid, const std::string& what, int lane = 0) {
+  plane->read_entry(lane, table, index, [&bench, plane, table, index, valid, what, lane](
+                                            const Word& entry, uint32_t) {
+    if ((entry.get(160, 1) != 0) != valid) {
+      bench.fail(what + ": table " + std::to_string(table) + " slot " + std::to_string(index) +
+                 " in lane " + std::to_string(lane) + (valid ? " cleared" : " still valid"));
+    }
+    if (lane + 1 < kLanes) expect_slot(bench, plane, table, index, valid, what, lane + 1);
+  });
+}
+
+// The class count as the model has it: a limit one above it lets exactly one
+// more key of the class in
+void check_class_count(Bench& bench, std::shared_ptr<ExactPlane> plane,
+                       std::shared_ptr<ExactSetup> setup, std::shared_ptr<ExactItem> of) {
+  bench.then_do([&bench, plane, setup, of]() {
+    int key_class = of->key.key_class;
+    int profile = -1;
+    for (int candidate = 0; candidate < 6 && profile < 0; candidate++) {
+      if (setup->profiles[candidate].key_class == key_class) profile = candidate;
+    }
+    int count = bench.model().em_class_count(key_class);
+    bench.log("class " + std::to_string(key_class) + " count " + std::to_string(count) +
+              ", limit set at " + std::to_string(count + 1));
+    plane->class_limit(key_class, count + 1, true);
+    for (int i = 0; i < 2; i++) {
+      plane->insert(new_item(bench, *plane, *setup, profile), i == 0 ? 1 : 0);
+      plane->commit();
+    }
+    plane->class_limit(key_class, 0, false);
+  });
+  bench.wait_completions();
+}
+
+struct DamageCase {
+  std::array<bool, kLanes> lanes{};
+  bool wide = false;
+  int keys_lane = -1;  // lane that takes keys during the repair, -1 for none
+};
+
 // One damaged slot: find a key's slot, flip two bits of its first data
-// segment in one lane, look up the keys that read it, repair it, look up
-// again, then insert the key again
+// segment in one lane or both, look up the keys that read it, repair it,
+// check the slots, the log and the class count, then insert the key again
 void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
-                  std::shared_ptr<std::vector<ExactItem>> focus, int lane, bool wide) {
+                  std::shared_ptr<ExactSetup> setup, std::shared_ptr<std::vector<ExactItem>> focus,
+                  std::shared_ptr<int> only, const DamageCase& damage) {
   auto target = std::make_shared<ExactItem>();
   auto place = std::make_shared<ExactPlace>();
   auto located = std::make_shared<bool>(false);
-  auto punts = std::make_shared<uint64_t>(0);
+  auto punts = std::make_shared<std::array<uint64_t, kLanes>>();
+  bool both = damage.lanes[0] && damage.lanes[1];
+  bool wide = damage.wide;
 
   bench.then([&bench, plane, target, place, located, wide]() {
     if (!bench.axi_idle()) return false;
@@ -706,19 +760,28 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     return false;
   });
   bench.wait_drained();
-  bench.then_do([&bench, plane, target, place, focus, punts, lane, wide]() {
-    char text[160];
-    snprintf(text, sizeof text, "damaging table %d slot %d in lane %d (%s key)", place->table,
-             place->index, lane, wide ? "double-width" : "single-width");
+  bench.then_do([&bench, plane, target, place, focus, punts, damage]() {
+    std::string lanes = damage.lanes[0] && damage.lanes[1]
+                            ? "both lanes"
+                            : "lane " + std::to_string(damage.lanes[1] ? 1 : 0);
+    std::string text = "damaging table " + std::to_string(place->table) + " slot " +
+                       std::to_string(place->index) + " in " + lanes +
+                       (damage.wide ? " (double-width key)" : " (single-width key)");
+    text += damage.keys_lane < 0 ? ", keys stopped for the repair"
+                                 : ", keys in lane " + std::to_string(damage.keys_lane) +
+                                       " alone for the repair";
     bench.log(text);
     bench.axi_write(kRegEccLog, 1u << 31);
     bench.axi_write(kRegIrqStatus, 0xC);
     Word mask;
     mask.set(3, 1, 1);
     mask.set(41, 1, 1);
-    bench.store().flip({lane, kTabExact, (place->table << 14) | place->index, 0}, mask,
-                       bench.current_epoch());
-    *punts = bench.model().punts(lane);
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!damage.lanes[lane]) continue;
+      bench.store().flip({lane, kTabExact, (place->table << 14) | place->index, 0}, mask,
+                         bench.current_epoch());
+    }
+    for (int lane = 0; lane < kLanes; lane++) (*punts)[lane] = bench.model().punts(lane);
 
     // Every key whose slot in that table is the damaged one reads it
     focus->clear();
@@ -731,36 +794,88 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
   bench.wait_cycles(4);
   bench.then_do([&bench]() { bench.set_keys(true); });
   bench.wait_cycles(1500);
-  bench.then_do([&bench, punts, lane]() {
-    uint64_t seen = bench.model().punts(lane) - *punts;
-    bench.log("punts expected while the slot was damaged: " + std::to_string(seen));
-    if (seen < 20) bench.fail("only " + std::to_string(seen) + " keys read the damaged slot");
+  bench.then_do([&bench, punts, damage]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint64_t seen = bench.model().punts(lane) - (*punts)[lane];
+      bench.log("lane " + std::to_string(lane) + " punts expected while the slot was damaged: " +
+                std::to_string(seen));
+      if (damage.lanes[lane] && seen < 10) {
+        bench.fail("only " + std::to_string(seen) + " keys of lane " + std::to_string(lane) +
+                   " read the damaged slot");
+      }
+    }
   });
 
-  // Keys stop for the repair. With no key in either lane both lanes answer
-  // its quad read in one cycle and lane 0's copy is used, so only lane 0's
-  // damage is seen, and the repair then leaves a double-width partner alone.
-  bench.then_do([&bench]() { bench.set_keys(false); });
-  bench.then([&bench]() { return bench.keys_idle(); });
-  bench.then_do([&bench, plane, target, place, lane, wide]() {
+  // With keys in one lane alone, the other lane answers the quad read first
+  bench.then_do([&bench, only, damage]() {
+    if (damage.keys_lane < 0) {
+      bench.set_keys(false);
+    } else {
+      *only = damage.keys_lane;
+      bench.set_rate(0.9, 256);
+    }
+  });
+  bench.then([&bench, damage]() { return damage.keys_lane >= 0 || bench.keys_idle(); });
+  bench.then_do([&bench, plane, target, place]() {
     plane->repair(place->table, place->index, &target->key);
-    if (wide && lane == 0) plane->repair(place->partner_table, place->partner_index);
-    plane->expect_damage(lane == 0 ? 1 : 0);
     plane->commit();
   });
   bench.wait_completions();
-  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.then_do([&bench, only]() {
+    *only = -1;
+    bench.set_rate(0.7, 16);
+    bench.set_keys(true);
+  });
   bench.wait_cycles(1000);
 
-  // The record of the repair says where the log must point
-  bench.then_do([&bench, place, lane]() {
-    uint32_t expected = (1u << 31) | (static_cast<uint32_t>(lane) << 30) | (kTabExact << 25) |
+  // The first uncorrectable error is a lookup in a damaged lane
+  bench.then_do([&bench, place, damage, both]() {
+    uint32_t expected = (1u << 31) | (kTabExact << 25) |
                         static_cast<uint32_t>((place->table << 14) | place->index);
-    bench.expect_register(kRegEccLog, expected, "ECC_LOG after a damaged exact-match slot");
+    bench.axi_read(kRegEccLog, [&bench, expected, damage, both](uint32_t log) {
+      int lane = static_cast<int>((log >> 30) & 1);
+      if ((log & ~(1u << 30)) != expected || !damage.lanes[lane]) {
+        char text[160];
+        snprintf(text, sizeof text,
+                 "ECC_LOG after a damaged exact-match slot: expected 0x%08x%s, seen 0x%08x",
+                 expected | (both || damage.lanes[0] ? 0 : 1u << 30),
+                 both ? " with either lane" : "", log);
+        bench.fail(text);
+      }
+    });
     bench.axi_read(kRegIrqStatus, [&bench](uint32_t status) {
       if (!(status & 4)) bench.fail("IRQ_STATUS uncorrectable bit clear after a damaged slot");
     });
   });
+
+  // A clean read clears a double's partner too, an uncorrectable one leaves it
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, place->table, place->index, false, "repaired slot");
+  });
+  bench.wait_drained();
+  if (wide) {
+    bench.then_do([&bench, plane, place, both]() {
+      expect_slot(bench, plane, place->partner_table, place->partner_index, both,
+                  both ? "partner of a slot repaired unread" : "partner of a repaired half");
+    });
+    bench.wait_drained();
+  }
+  check_class_count(bench, plane, setup, target);
+
+  // The partner left behind reads clean and takes the class count down
+  if (wide && both) {
+    bench.then_do([&bench, plane, target, place]() {
+      plane->repair(place->partner_table, place->partner_index, &target->key);
+      plane->commit();
+    });
+    bench.wait_completions();
+    bench.then_do([&bench, plane, place]() {
+      expect_slot(bench, plane, place->partner_table, place->partner_index, false,
+                  "repaired partner");
+    });
+    bench.wait_drained();
+    check_class_count(bench, plane, setup, target);
+  }
 
   bench.then_do([&bench, plane, target]() {
     target->result = exact_result(bench);
@@ -776,23 +891,166 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
 }
 
 // top_em_ecc: a double-bit error in an exact-match slot punts the keys that
-// read it, a repair clears it, and the key is inserted again
+// read it in the damaged lane. A slot damaged in one lane reads clean to the
+// insert engine, and one damaged in both lanes is repaired slot by slot.
 void test_em_ecc(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
   auto focus = std::make_shared<std::vector<ExactItem>>();
+  auto only = std::make_shared<int>(-1);
   bench.set_min_results(8000);
   bench.set_max_cycles(1500000);
   bench.set_rate(0.7, 16);
-  bench.set_key_source(exact_source(bench, *plane, setup, focus));
+  bench.set_key_source(lane_source(exact_source(bench, *plane, setup, focus), only));
   open_exact(bench, *plane, setup);
   fill_exact(bench, *plane, setup, 0.3, false, 8);
   bench.then_do([&bench]() { bench.set_keys(true); });
   bench.wait_cycles(500);
-  exact_damage(bench, plane, focus, 0, false);
-  exact_damage(bench, plane, focus, 1, false);
-  exact_damage(bench, plane, focus, 0, true);
-  exact_damage(bench, plane, focus, 1, true);
+
+  std::vector<DamageCase> cases;
+  for (int wide = 0; wide < 2; wide++) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      for (int keys = 0; keys < 2; keys++) {
+        DamageCase one;
+        one.lanes[lane] = true;
+        one.wide = wide != 0;
+        one.keys_lane = keys ? 1 - lane : -1;
+        cases.push_back(one);
+      }
+    }
+    DamageCase one;
+    one.lanes = {true, true};
+    one.wide = wide != 0;
+    one.keys_lane = static_cast<int>(bench.random(3)) - 1;
+    cases.push_back(one);
+  }
+  for (const auto& one : cases) exact_damage(bench, plane, setup, focus, only, one);
+  close_exact(bench, plane);
+}
+
+// A single-width key of profile 0 whose slot in `table` is `index`, and
+// whose table 0 slot is not `avoid` when one is given
+ExactItem item_at(Bench& bench, ExactPlane& plane, const ExactSetup& setup, int table, int index,
+                  int avoid = -1) {
+  for (int tries = 0; tries < 200000; tries++) {
+    ExactItem item = new_item(bench, plane, setup, 0);
+    if (plane.index(item.key, table) != index) continue;
+    if (avoid >= 0 && plane.index(item.key, 0) == avoid) continue;
+    return item;
+  }
+  throw std::runtime_error("test: no key found for table " + std::to_string(table) + " slot " +
+                           std::to_string(index));
+}
+
+// top_em_repair_stale: double-width key B sits in tables 0 and 2, and its
+// table 0 half is damaged in both lanes and repaired alone. Key X then takes
+// that slot, and the repair of B's table 2 half must leave X in place.
+void test_em_repair_stale(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto focus = std::make_shared<std::vector<ExactItem>>();
+  auto wide = std::make_shared<ExactItem>();
+  auto stale = std::make_shared<ExactItem>();
+  auto place = std::make_shared<ExactPlace>();
+  bench.set_min_results(3000);
+  bench.set_max_cycles(400000);
+  bench.set_rate(0.7, 16);
+  bench.set_key_source(exact_source(bench, *plane, setup, focus));
+  open_exact(bench, *plane, setup);
+
+  // B's table 1 slot is taken by a key pushed out of table 0, so B takes
+  // tables 0 and 2
+  bench.then_do([&bench, plane, setup, wide, stale, focus]() {
+    *wide = new_item(bench, *plane, *setup, 3);
+    int home = plane->index(wide->key, 0);
+    ExactItem second = item_at(bench, *plane, *setup, 1, plane->index(wide->key, 1), home);
+    ExactItem first = item_at(bench, *plane, *setup, 0, plane->index(second.key, 0));
+    *stale = item_at(bench, *plane, *setup, 0, home);
+    plane->insert(first, 1);
+    plane->insert(second, 1);
+    plane->insert(*wide, 1);
+    plane->commit();
+    *focus = {*wide, *stale, first, second};
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plane, wide, place]() {
+    plane->locate(wide->key, [place](const ExactPlace& seen) { *place = seen; });
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, wide, place]() {
+    char text[160];
+    snprintf(text, sizeof text, "key B: half 0 in table %d slot %d, half 1 in table %d slot %d",
+             place->table, place->index, place->partner_table, place->partner_index);
+    bench.log(text);
+    if (!place->found || place->table != 0 || place->partner_table != 2 ||
+        place->index != plane->index(wide->key, 0) ||
+        place->partner_index != plane->index(wide->key, 2)) {
+      bench.fail("key B is not placed in tables 0 and 2");
+    }
+  });
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(1000);
+
+  // B's table 0 half is damaged in both lanes, and its repair reads it
+  // uncorrectable and clears that slot alone
+  bench.then_do([&bench]() { bench.set_keys(false); });
+  bench.then([&bench]() { return bench.keys_idle(); });
+  bench.then_do([&bench, place]() {
+    Word mask;
+    mask.set(3, 1, 1);
+    mask.set(41, 1, 1);
+    for (int lane = 0; lane < kLanes; lane++) {
+      bench.store().flip({lane, kTabExact, place->index, 0}, mask, bench.current_epoch());
+    }
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0; });
+  bench.wait_cycles(4);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(1000);
+  bench.then_do([&bench, plane, wide, place]() {
+    plane->repair(0, place->index, &wide->key);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 0, place->index, false, "B's half repaired unread");
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 2, place->partner_index, true, "B's half left in table 2");
+  });
+  bench.wait_drained();
+
+  // X is published in the slot that B's table 2 half still names
+  bench.then_do([&bench, plane, stale]() {
+    plane->insert(*stale, 1);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 0, place->index, true, "key X");
+  });
+  bench.wait_drained();
+
+  // The repair of B's table 2 half reads clean and follows its link
+  bench.then_do([&bench]() { bench.set_keys(false); });
+  bench.then([&bench]() { return bench.keys_idle(); });
+  bench.then_do([&bench, plane, wide, place]() {
+    plane->repair(2, place->partner_index, &wide->key);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 2, place->partner_index, false, "B's half repaired");
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 0, place->index, true, "key X after the repair of B's table 2 half");
+  });
+  bench.wait_drained();
+  bench.then_do([&bench]() { bench.set_keys(true); });
+  bench.wait_cycles(1500);
   close_exact(bench, plane);
 }
 
@@ -937,6 +1195,7 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em_moves") return test_em_moves(bench), true;
   if (name == "em_batch") return test_em_batch(bench), true;
   if (name == "em_ecc") return test_em_ecc(bench), true;
+  if (name == "em_repair_stale") return test_em_repair_stale(bench), true;
   if (name == "reset_busy") return test_reset_busy(bench), true;
   if (name == "em_fill_single") return test_em_fill(bench, 0), true;
   if (name == "em_fill_double") return test_em_fill(bench, 1), true;

@@ -78,16 +78,17 @@ top_frr_capacity_TIMEOUT = $(CAPACITY_TIMEOUT)
 
 # Exact match and the insert engine. The fill-heavy tests run at TABLE_SHIFT 6
 # (256 slots a table) so that high fill takes a few thousand inserts.
-EM_TESTS := em em_moves em_batch em_ecc reset_busy
+EM_TESTS := em em_moves em_batch em_ecc em_repair_stale reset_busy
 $(foreach test,$(EM_TESTS),$(eval $(call top_test,$(test))))
 top_em_moves_FILES := dv/top/tb_em.f
 top_em_batch_FILES := dv/top/tb_em.f
 top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
+top_em_repair_stale_FILES := dv/top/tb_em.f
 top_em_batch_TIMEOUT := 1800
-# Expects a slot damaged in one lane alone to read as damaged, while the quad
-# reads now take each table from a clean copy (doc/interface.rst, Waits of an insert)
-KNOWN_FAIL += top_em_ecc
+# A repair that reads clean follows its link to a slot that an earlier
+# repair cleared unread, and clears the key published there since
+KNOWN_FAIL += top_em_repair_stale
 
 # Walks that move a double-width half, built on keys whose slots collide.
 # The collisions are searched for at TABLE_SHIFT 6.
