@@ -56,7 +56,7 @@ the test command unless a full-size run is named.
 - Exact match in four cuckoo tables of 160-bit entries per lane (16K each at
   full size, filled by `make em-fill`), with single and double-width keys and
   a 64-entry stash for keys whose slots are all taken.
-- Hardware insert and delete: a breadth-first kick-out walk over quad reads
+- Hardware insert, delete and repair: a breadth-first kick-out walk over quad reads
   answered by either lane, a programmable kick-out bound, make-before-break
   moves of single-width entries and of double-width halves, locks on pending
   publishes and clears, and per-class entry limits. Nothing of a batch shows
@@ -78,14 +78,14 @@ the test command unless a full-size run is named.
 - Update stream with writes, bursts, fills and commits of up to 16 in-place
   writes applied as a wave. Epochs, completion records with insert and delete
   counts, and malformed-message handling are included.
-- SECDED on the binding, root, search column, FIB and hit counter words,
+- SECDED on the binding, root, search column, FIB, exact-match and hit counter words,
   tables cleared after reset, and a scrubber that rewrites corrected words
   but leaves uncorrectable ones. AXI4-Lite registers give per-lane and shared
   counters, interrupt status, the failover log, the liveness map and indirect
   table reads.
 
-The design has more than this list claims (SECDED on every table word, repair
-messages, two member-row copies, the interrupt pin and its enables), as
+The design has more than this list claims (SECDED on every table word, two
+member-row copies, the interrupt pin and its enables), as
 `doc/interface.rst` specifies, but those parts are not yet checked at the top
 level.
 
@@ -182,7 +182,6 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | --- | --- |
 | Walks through a half after a single | A single-width insert whose every path moves a single-width entry and then a double-width half goes to the stash at a bound that allows the path (`top_em_half_walk`, `top_em_half_abort`, `top_em_half_delete`, `top_em_half_shared`, in `KNOWN_FAIL`). The same path works inside a double-width key's two walks. |
 | Repair of a half after its partner's slot was reused | A repair follows the half's partner link without checking that the partner still names it back, so a key inserted into the slot that an earlier repair cleared is removed by the repair of the other half (design review E2, `top_em_repair_stale` in `KNOWN_FAIL`). Software must repair both halves of a damaged pair before it inserts again. |
-| `top_em_ecc` | The test expects a slot damaged in one lane alone to read as damaged, while the quad reads now take each table from a clean copy (`doc/interface.rst`, Waits of an insert). It is in `KNOWN_FAIL` until it checks the current rule. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The completion bound is stated only for batches that move no entry (`doc/interface.rst`, Waits of an insert). |
 | Walk reads from one lane | While the quad answer merge waits for the second copy of a flagged answer, the first lane's answers to the later reads of the same walk step are dropped and the other lane answers them alone. A slot damaged only in that lane is then neither moved nor free and sets bit 29. |
 | Insert engine formal proof | The bounded run (`ar_cuckoo_move-bmc`, in `make formal-ci`) passes at depth 22 at small sizes (16 slots per table, 4 key bits, kick-out bound 2, single-width messages), but its cover task reaches the listing of a publish in step 19 and no completed move within depth 24, so the make-before-break property is not reached and the cover task is outside CI. A moved half first appears in step 26 of the `half` cover. Two attempts were made. |
@@ -199,5 +198,5 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Coverage | `make coverage` ran the first seed of 46 of its 58 tests (the rest were unfinished when it was stopped), before the half moves. `ar_tmem_scrub` is at 80.0 % of branches, because no run finished a scrub pass, so the target fails. |
 | `acl` in Verilator | Seed 1 of the `acl` unit test gets wrong hit-counter answers in Verilator and passes in the simulator. It is in `VERILATOR_KNOWN_FAIL` and the cause is not known. |
 | `update_em` seeds | The `update_em` unit test takes no seed argument, so its three seeds run the same case. |
-| Features not checked at the top | SECDED on exact-match, ACL rule, profile, carve and stash words, repair messages, the second member copy, and the interrupt pin and its enables are checked only in unit tests or not at all (see Features). |
+| Features not checked at the top | SECDED on ACL rule, profile, carve and stash words, the second member copy, and the interrupt pin and its enables are checked only in unit tests or not at all (see Features). |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
