@@ -1488,6 +1488,149 @@ module ar_cuckoo_tb;
     end
   endtask
 
+  // A new double-width key of class 0 at the given rows of two tables
+  function automatic int unsigned double_in_slots(int unsigned t, int unsigned row_t,
+                                                  int unsigned u, int unsigned row_u);
+    int unsigned id;
+    logic [KEY_W-1:0] key;
+    forever begin
+      key = random.key();
+      if (slot_of(key, t) == row_t && slot_of(key, u) == row_u) break;
+    end
+    id = new_key(1'b1, 0);
+    pool_key[id] = key;
+    for (int unsigned v = 0; v < NUM_EM_TABLES; v++) pool_slot[id][v] = slot_of(key, v);
+    return id;
+  endfunction
+
+  // The walker's slots in tables 0 and 1 hold the halves of `low`, whose
+  // other slots hold the halves of `block`, with a single under each of
+  // block's slots in tables 0 and 1. Its slots in tables 2 and 3 hold the
+  // halves of `high`, with a single under each of high's slots in tables 0
+  // and 1. Every single has a free slot of its own. The cheapest path moves
+  // a single under `high` and then a half of `high`, and a path through
+  // `low` moves three entries.
+  task automatic half_scene(output int unsigned walker, output int unsigned under[2]);
+    int unsigned start = pool_size;
+    forever begin
+      int unsigned low;
+      int unsigned high;
+      int unsigned block;
+      int unsigned block_under[2];
+      int unsigned singles[$];
+      int unsigned taken[$];
+      bit fits = 1'b1;
+
+      walker = new_key(1'b0, 0);
+      low = double_in_slots(0, pool_slot[walker][0], 1, pool_slot[walker][1]);
+      high = double_in_slots(2, pool_slot[walker][2], 3, pool_slot[walker][3]);
+      block = double_in_slots(2, pool_slot[low][2], 3, pool_slot[low][3]);
+      for (int unsigned t = 0; t < 2; t++) begin
+        under[t] = key_in_slot(t, pool_slot[high][t]);
+        block_under[t] = key_in_slot(t, pool_slot[block][t]);
+      end
+
+      // Slots as table * TB_DEPTH + row, each taken once and free now
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        taken.push_back(t * TB_DEPTH + pool_slot[walker][t]);
+      end
+      for (int unsigned t = 0; t < 2; t++) begin
+        taken.push_back(t * TB_DEPTH + pool_slot[under[t]][t]);
+        taken.push_back(t * TB_DEPTH + pool_slot[block_under[t]][t]);
+        taken.push_back((t + 2) * TB_DEPTH + pool_slot[block][t+2]);
+      end
+      foreach (taken[k]) begin
+        fits &= slot_free(taken[k] / TB_DEPTH, taken[k] % TB_DEPTH);
+        for (int j = 0; j < k; j++) fits &= taken[j] != taken[k];
+      end
+      singles = '{under[0], under[1], block_under[0], block_under[1]};
+      foreach (singles[k]) begin
+        bit free_end = 1'b0;
+        for (int unsigned v = 0; v < NUM_EM_TABLES; v++) begin
+          int unsigned slot = v * TB_DEPTH + pool_slot[singles[k]][v];
+          free_end |= slot_free(v, pool_slot[singles[k]][v]) && !(slot inside {taken});
+        end
+        fits &= free_end;
+      end
+      if (!fits) begin
+        pool_size = start;
+        continue;
+      end
+
+      preload_double(low, 0, 1, 1'b0);
+      preload_double(high, 2, 3, 1'b0);
+      preload_double(block, 2, 3, 1'b0);
+      for (int unsigned t = 0; t < 2; t++) begin
+        preload(under[t], t);
+        preload(block_under[t], t);
+      end
+      break;
+    end
+  endtask
+
+  // One insert of the walker at a bound: whether it must go to the stash,
+  // and otherwise how many entries and halves it must move
+  task automatic walker_insert(int unsigned walker, int unsigned bound, bit stashed,
+                               int unsigned moves, int unsigned halves);
+    int unsigned moves_start = moves_total;
+    int unsigned halves_start = half_moves_seen;
+    int unsigned stash_before = stash_used;
+    bit ok;
+    kick_bound <= 8'(bound);
+    @(negedge clk);
+    insert(walker, new_result(), ok);
+    check(ok, $sformatf("bound %0d: insert failed", bound));
+    check(stash_used == 7'(stash_before + int'(stashed)), $sformatf(
+          "bound %0d: stash level %0d, expected %0d", bound, stash_used,
+          stash_before + int'(stashed)));
+    check(moves_total - moves_start == moves && half_moves_seen - halves_start == halves,
+          $sformatf("bound %0d: %0d moves and %0d halves, expected %0d and %0d", bound,
+                    moves_total - moves_start, half_moves_seen - halves_start, moves, halves));
+    commit(0, 1'b0);
+  endtask
+
+  // A walker whose cheapest path moves a single and then a half of `high`.
+  // The walk goes on from the occupant at or after its pointer, which is at
+  // table 0 after reset and moves on by one table with every step the walk
+  // goes on from, so it finds that path only from `high`'s half in table 2
+  // or 3.
+  task automatic case_half_after_single();
+    int unsigned walker;
+    int unsigned under[2];
+
+    // Bound 1 allows no second step
+    half_scene(walker, under);
+    walker_insert(walker, 1, 1'b1, 0, 0);
+    delete(walker);
+    commit(0, 1'b0);
+    settle("walker at bound 1");
+
+    // Pointer at 0: low's half in table 0, whose paths move three entries
+    walker_insert(walker, 2, 1'b1, 0, 0);
+    delete(walker);
+    commit(0, 1'b0);
+    settle("walker at bound 2 from low");
+
+    // Pointer at 1: low's half in table 1, then block's half in table 2,
+    // then a single under block
+    walker_insert(walker, 3, 1'b0, 3, 2);
+    settle("walker at bound 3");
+
+    // Pointer at 3: high's half in table 3, then a single under high, whose
+    // slot the half takes
+    half_scene(walker, under);
+    walker_insert(walker, 2, 1'b0, 2, 1);
+    settle("walker at bound 2 from high");
+    check(mem[0][0][pool_slot[under[0]][0]].side.wide ||
+          mem[0][1][pool_slot[under[1]][1]].side.wide,
+          "bound 2: no half of high took the slot of a single under it");
+    check(mem[0][3][pool_slot[walker][3]].side.valid &&
+          !mem[0][3][pool_slot[walker][3]].side.wide &&
+          mem[0][3][pool_slot[walker][3]].key == pool_key[walker][KEY_W-1-:EM_HALF_W],
+          "bound 2: the walker is not in table 3");
+    kick_bound <= 8'd10;
+  endtask
+
   // Double-width or mixed keys: fill to the first failure, then churn below
   // that fill with aborts, uncorrectable slots and a full stash
   task automatic wide_flow();
@@ -1583,6 +1726,7 @@ module ar_cuckoo_tb;
         "half_walk": case_half_walk();
         "half_batch": case_half_batch();
         "half_locks": case_half_locks();
+        "half_after_single": case_half_after_single();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,

@@ -21,9 +21,10 @@ $(foreach mode,$(CUCKOO_MODES), \
   $(eval cuckoo_$(mode)_TIMEOUT := 900))
 
 # Directed cases: the counterexamples of the cuckoo move model, a stash
-# insert after a class limit is lifted, and walks that move double-width halves
+# insert after a class limit is lifted, walks that move double-width halves, and
+# a walker whose cheapest path moves a single and then a half
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
-  half_walk half_batch half_locks
+  half_walk half_batch half_locks half_after_single
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
