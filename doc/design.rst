@@ -377,6 +377,10 @@ slots, issued back to back, and the walk ends at the first free alternative
 slot. If there is none, one occupant picked by a rotating pointer becomes the
 next parent, and its three alternative occupants are the next step. A walk
 step fails only when about nine slots are full (design review finding R10).
+The walk never goes back to a step it has left, so a path through another
+occupant of that step is not searched, and a key can go to the stash while a
+longer path within the bound exists (see the interface specification, Insert
+placement).
 Nothing is written while the walk searches. The path is then executed from
 its free end back to the key's slot, one move per cycle, so each entry is
 written at its new slot before the write that overwrites its old slot. The

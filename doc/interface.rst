@@ -993,6 +993,25 @@ is found the key goes to a free stash entry. The engine takes the bound with
 each message, so a write of ``KICK_BOUND`` applies from the next message that
 the engine takes and never to one that it is working on.
 
+The search is a walk that goes on from one occupant at a time. Its first
+step reads the four slots of every movable occupant of the key's slots, and
+each later step reads those of every movable occupant found in the step
+before. The walk ends at the first free slot that a step finds. Otherwise it
+goes on from one occupant of the step, and only when the next step could
+still end within ``KICK_BOUND``. That occupant is taken in turn by table,
+starting at table 0 after reset and moving on by one table with every step
+that the walk goes on from. Paths through the other occupants of the step
+are not searched, so every path of one move is found, but a longer path can
+be missed and the key then goes to the stash.
+
+For example, let single-width key ``K`` find the halves of double-width key
+``L`` in its slots in tables 0 and 1, and those of double-width key ``H`` in
+tables 2 and 3. ``H``'s slot in table 0 holds a single with a free slot of
+its own, and every path through ``L`` moves three entries. At ``KICK_BOUND``
+2 a walk that goes on from ``L``'s half in table 0 sends ``K`` to the stash,
+although moving the single and then ``H``'s half would free a slot of ``K``.
+At ``KICK_BOUND`` 3 either occupant gives a path.
+
 A double-width key needs two of its four slots, in two different tables, and
 its half 0 goes to the lower of the two tables (a later move may change
 that). It takes the two lowest free slots. When exactly one is free, it keeps
