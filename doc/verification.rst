@@ -356,6 +356,12 @@ Unit tests
    * - ``cuckoo_limit_lift``
      - A class limit reached, two failed inserts, the limit lifted, then
        stash inserts of that class
+   * - ``cuckoo_half_after_single``
+     - A single-width key whose cheapest path moves a single and then a
+       double-width half, at bounds 1, 2 and 3. At bound 2 it goes to the
+       stash while the walk pointer (table 0 after reset) leads to an
+       occupant whose paths move three entries, and takes the two-move path
+       once the pointer has reached the half's table
    * - ``update_em``
      - The update engine with the insert engine on: records, aborts and the
        key set in both lanes
