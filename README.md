@@ -173,6 +173,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Double-width exact-match fill | A walk never moves a double-width entry and a double takes at most one walk, so random double-width keys fail at 26.1% fill and a mixed table at 35.8% (`make em-fill`), against the near-50% and above that the design review case R3 asks for. A half holds only 160 key bits, so a walk that moves it must first read its partner half to hash its other slots, then rewrite the partner's link in the same commit. |
 | Insert engine formal proof | The bounded run passed at depth 20 on the engine before it was split into modules and its timing repaired, and was not run again. Depth 20 covers one insert whose walk moves one entry, so the make-before-break property is not reached, and the cover task (`make formal-cuckoo-cover`, outside `make formal`) has not finished. The proof assumes that the update parser starts a commit only when the engine is idle and that each lane performs a wave after the operations queued before it. |
 | Insert waits without bound | Quad reads take lane 0's free exact-match cycles, so a key stream with an exact-match profile at one key per cycle on lane 0 stops the insert engine until the stream pauses. Damage in lane 1 never reaches the walk, because quad reads go to lane 0 only. |
+| Half-walk tests at bound 2 | `top_em_half_walk`, `top_em_half_abort`, `top_em_half_delete` and `top_em_half_shared` are in `KNOWN_FAIL`. Each expects the walker to move a single and then a half of the double in its slots of tables 2 and 3 at kick-out bound 2. The walk goes on from one occupant a step, picked from table 0 after reset, so it follows the double in tables 0 and 1, whose paths move three entries, and the walker goes to the stash. The interface specification (Insert placement) allows that, so the tests' scenes must be rebuilt around the walk pointer. |
 | 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
 | Timing margin below 150 ps | In the last `make synth-units` the table memory is at -72 ps (the clearing address after reset to the read register), the register block at -31 ps (repaired since, not synthesized), the FIB resolver at +35 ps (member read data to the selector), the update engine at +62 ps and the ACL column read at +149 ps. The whole design meets the clock by +32 ps by the layout estimate there, and by +102 ps in the flat `make synth`. The table memory has had four attempts and the insert engine and selector two each (`doc/timing.rst`). |
