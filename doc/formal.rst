@@ -457,8 +457,10 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
 CI set
 ~~~~~~
 
-``make formal-ci`` runs the eleven k-inductions, longest first, then the
-insert engine's bounded run. It leaves out the insert engine's cover task,
+``make formal-ci`` runs nine of the eleven k-inductions, longest first, then
+the insert engine's bounded run. The lane FIFO runs at depths 64 and 128,
+which repeat the proof of depths 4 and 32 on a larger FIFO, stay in ``make
+formal`` to keep CI within its time on two cores. It leaves out the insert engine's cover task,
 which does not reach a completed move within its depth and so does not pass,
 and the ``replace`` and ``half`` covers. In the earlier runs
 the eleven took 1,891 s together, and the longest took 489 s, so with four

@@ -19,14 +19,15 @@ FORMAL_MAIN_RUNS := $(filter-out $(FORMAL_SEPARATE),$(FORMAL_RUNS))
 
 .PHONY: formal formal-ci formal-cuckoo-replace formal-cuckoo-half
 
-# The CI set: every k-induction, which together take about half an hour of
-# wall clock on a loaded machine with two runs at a time, and the insert
-# engine's bounded run. Its cover task stays in make formal, because it does
-# not yet reach a completed move within its depth (doc/formal.rst).
+# The CI set: every k-induction but the lane FIFO at depths 64 and 128, and
+# the insert engine's bounded run. The two deeper FIFO runs repeat the proof of
+# depths 4 and 32 and stay in make formal to keep CI within its time on two
+# cores. The insert engine's cover task stays in make formal too, because it
+# does not yet reach a completed move within its depth (doc/formal.rst).
 FORMAL_CI_TIMEOUT ?= 1800
 FORMAL_CI_RUNS := ar_tmem_wave-prove ar_frr_live-prove ar_lane_ctrl-release ar_lane_ctrl-context \
-  ar_lane_fifo-depth128 ar_lane_ctrl-mark ar_frr_log-prove ar_lane_fifo-depth64 \
-  ar_lane_ctrl-issue ar_lane_fifo-depth32 ar_lane_fifo-depth4 ar_cuckoo_move-bmc
+  ar_lane_ctrl-mark ar_frr_log-prove ar_lane_ctrl-issue ar_lane_fifo-depth32 ar_lane_fifo-depth4 \
+  ar_cuckoo_move-bmc
 
 # Only a proof that ends in PASS counts. A failure, an undecided induction,
 # an error or a time-out each fail the target.
