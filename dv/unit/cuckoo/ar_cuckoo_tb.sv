@@ -391,20 +391,43 @@ module ar_cuckoo_tb;
     end
   endfunction
 
+  // Every clock counts, reset included, so a run that never leaves its
+  // start-up wait ends here as well
+  int unsigned clocks;
+  always @(negedge clk) begin
+    clocks++;
+    if (clocks > WATCHDOG_CYCLES) begin
+      fail("watchdog");
+      $finish;
+    end
+  end
+
+  // Slots that a committed batch writes stay locked until its completion
+  function automatic void check_unlocked(op_t operation);
+    int unsigned t = operation.addr[15:14];
+    int unsigned index = operation.addr[13:0];
+    for (int unsigned number = landed_count; number < batch && number < MAX_BATCHES; number++) begin
+      for (int unsigned part = 0; part < batch_part_count[number]; part++) begin
+        part_rec_t rec = batch_parts[number][part];
+        if (!rec.stash && rec.table_sel == t && rec.index == index) begin
+          fail($sformatf("write to table %0d slot %0d, which batch %0d locks until it lands", t,
+                         index, number));
+        end
+      end
+    end
+  endfunction
+
   // Lanes, quad read returns and completions, all on the falling edge
   always @(negedge clk) begin
     if (rst_n) begin
       bit ready_next;
       cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        fail("watchdog");
-        $finish;
-      end
 
       // Operation port
       ready_next = random.chance(ready_percent);
       if (op_valid && ready_next) begin
         check(op_lanes == 2'b01 || op_lanes == 2'b11, "operation lane mask");
+        if (op.kind == OP_WRITE) check_unlocked(op);
         if (trace) begin
           if (op.kind == OP_EMQUAD)
             $display("trace %0d: quad read %0d %0d %0d %0d", cycle, op.data[15:0], op.data[31:16],
@@ -611,6 +634,8 @@ module ar_cuckoo_tb;
     int unsigned seen = 0;
     while (!req.idle) @(negedge clk);
     parts = req.parts;
+    check(!req.overflow || parts == MAX_WAVE, $sformatf(
+          "overflow reported with %0d writes listed", parts));
     over = req.overflow || stream_writes + parts > MAX_WAVE;
     aborted = over || abort_after_flush;
     batch_part_count[batch] = 0;
@@ -638,6 +663,15 @@ module ar_cuckoo_tb;
         @(negedge clk);
       end
       check(seen == parts, $sformatf("flush gave %0d parts, expected %0d", seen, parts));
+      // Writes to one slot merge
+      for (int unsigned first = 0; first < seen && first < MAX_WAVE; first++) begin
+        for (int unsigned second = first + 1; second < seen && second < MAX_WAVE; second++) begin
+          part_rec_t a = batch_parts[batch][first];
+          part_rec_t b = batch_parts[batch][second];
+          check(a.stash != b.stash || a.index != b.index || (!a.stash && a.table_sel != b.table_sel),
+                $sformatf("commit parts %0d and %0d write the same slot", first, second));
+        end
+      end
       if (!aborted) batch_part_count[batch] = seen;
     end
 
@@ -1657,6 +1691,103 @@ module ar_cuckoo_tb;
     end
   endtask
 
+  // A walk next to a slot that a batch still landing has cleared. Lane 1
+  // applies the batch before it and holds it, so only the earlier batch lands,
+  // and the cleared slot must stay locked for the walk.
+  task automatic case_lock_landing();
+    int unsigned x;
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned table_id;
+    int unsigned row;
+    int unsigned cleared;
+    int unsigned first;
+    bit found;
+    bit ok;
+
+    crowded_key(x, occupant);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+        row = pool_slot[occupant[t]][u];
+        if (u != t && slot_free(u, row)) preload(key_in_slot(u, row), u);
+      end
+    end
+
+    // The key to clear sits in an alternative slot of an occupant, not in one of x's
+    found = 1'b0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES && !found; t++) begin
+      for (int unsigned u = 0; u < NUM_EM_TABLES && !found; u++) begin
+        if (u != t && pool_slot[occupant[t]][u] != pool_slot[x][u]) begin
+          table_id = u;
+          row = pool_slot[occupant[t]][u];
+          found = 1'b1;
+        end
+      end
+    end
+    cleared = pool_size;
+    for (int unsigned id = 0; id < pool_size; id++) begin
+      if (batch_present[id] && !pool_wide[id] && pool_slot[id][table_id] == row &&
+          mem[0][table_id][row].key == pool_key[id][KEY_W-1-:EM_HALF_W]) begin
+        cleared = id;
+      end
+    end
+    check(found && cleared < pool_size, "no key to clear beside the walk");
+
+    hold_until[1] = cycle + HOLD_CYCLES;
+    first = batch;
+    commit(0, 1'b0);
+    delete(cleared);
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    hold_until[1] = cycle;
+    wait (lane_applied[1] > first);
+    hold_until[1] = cycle + HOLD_CYCLES;
+    while (landed_count <= first) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(landed_count == first + 1 && lane_applied[1] == first + 1,
+          "the clearing batch landed before the walk");
+
+    insert(x, new_result(), ok);
+    check(ok, "insert beside a locked slot failed");
+    commit(0, 1'b0);
+    hold_until[1] = cycle;
+    settle("walk beside a slot cleared by a landing batch");
+  endtask
+
+  // Keys rewritten more often in one batch than the pending list has
+  // entries: a single, a double-width key and a stash key. The rewrites merge
+  // into each key's own writes, and the batch commits with the last result.
+  task automatic case_rewrite_many();
+    int unsigned keys[3];
+    int unsigned writes[3] = '{1, 2, 2};
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+
+    keys[0] = new_key(1'b0, 0);
+    keys[1] = new_key(1'b1, 0);
+    insert(keys[0], new_result(), ok);
+    insert(keys[1], new_result(), ok);
+    kick_bound <= 8'd0;
+    crowded_key(keys[2], occupant);
+    insert(keys[2], new_result(), ok);
+    check(ok && stash_used != 0, "insert with the kick-out bound at 0 did not go to the stash");
+    commit(0, 1'b0);
+    settle("keys to rewrite");
+    kick_bound <= 8'd10;
+
+    for (int unsigned k = 0; k < 3; k++) begin
+      for (int unsigned round = 0; round < MAX_WAVE + 4; round++) begin
+        insert(keys[k], new_result(), ok);
+        check(ok, $sformatf("rewrite %0d of key %0d failed", round, keys[k]));
+      end
+      check(!req.overflow && req.parts == WAVE_CNT_W'(writes[k]), $sformatf(
+            "key %0d rewritten %0d times: %0d writes listed, overflow %0b, expected %0d writes",
+            keys[k], MAX_WAVE + 4, req.parts, req.overflow, writes[k]));
+      commit(0, 1'b0);
+      settle($sformatf("key %0d rewritten in one batch", keys[k]));
+    end
+  endtask
+
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -1727,6 +1858,8 @@ module ar_cuckoo_tb;
         "half_abort": case_half_abort();
         "half_view": case_half_view();
         "wide_walks": case_wide_walks();
+        "lock_landing": case_lock_landing();
+        "rewrite_many": case_rewrite_many();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
