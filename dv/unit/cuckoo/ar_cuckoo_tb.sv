@@ -1788,6 +1788,40 @@ module ar_cuckoo_tb;
   endtask
 
 
+  // A stash rewrite that overflows the pending list, so only the new entry
+  // is listed and the old one stays present beside it until the abort. A
+  // second rewrite in the batch finds both and must write the listed entry,
+  // never the old one, which both lanes hold.
+  task automatic case_stash_overflow();
+    int unsigned gone;
+    int unsigned kept;
+    int unsigned occupant[NUM_EM_TABLES];
+    bit ok;
+
+    // The kept key in stash entry 1, entry 0 free again
+    kick_bound <= 8'd0;
+    crowded_key(gone, occupant);
+    insert(gone, new_result(), ok);
+    crowded_key(kept, occupant);
+    insert(kept, new_result(), ok);
+    check(ok && stash_used == 2, "the two keys did not go to the stash");
+    commit(0, 1'b0);
+    settle("two stash keys");
+    delete(gone);
+    commit(0, 1'b0);
+    settle("first stash entry cleared");
+    kick_bound <= 8'd10;
+
+    // Fifteen listed writes, then the rewrite takes the last list entry
+    while (req.parts < WAVE_CNT_W'(MAX_WAVE - 1)) insert(new_key(1'b0, 0), new_result(), ok);
+    insert(kept, new_result(), ok);
+    check(ok && req.overflow, $sformatf(
+          "stash rewrite at %0d listed writes: ok %0b, overflow %0b", MAX_WAVE - 1, ok, req.overflow));
+    insert(kept, new_result(), ok);
+    commit(0, 1'b0);
+    settle("stash rewrites after an overflow");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -1860,6 +1894,7 @@ module ar_cuckoo_tb;
         "wide_walks": case_wide_walks();
         "lock_landing": case_lock_landing();
         "rewrite_many": case_rewrite_many();
+        "stash_overflow": case_stash_overflow();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,

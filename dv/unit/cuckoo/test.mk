@@ -25,7 +25,7 @@ $(foreach mode,$(CUCKOO_MODES), \
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
   half_walk half_batch half_locks
 CUCKOO_CASES += half_abort half_view wide_walks
-CUCKOO_CASES += lock_landing rewrite_many
+CUCKOO_CASES += lock_landing rewrite_many stash_overflow
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
