@@ -353,6 +353,34 @@ test (each move writes the slot that the previous move emptied, and no move
 reads from or writes to a slot that has a pending or landing write), so they
 also cover commits, aborts and deletes, which the proof leaves out.
 
+Walk phase
+----------
+
+The frontier's walk phase (``phase_q``) tells a walk step whether its reads
+are partner reads. Every decision step loads it, and only the walk states, the
+next-step state and the walk's evaluation register act on it, so its reset
+value is never used. ``ar_cuckoo_phase_fv`` proves the first half of that by
+k-induction on the whole engine at ``TABLE_SHIFT`` = 10, with every input free
+(the batch handshake, aborts and landings included) and a reset in the first
+cycle. The second half can be read from the RTL, because every other use of
+the phase is gated by one of those states.
+
+.. list-table:: Walk phase properties
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Statement
+     - Simulation twin
+   * - ``f_phase_loaded``
+     - The engine is in a walk state or the next-step state only after a
+       decision step since reset.
+     - None
+   * - ``f_evaluation_loaded``
+     - The walk's evaluation register is valid only after a decision step
+       since reset.
+     - None
+
 Inductive invariants
 --------------------
 
@@ -428,6 +456,11 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
      - 3
      - 62
      - PASS, 44
+   * - ``ar_cuckoo_phase-prove``
+     - ``TABLE_SHIFT`` = 10, package sizes otherwise
+     - 4
+     - 61
+     - Not run in ``formal-ci``
    * - ``ar_cuckoo_move-bmc``
      - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound up to 2
      - Bounded at 22
