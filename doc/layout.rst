@@ -426,6 +426,105 @@ slack at the slow corner, but its routed netlist was not proved before these
 results were written, so ``make pnr-ar_live_map`` is not yet known to pass.
 The proof of its synthesized netlist took 51 minutes (``doc/gate.rst``).
 
+Release tree
+~~~~~~~~~~~~
+
+``make -k pnr`` was run again on the release tree, whose RTL carries the
+timing repairs, the half moves of the insert engine and the quad answer
+merge. The settings are those above. The units whose RTL did not change came
+out with the same figures. ``ar_update_engine`` and ``ar_table_mem`` had not
+reached a verdict when these figures were taken, and the proof of
+``ar_live_map`` had not finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 14 14 8 24
+
+   * - Unit
+     - Cells (macros)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+   * - ``ar_frr_selector``
+     - 2,326 (0)
+     - 252.7
+     - 9.5
+     - 0
+     - proved
+   * - ``ar_result_builder``
+     - 2,757 (0)
+     - 1035.2
+     - 21.7
+     - 0
+     - proved
+   * - ``ar_fib_resolver``
+     - 6,243 (0)
+     - 307.2
+     - 9.0
+     - 0
+     - proved
+   * - ``ar_acl_count``
+     - 3,604 (8)
+     - 1187.1
+     - 22.7
+     - 0
+     - proved
+   * - ``ar_lane_ctrl``
+     - 25,985 (11)
+     - 749.3
+     - 13.5
+     - 0
+     - proved
+   * - ``ar_csr``
+     - 22,240 (0)
+     - 917.3
+     - 16.2
+     - 0
+     - proved
+   * - ``ar_lpm_pipe``
+     - 34,918 (0)
+     - 367.7
+     - 12.2
+     - 0
+     - proved
+   * - ``ar_key_builder``
+     - 66,606 (0)
+     - 1034.6
+     - 13.6
+     - 0
+     - proved
+   * - ``ar_em_engine``
+     - 66,466 (0)
+     - 376.3
+     - 19.2
+     - 0
+     - proved
+   * - ``ar_acl_pipe``
+     - 83,546 (0)
+     - 584.4
+     - 10.2
+     - 0
+     - proved
+   * - ``ar_cuckoo_insert``
+     - 172,208 (0)
+     - 298.5
+     - 19.5
+     - 0
+     - proved
+   * - ``ar_live_map``
+     - 154,141 (0)
+     - 35.7
+     - 19.4
+     - 0
+     - not finished
+   * - ``ar_em_stash``
+     - 129,715 (0)
+     - 1195.6
+     - -58.5
+     - 0
+     - not run, hold missed
+
 Units that fail
 ~~~~~~~~~~~~~~~
 

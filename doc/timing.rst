@@ -645,13 +645,36 @@ them ``ar_frr_selector`` and ``ar_fib_resolver`` with +198 ps and +399 ps of
 setup slack after routing, because a unit laid out alone does not carry the
 table memory's read path in front of it.
 
+Release tree
+------------
+
+The release tree adds the insert engine's half moves, the merge of both
+lanes' quad answers and the kick-out bound taken with each message to the
+third round. Both synthesis runs were repeated on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Result
+   * - ``make synth``
+     - Met with +130 ps by the layout estimate, 1,700,267 cells, 330,632
+       registers
+   * - ``make synth-units``
+     - Met with +74 ps by the layout estimate, 1,745,917 cells, 331,957
+       registers. By ideal clocks every unit meets the clock. The worst
+       path is a member row into the fast-reroute selector's compare
+       registers in lane 1 (+82.6 ps), and the insert engine's move pointer
+       into its plan registers follows at +96.5 ps
+
+The routed units of ``doc/layout.rst`` (Release tree) all meet setup at the
+slow corner, the insert engine by +298.5 ps and the selector by +252.7 ps.
+
 Not run
 -------
 
-- Layout of the repaired units. ``make pnr`` runs unit by unit
-  (``doc/layout.rst``), and its last results are from the RTL before the
-  second round.
-- Equivalence of the repaired units (``make equiv-units``), the Verilator
-  runs (``make test-verilator``) and the mutants. The mutant table's line
-  numbers follow the moved lines.
+- Equivalence of the repaired units (``make equiv-units``) on the release
+  tree. The routed netlists of the units that pass ``make pnr`` are proved
+  equal to their RTL.
 - Layout of the whole block. Units are laid out one by one (``doc/layout.rst``).

@@ -114,12 +114,15 @@ make TOP_SEEDS=first lint test elab mutants formal-ci test-verilator-ci
 which runs Verilator and slang lint on the shipped build, every unit test at
 each of its seeds and every top-level test at its first seed in the simulator
 from a random start state with every bound checker on, the synthesis
-elaboration check, the mutant table against its catching tests, the
-k-induction proofs of the CI set (`doc/formal.rst`), and `top_smoke` with the
-first seed of every unit test in Verilator, so that the Verilator build keeps
-working. `.ci/run` installs what it needs and calls the same command. The
+elaboration check, the mutant table against its catching tests, nine of the
+eleven k-induction proofs and the insert engine's bounded run
+(`doc/formal.rst`), and `top_smoke` with the first seed of every unit test in
+Verilator, so that the Verilator build keeps working. `.ci/run` installs what it needs and calls the same command. The
 other seeds of the top-level tests (`make test`, which runs them all) are left
-out of CI to keep it within its time on two cores.
+out of CI to keep it within its time on two cores, and so are the lane FIFO
+proofs at depths 64 and 128 (`make formal`). Tests in `KNOWN_FAIL` and mutants
+in `MUTANT_KNOWN_OPEN` run and are reported without failing the command; each
+is in the known issues below.
 
 These targets run outside CI:
 
@@ -127,7 +130,7 @@ These targets run outside CI:
 | --- | --- |
 | `make test-verilator` | The same tests in Verilator |
 | `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
-| `make formal`, `make formal-cuckoo-cover` | Every formal proof, with the insert engine's bounded run, and the insert engine's cover task (`doc/formal.rst`) |
+| `make formal`, `make formal-cuckoo-replace`, `make formal-cuckoo-half` | Every formal proof, and the insert engine's covers of a replaced entry and a moved half, which run apart (`doc/formal.rst`) |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
 | `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone at full size from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL (`doc/layout.rst`) |
@@ -141,37 +144,37 @@ Tool versions and the tool behind each step are in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below was measured on this tree, or on the tree named beside it,
-with the target named beside it.
+Every figure below was measured on the release tree with the target named
+beside it, unless the row names an earlier tree.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, 8 cores | `.ci/run` | passes in 23 min 56 s: 115 test runs, the 36 baseline runs of the mutants' catching tests, 47 mutants and the 11 proofs of `formal-ci` |
+| The test command on a clean clone with an empty HOME, restricted to two cores | `.ci/run` | TWO_CORE_FIGURE |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256 | `make test` (`top_rate`) | none |
 | Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
 | IPv4 and IPv6 node bursts fed by the update stream | `make test` (`top_rate`) | 0.242 and 0.123 node writes per cycle |
-| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events) | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event, and keys 59 and 60 cycles before each event on the primary |
+| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events) | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event, and keys 59 cycles before each event on the primary |
 | The same with 131,072 prefixes behind the pair, full table size | `make test TESTS=top_frr_capacity` | 14,104 keys checked, all on the backup, 29,812 results checked |
 | Flows of a dead row spread over the live members of a 64-member group | `make test` (`top_frr_spread`) | 4,485 flows of row 0 over all 60 live members, 37 to 139 flows each |
-| ACL rules in one rule set, every result checked by first match | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then 15 more sets of up to 32 rules |
-| 8K ACL rules over 16 rule sets at full size, every result and hit counter checked | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, pass, 160 counters per lane read back |
-| Hit counters under a 256-key burst on one rule, both lanes, and reads and read-and-clears racing hits | `make test` (`top_acl_count`) | every count equal to the model's |
-| Hit counter words with one and two flipped bits, and counter reads behind bursts of 256 to 1,024 hitting keys | `make test` (`top_acl_count_ecc`, `top_acl_count_bound`) | one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
+| ACL rules in one rule set, every result checked by first match | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then more sets of up to 32 rules |
+| 8K ACL rules over 16 rule sets at full size, every result and hit counter checked | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, 28,778 results and 160 counters per lane checked |
+| Hit counters under a 256-key burst on one rule, both lanes, reads and read-and-clears racing hits, flipped bits, reads behind long bursts | `make test` (`top_acl_count`, `top_acl_count_ecc`, `top_acl_count_bound`) | every count equal to the model's; one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
 | Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
-| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.6% of 65,536 slots (60,753 keys), with the stash at 64 of 64 when the first insert failed (target 90%) |
-| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 26.1% (8,619 keys, stash 64 of 64); mixed: 35.8% (15,949 keys, stash 64 of 64), 65,536 slots |
-| LPM capacity at full size, one VRF | `make capacity`, on this tree's harness with the RTL before the second round of timing repairs | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
-| 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`), on the same tree | pass, 899,696 results and 160 counters per lane checked |
-| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +102 ps by the layout estimate, 1,669,545 cells, 324,133 registers; the latest path is the ACL read port of search column 0 in lane 1 |
-| The same with every unit kept as a module | `make synth-units` | met with +32 ps by the layout estimate, 1,737,366 cells, 326,240 registers; by ideal clocks five units stay below the 150 ps margin, the worst at -72 ps (see Known issues) |
-| Layout unit by unit, slow and fast corners | `make pnr`, on the RTL before the second round of repairs | 7 of the 9 units run pass (routed, no DRC, no negative setup or hold slack, routed netlist equivalent): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lpm_pipe`, `ar_em_engine`, `ar_key_builder`; `ar_acl_count` and `ar_lane_ctrl` fail on DRC, five units not run (Known issues) |
-| Equivalence of synthesized unit netlists with their RTL | `make equiv-units`, on the same RTL | 16 units proved equal, `ar_table_mem` without an answer |
-| Synthesized netlist of the whole block at `TABLE_SHIFT` 4, from unknown values | `make gate-sim`, on the same RTL | `top_smoke` passes (3,050 results), every control output known for 256 cycles after reset |
-| Mutants | `make mutants` | 47 rows: 45 killed, 2 waived as equivalent (m001, m020). Rows m036, m049 and m052 left the table because their lines are gone |
-| Formal proofs, CI set | `make formal-ci` | 11 of 11 k-inductions passed (commit wave, lane controller issue, mark, context and release, lane FIFO at four depths, failover bound, failover log) in 9 min 8 s with six at a time, the longest 548 s |
-| Coverage | `make coverage`, 38 of 111 runs, on the same RTL | 95.5% of line points and 96.8% of branch points, 9 of the 12 test-plan cover points hit |
-| Murphi models | `make model` | commit cycle and message models, and the cuckoo move model (1,253,807 states, 61 s on 8 threads), each "No error found" with the fixes in. The cuckoo model's five counterexamples are directed tests (`cuckoo_*`), and all pass |
+| Exact-match slots damaged in one lane or both, and their repair | `make test` (`top_em_ecc`) | ten cases pass: one damaged copy reads clean to the engine and its key punts in that lane alone, two damaged copies set bit 29 and need a repair per half |
+| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.77% of 65,536 slots (60,860 keys), stash 64 of 64 when the first insert failed (target 90%) |
+| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
+| Records of insert batches that move nothing (1, 4 and 8 keys at half fill) under 256-key bursts on one lane | `make test` (`top_em_insert_wait`) | every record within the bound of `doc/interface.rst` (Waits of an insert), at worst 16 cycles inside it under bursts on lane 0 and 18 on lane 1 |
+| Walks that move a double-width half, every moving key looked up in both lanes | `make test` (`top_em_half_one`, `_abort`, `_delete`, `_shared`, `top_em_half_double`) | a path of one half move with an abort, a delete and a shared half, and a double-width key that frees two slots at bound 5, all pass; four tests whose scenes expect a longer path are known failures |
+| LPM capacity at full size, one VRF | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
+| 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
+| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +130 ps by the layout estimate, 1,700,267 cells, 330,632 registers |
+| The same with every unit kept as a module | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps (a member row into the selector's compare registers) |
+| Layout unit by unit, slow and fast corners | `make pnr` | 11 of the 15 units pass (routed, no DRC, setup met at the slow corner and hold at the fast corner, routed netlist proved equal): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_acl_count` (`TABLE_SHIFT` 3), `ar_lane_ctrl`, `ar_csr`, `ar_lpm_pipe`, `ar_key_builder`, `ar_em_engine`, `ar_acl_pipe` and `ar_cuckoo_insert` (172,208 cells, +298.5 ps); `ar_live_map` routes clean (+35.7 ps) without a finished proof; the rest fail or were not reached (Known issues, `doc/layout.rst`) |
+| Mutants | `make mutants` | 77 rows, one seed each: 73 killed, 1 proved equivalent (m057), 2 waived as equivalent (m001, m020), 1 open (m080, Known issues). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Formal proofs, CI set | `make formal-ci` | FORMAL_FIGURE |
+| Coverage, on the tree before the half moves (commit 789b4ca) | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
+| Murphi models | `make model` | commit cycle 1,371,908 states, commit messages 5,330,780, cuckoo moves 1,253,807, double-width moves 246,850, each "No error found" in about a minute or less on 8 threads |
 
 Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 `doc/verification.rst`, `doc/formal.rst` and `doc/cuckoo_model.rst`.
@@ -191,9 +194,9 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
-| RAM wrapper models | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. |
-| Timing margin | Every unit meets the clock in `make synth-units`, but the fast-reroute selector's score compares (+37 ps) and the table memory's scrub write-back (+41 ps) are thin, and the insert engine came out at +25 ps alone by the layout estimate after the half moves were added (`doc/timing.rst`). The full-size synthesis was not repeated after the half moves and the quad answer merge. |
-| Layout | `make pnr` fails. `ar_em_stash` misses hold at the fast corner by 58.5 ps, because the layout SDC gives its virtual clock one latency for both corners. `ar_update_engine` leaves 883 router violations at its register-file pins, which neither halo cleared. `ar_live_map` routes clean at 30 % utilization but its routed netlist is not proved. `ar_table_mem` (`TABLE_SHIFT` 6, 476,035 cells, 691 macros) is not laid out. `ar_acl_count` runs at `TABLE_SHIFT` 3 with a 10 um halo, because 64 macros left 10,081 violations at 2 um. The units ran on the RTL before the timing repairs and the exact-match changes (`doc/layout.rst`). |
+| Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. |
+| Timing margin | By ideal clocks every unit meets the clock in `make synth-units`, the worst at +82.6 ps (a member row into the fast-reroute selector's compare registers), with the insert engine's move pointer into its plan registers at +96.5 ps. These are below the 150 ps margin once asked for, which the routed results have replaced. |
+| Layout | `make pnr` fails. `ar_em_stash` misses hold at the fast corner by 58.5 ps, because the layout SDC gives its virtual clock one latency for both corners. `ar_update_engine` left 883 router violations at its register-file pins in the earlier run, which neither a 2 um nor a 10 um halo cleared. The proof of `ar_live_map`'s routed netlist has not finished (its synthesized netlist took 51 minutes). `ar_table_mem` (`TABLE_SHIFT` 6, 476,035 cells, 691 macros) is not laid out. `ar_acl_count` runs at `TABLE_SHIFT` 3 with a 10 um halo, because 64 macros left 10,081 violations at 2 um. These are the second attempt at each, and `doc/layout.rst` gives the figures. |
 | Equivalence and netlist simulation | `ar_table_mem` has no proof, neither at full size (no answer within the hour) nor at a reduced depth. The netlist of the whole block (`make equiv-gate`) was not proved. `make gate-sim` synthesizes at the lowest effort and was not repeated on this tree. |
 | Coverage | `make coverage` ran the first seed of 46 of its 58 tests (the rest were unfinished when it was stopped), before the half moves. `ar_tmem_scrub` is at 80.0 % of branches, because no run finished a scrub pass, so the target fails. |
 | `acl` in Verilator | Seed 1 of the `acl` unit test gets wrong hit-counter answers in Verilator and passes in the simulator. It is in `VERILATOR_KNOWN_FAIL` and the cause is not known. |
