@@ -117,8 +117,8 @@ from a random start state with every bound checker on, the synthesis
 elaboration check, the mutant table against its catching tests, nine of the
 eleven k-induction proofs and the insert engine's bounded run
 (`doc/formal.rst`), and `top_smoke` with the first seed of every unit test in
-Verilator, so that the Verilator build keeps working. `.ci/run` installs what it needs and calls the same command. The
-other seeds of the top-level tests (`make test`, which runs them all) are left
+Verilator, so that the Verilator build keeps working. `.ci/run` installs what
+it needs and calls the same command. The other seeds of the top-level tests (`make test`, which runs them all) are left
 out of CI to keep it within its time on two cores, and so are the lane FIFO
 proofs at depths 64 and 128 (`make formal`). Tests in `KNOWN_FAIL` and mutants
 in `MUTANT_KNOWN_OPEN` run and are reported without failing the command; each
@@ -133,9 +133,9 @@ These targets run outside CI:
 | `make formal`, `make formal-cuckoo-replace`, `make formal-cuckoo-half` | Every formal proof, and the insert engine's covers of a replaced entry and a moved half, which run apart (`doc/formal.rst`) |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
-| `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone at full size from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL (`doc/layout.rst`) |
+| `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone, at full size or at the reduced table depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
 | `make equiv-units`, `make equiv-netlist` | Equivalence of synthesized or routed unit netlists with their RTL (`doc/gate.rst`) |
-| `make gate-sim`, on the same RTL | `top_smoke` and a reset check on the synthesized netlist of the whole block at `TABLE_SHIFT` 4 (`doc/gate.rst`) |
+| `make gate-sim` | `top_smoke` and a reset check on the synthesized netlist of the whole block at `TABLE_SHIFT` 4 (`doc/gate.rst`) |
 | `make capacity` | Full-size LPM capacity, and 8K ACL rules over 16 rule sets beside 128K IPv4 prefixes |
 | `make em-fill` | Exact-match fill runs at full size |
 | `make acl-compile-stats` | How often the harness's ACL compiler places rule sets of each size |
@@ -149,7 +149,8 @@ beside it, unless the row names an earlier tree.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, restricted to two cores | `.ci/run` | TWO_CORE_FIGURE |
+| The test command on a clean clone with an empty HOME, restricted to two cores, on commit d2089df of this release | `.ci/run` | 69 min 37 s (4,177 s). That tree still ran the lane FIFO proofs at depths 64 and 128, and five insert-engine mutants that were open then, one of which ran to its 600 s limit; the release tree leaves out the first and resolves or lists the second |
+| The test command on the release tree | `.ci/run`, on six cores | passes: 132 simulator runs and 5 runs of known failures, 77 mutant rows (m080 open), 10 of 10 proofs, 39 Verilator runs and the `acl` known failure. Its proof and Verilator steps were run again on eight cores after a full disk on the shared machine broke them |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256 | `make test` (`top_rate`) | none |
 | Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
@@ -172,7 +173,7 @@ beside it, unless the row names an earlier tree.
 | The same with every unit kept as a module | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps (a member row into the selector's compare registers) |
 | Layout unit by unit, slow and fast corners | `make pnr` | 11 of the 15 units pass (routed, no DRC, setup met at the slow corner and hold at the fast corner, routed netlist proved equal): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_acl_count` (`TABLE_SHIFT` 3), `ar_lane_ctrl`, `ar_csr`, `ar_lpm_pipe`, `ar_key_builder`, `ar_em_engine`, `ar_acl_pipe` and `ar_cuckoo_insert` (172,208 cells, +298.5 ps); `ar_live_map` routes clean (+35.7 ps) without a finished proof; the rest fail or were not reached (Known issues, `doc/layout.rst`) |
 | Mutants | `make mutants` | 77 rows, one seed each: 73 killed, 1 proved equivalent (m057), 2 waived as equivalent (m001, m020), 1 open (m080, Known issues). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set | `make formal-ci` | FORMAL_FIGURE |
+| Formal proofs, CI set | `make formal-ci` | 10 of 10 passed: nine k-inductions and the insert engine's bounded run at depth 22 (`doc/formal.rst`) |
 | Coverage, on the tree before the half moves (commit 789b4ca) | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
 | Murphi models | `make model` | commit cycle 1,371,908 states, commit messages 5,330,780, cuckoo moves 1,253,807, double-width moves 246,850, each "No error found" in about a minute or less on 8 threads |
 
