@@ -42,7 +42,10 @@ effect atomically in each lane between two keys.
 
 This is release 1.0. Each item below is exercised and checked against the
 reference model by the top-level tests (`top_*`), at the reduced table sizes of
-the test command unless a full-size run is named.
+the test command unless a full-size run is named. The release carries one
+known case of lost data, a repair sequence on a damaged double-width pair,
+which the first of the known issues describes with the software rule that
+avoids it.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -184,8 +187,8 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
+| Lost key after repairs of a damaged pair | This is a known data loss. A repair follows the half's partner link without checking that the partner still names it back, so a key inserted into the slot that an earlier repair cleared is removed by the repair of the other half (design review E2, `top_em_repair_stale` in `KNOWN_FAIL`). Software must repair both halves of a damaged pair before it inserts again. |
 | Half-walk tests at bound 2 | `top_em_half_walk`, `top_em_half_abort`, `top_em_half_delete` and `top_em_half_shared` are in `KNOWN_FAIL`. Each expects the walker to move a single and then a half at kick-out bound 2. The walk goes on from one occupant a step, picked by a pointer that starts at table 0, so it follows an occupant whose paths move three entries and the walker goes to the stash, as `doc/interface.rst` (Insert placement) now states. The scenes must be rebuilt around the walk pointer (`cuckoo_half_after_single` checks the rule at unit level). A walk that always finds such paths would be a design change. |
-| Repair of a half after its partner's slot was reused | A repair follows the half's partner link without checking that the partner still names it back, so a key inserted into the slot that an earlier repair cleared is removed by the repair of the other half (design review E2, `top_em_repair_stale` in `KNOWN_FAIL`). Software must repair both halves of a damaged pair before it inserts again. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The completion bound is stated only for batches that move no entry (`doc/interface.rst`, Waits of an insert). |
 | Walk reads from one lane | While the quad answer merge waits for the second copy of a flagged answer, the first lane's answers to the later reads of the same walk step are dropped and the other lane answers them alone. A slot damaged only in that lane is then neither moved nor free and sets bit 29. |
 | Insert engine formal proof | The bounded run (`ar_cuckoo_move-bmc`, in `make formal-ci`) passes at depth 22 at small sizes (16 slots per table, 4 key bits, kick-out bound 2, single-width messages), but its cover task reaches the listing of a publish in step 19 and no completed move within depth 24, so the make-before-break property is not reached and the cover task is outside CI. A moved half first appears in step 26 of the `half` cover. Two attempts were made. |
