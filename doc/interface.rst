@@ -1061,10 +1061,9 @@ back to its own path could plan two entries into one slot.
 A slot whose read is uncorrectable and a slot that is locked (see below) are
 never moved and are not free, and a half whose partner's slot is either is
 not moved. A read is uncorrectable in a table when both lanes' copies of the
-slot are, apart from one case of a walk (see Waits of an insert). An
-uncorrectable slot met by any exact-match message, a partner's slot read by a
-walk included, sets bit 29 of the batch's completion record, and software
-clears it with a repair message.
+slot are (see Waits of an insert). An uncorrectable slot met by any
+exact-match message, a partner's slot read by a walk included, sets bit 29 of
+the batch's completion record, and software clears it with a repair message.
 
 An insert of a new key fails when the stash has no free entry or the key's
 class has reached its limit. A rewrite of a key held in the stash needs a
@@ -1228,9 +1227,61 @@ cycle 1,000, while lane 0 takes a key in every cycle from cycle 990 to cycle
 1,245 and lane 1 is idle, completes by cycle 1,345. The same batch sent to an
 idle block completes by cycle 1,124.
 
-An insert that walks waits in the same way for each of its quad reads, one
-after the other step by step, and its moves and walk reads add to what each
-lane must perform before the commit wave, so no bound is given for it.
+A batch whose inserts walk has a bound of the same form with two more terms,
+because the engine spends time on every walk step and each lane must perform
+its own copies of the walk reads and the moves before its commit wave. Let
+``s`` be the number of walk steps that the batch's inserts take and ``v`` the
+number of entries they move plus the partner rewrites of the moved halves. An
+insert at kick-out bound ``B`` takes at most ``B`` steps over its one or two
+walks and moves at most ``B`` entries, so it adds at most ``B`` to ``s`` and
+``2B`` to ``v``. A step reads the slots of each frontier member with one quad
+read, at most four, and when the frontier holds halves their partners are
+read first, at most four more, so a step issues at most 8 quad reads. With a
+lane free to answer, each of these two rounds takes the engine at most 21
+cycles (two per read issued and 13 for the last answer and its evaluation), so
+a step takes at most 42 cycles, and each move or partner rewrite takes one
+more.
+
+Let ``d = c + 24m + 42s + v``, and let ``e`` be the cycle in which the last key
+is accepted of the latest burst, on either lane, that is still in progress at
+cycle ``d``, or ``d`` when no burst is. Let ``f`` be the first cycle by which
+each lane has had ``2(m + 8s + v)`` cycles in which it accepts no key, counted
+from ``max(d, e)``. The completion record is then pushed no later than cycle
+``f + 100``. These cycles let a lane that was in a burst catch up. It
+performs its copies of the batch's quad reads and its moves, at most
+``m + 8s + v`` operations, one in every two cycles in which no key reads the
+exact-match tables, and its commit wave follows them. This holds
+under the conditions of the first bound and when, in addition:
+
+* the batch is not aborted,
+* the batch's operations fit in a lane's operation queue
+  (``m + 8s + v <= 128``), so the engine never waits for room,
+* a lane starts a burst only while the other lane has accepted no key for at
+  least ``2(m + 8s + v)`` cycles, so the other lane has caught up and answers
+  every quad read at once.
+
+When no burst follows within ``2(m + 8s + v)`` cycles, ``f`` is
+``max(d, e) + 2(m + 8s + v)``. With bursts of 256 keys separated by only the
+16 idle cycles that the first bound assumes, ``f`` is at most
+``max(d, e) + 272 ceil((m + 8s + v) / 8)``.
+
+For example, at the default ``KICK_BOUND`` of 10 a batch of one insert that
+walks ten steps with halves in every frontier has ``s = 10`` and at most
+``v = 20``, so ``d = c + 24 + 420 + 20 = c + 464`` and the lanes have at most
+``1 + 80 + 20 = 101`` operations to catch up. If lane 0 is in a burst at cycle
+``d`` and lane 1 is idle, ``e`` is at most ``d + 255``. The record is then
+pushed by ``c + 464 + 255 + 202 + 100 = c + 1,021`` when lane 0 stays idle
+after its burst, and by ``c + 1,277`` under the offered load, where 256 keys
+are followed by about 110 idle cycles and lane 0 needs two such gaps. A
+single-width insert that walks two steps and moves two entries has
+``d = c + 110`` and ``2(1 + 16 + 2) = 38`` cycles to catch up.
+
+With bursts on both lanes at once the engine can wait for either lane, and a
+lane that leaves its burst answers a new quad read only after its backlog, so
+no bound is given for a walk then. A quad read whose first copy is
+uncorrectable waits for the other lane's copy (see below), which under a burst
+in that lane comes only after the burst and that lane's backlog, and the bound
+assumes no such read, as the first one does.
 
 When the first answer of a quad read has an uncorrectable error in any
 table, the engine waits for the other lane's answer of the same read and
@@ -1246,22 +1297,20 @@ clears the partner of a double-width half and lowers the class count as for
 a clean slot. Such a read waits for the slower lane, so a damaged copy can
 make an insert wait for the end of a key burst in the other lane.
 
-One case takes a read from one lane alone. The reads of a walk step are
-issued back to back. While the engine waits for the second copy of one of
-them, the answers that the faster lane gives to the later reads of the step
-are dropped, and the slower lane then answers those reads alone. A table that
-is uncorrectable in that copy is then treated as uncorrectable (the slot is
-neither moved nor free), even if the dropped copy was clean. Home reads are
-never answered this way, so presence, rewrites, deletes and repairs always
-use both copies.
+The reads of a walk step are issued back to back, so while the engine waits
+for the second copy of one of them, the faster lane can answer the later reads
+of the step. Those answers wait in read order behind the one that waits, and
+each is passed on in its turn, at once when it is clean in every table and
+otherwise when the other lane's copy has come. So every table of every answer,
+home reads and walk reads alike, comes from a clean copy when either lane has
+one.
 
 Bit 29 of the completion record is set when an exact-match message of the
-batch treated a slot as uncorrectable: a slot whose copies are uncorrectable
-in both lanes, or a walk slot in the case above whose one used copy is. A slot
-damaged in one lane alone otherwise leaves bit 29 clear. Both lanes count and
-log the errors that their own copies of a quad read find, including a copy
-whose answer was dropped, so such damage is seen in the error counters and in
-``ECC_LOG``, and software can clear the slot with a repair message.
+batch met a slot whose copies are uncorrectable in both lanes. A slot damaged
+in one lane alone leaves bit 29 clear. Both lanes count and log the errors
+that their own copies of a quad read find, including a copy whose answer was
+dropped, so such damage is seen in the error counters and in ``ECC_LOG``, and
+software can clear the slot with a repair message.
 
 When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
