@@ -596,24 +596,57 @@ operations plus 8 past it (two in the queue's output buffer, two at the
 dispatcher, one quad read in the pending registers and three being read and
 corrected), so 136 is the most it can trail. Nine-bit counts are enough.
 
-A first copy with any ``dbe`` flag set is not passed on. We keep it in a hold
-register until the other lane's copy of the same answer comes, and then pass
-each table from the copy whose flag is clear, flagged only when both are.
-Passing the flagged copy on would let damage in one lane change what the
-other lane finds. Take key ``K`` in slot ``i`` of table 1, damaged in lane 0
-only, while lane 1 is busy with keys. Lane 0 answers the insert of ``K``, so
-``K`` looks absent and is published a second time in free table 2. After the
-commit lane 1 hits both copies and the lower table wins, so lane 1 keeps
-answering with the old result.
+A first copy with any ``dbe`` flag set is not passed on. We keep it until the
+other lane's copy of the same answer comes, and then pass each table from the
+copy whose flag is clear, flagged only when both are. Passing the flagged copy
+on would let damage in one lane change what the other lane finds. Take key
+``K`` in slot ``i`` of table 1, damaged in lane 0 only, while lane 1 is busy
+with keys. Lane 0 answers the insert of ``K``, so ``K`` looks absent and is
+published a second time in free table 2. After the commit lane 1 hits both
+copies and the lower table wins, so lane 1 keeps answering with the old result.
 
-While we hold, the holding lane's later answers are dropped, because the
-other lane delivers them in order anyway, and from then on they come from the
-other lane alone. A flag in such a copy then stands even if the dropped copy
-was clean. Only the other reads of one walk step can be caught this way: the
-engine issues the next step's reads, or the next message's home read, only
-after it has every answer of the step. The walk treats such a slot as taken,
-which is safe, so we did not spend a buffer of three answers (about 2,400
-flip-flops) on it.
+While we keep a copy, the same lane goes on answering the later reads of the
+walk step, and those answers wait behind it in a small queue, in the order
+they came. The kept copy is the head of the queue, and the state register
+says what the head is waiting for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - ``MERGE_PASS``
+     - Nothing is kept. A lane's copy of the next answer goes straight
+       through, merged with the other lane's copy when both come in one
+       cycle. A flagged copy that comes alone is pushed.
+   * - ``MERGE_HOLD``
+     - The head is flagged and waits for the other lane's copy of the same
+       answer, which it is merged with.
+   * - ``MERGE_DRAIN``
+     - The head is clean and goes on in this cycle. The other lane's copy of
+       it is dropped when it comes, as usual.
+
+The state register tells in advance whether the head is clean, so the output
+valid does not wait for a read of the queue. The other lane never gets ahead of the
+queue: its copies of the kept answers come in order, and each one meets the
+head. For example, a walk step issues reads 7 to 10. Lane 0 answers 7 with
+table 2 flagged and then 8, 9 and 10 clean, while lane 1 is busy with keys and
+its copies of 8 and 9 are damaged in table 1. We hold 7 and queue 8 to 10.
+When lane 1's copy of 7 comes, answer 7 goes on with table 2 from lane 1 and
+the other tables from lane 0, and 8 to 10 follow from the queue in the next
+three cycles, clean. Without the queue, 8 to 10 would be taken from lane 1
+alone, the walk would see the damaged slots of 8 and 9 as taken, and the
+batch would set bit 29.
+
+Four entries are enough because the insert engine has at most four quad reads
+open. It issues the reads of one walk step back to back (one per frontier
+member, and the partner reads of a step are a round of their own), and issues
+nothing more, not even the next message's home read, until every answer of the
+step has gone on. The queue costs four answers of 800 bits, about 3,200
+flip-flops. The checker asserts that no lane gives more than four answers past
+the last one passed, that the queue never overflows, and that it holds exactly
+the keeping lane's answers that have not gone on, oldest first.
 
 Both lanes get the same exact-match writes in the same order, so the two
 copies of answer ``n`` agree in every table that neither flags, and

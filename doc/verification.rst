@@ -381,7 +381,10 @@ Unit tests
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
-       the other lane's, and the lag at its bound of 136
+       the other lane's with the same lane's later answers queued behind it,
+       the queue full at four open reads, directed walk steps led by either
+       lane whose later reads are damaged only in the trailing lane, and the
+       lag at its bound of 136
    * - ``table_mem_em_hold``
      - A commit write waiting on one exact-match table while moves into it
        and into two other tables queue behind it, with a lookup that must
