@@ -6,7 +6,8 @@ step, with the fix the design now carries and the test or run that covers it.
 Rows R1 to R10 come from the first review of the architecture, rows S1 to
 S5 from the second, rows F1 to F8 from the review of the fast-reroute
 plan, and rows E1 to E6 from the review of the walk that moves double-width
-halves and of quad reads answered by either lane.
+halves and of quad reads answered by either lane. Row E7 is a fault of the
+quad answer merge found after that review.
 
 .. list-table::
    :header-rows: 1
@@ -334,3 +335,22 @@ halves and of quad reads answered by either lane.
        the next message on.
      - ``cuckoo`` (the bound is written while one message in eight is in
        the engine, and the moves are checked against the bound taken)
+   * - E7
+     - While the merge held a flagged first answer for the other lane's copy,
+       the holding lane's answers to the later reads of the same walk step
+       were dropped, and the other lane answered them alone. A walk step
+       reads 7 to 10, lane 0's copy of 7 is flagged and lane 1 is in a key
+       burst. Lane 1's copy of 9 is damaged in table 1 and lane 0's is clean,
+       but the walk sees only lane 1's, so that slot is neither moved nor
+       free and bit 29 of the completion record is set.
+     - medium
+     - The holding lane's later answers wait in read order in a queue behind
+       the held one, so every table comes from a clean copy when either lane
+       has one. The engine has at most four quad reads open, so four entries
+       suffice. The merge checker asserts the bound, that the queue never
+       overflows, and that it holds exactly the keeping lane's answers not
+       yet passed, in order.
+     - ``emq_merge`` (a held answer from lane 0 with lane 1's copies of the
+       later reads damaged, the same with the lanes swapped, the queue full
+       from either lane, and random reads with at most four open), and
+       ``top_em_ecc_walk``
