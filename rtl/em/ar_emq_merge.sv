@@ -53,8 +53,8 @@ module ar_emq_merge
 
   // The engine issues the reads of one walk step back to back and nothing more until every
   // answer of the step has gone on, so no more than OPEN_MAX (four) answers are ever open and
-  // the queue holds them all. MERGE_PASS keeps nothing. In MERGE_HOLD the oldest kept copy is flagged and waits for the
-  // other lane, and in MERGE_DRAIN it is clean and goes on in this cycle.
+  // the queue holds them all. MERGE_PASS keeps nothing. In MERGE_HOLD the oldest kept copy is
+  // flagged and waits for the other lane, and in MERGE_DRAIN it is clean and goes on at once.
   merge_state_e                      state_q;
   merge_state_e                      state_d;
   logic                              keep_lane_q;
@@ -136,7 +136,7 @@ module ar_emq_merge
       kept_count_q <= '0;
     end else begin
       state_q <= state_d;
-      if (!keeping && push) keep_lane_q <= first_lane;
+      if (push) keep_lane_q <= first_lane;
       if (push) tail_q <= keep_next(tail_q);
       if (pop) head_q <= keep_next(head_q);
       if (push && !pop) kept_count_q <= kept_count_q + 1'b1;
