@@ -177,6 +177,7 @@ module ar_emq_merge_tb;
     int unsigned later;
     answer_t want;
     answer_t copy;
+    logic [NUM_EM_TABLES-1:0] either_dbe;
 
     clean = 1'b0;
     first_at = cycle + 1;
@@ -217,6 +218,7 @@ module ar_emq_merge_tb;
       end
 
       // Cases met
+      either_dbe = lane_answer[0][taken].dbe | lane_answer[1][taken].dbe;
       checks++;
       if (first_lane == 1) second_first++;
       if (first_at < cycle) begin
@@ -233,7 +235,7 @@ module ar_emq_merge_tb;
           behind++;
           if (lane_answer[1-first_lane][taken].dbe != '0) behind_mended++;
         end
-      end else if (arrived == '1 && (lane_answer[0][taken].dbe | lane_answer[1][taken].dbe) != '0) begin
+      end else if (arrived == '1 && either_dbe != '0) begin
         tie_flagged++;
       end
       if (want.dbe != '0) both_flagged++;
@@ -433,7 +435,7 @@ module ar_emq_merge_tb;
     $display("emq_merge: %0d mended from the other copy, %0d flagged in both, %0d flagged ties",
              mended, both_flagged, tie_flagged);
     $display(
-        "emq_merge: %0d clean copies queued behind a flagged one, %0d of them damaged in the other lane",
+        "emq_merge: %0d clean copies queued behind a flagged one, %0d damaged in the other lane",
         behind, behind_mended);
     $display("emq_merge: %0d cycles with %0d copies open in one lane", open_full, OPEN_MAX);
     if (failures == 0 && checks >= (ROUNDS - 1) * READS && second_first > 1000 &&
