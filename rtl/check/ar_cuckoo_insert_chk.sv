@@ -86,6 +86,10 @@ module ar_cuckoo_insert_chk
   a_return_asked :
   assert property (emq_valid |-> quads_back < quads_sent);
 
+  // The answer merge keeps at most four answers, so a walk step never has more reads open
+  a_quads_open :
+  assert property (quads_sent - quads_back <= NUM_EM_TABLES);
+
   // Messages and commit parts
   a_message_when_idle :
   assert property (req_valid && req_ready |-> idle);
