@@ -628,9 +628,9 @@ says what the head is waiting for:
        it is dropped when it comes, as usual.
 
 The state register tells in advance whether the head is clean, so the output
-valid does not wait for a read of the queue. The other lane never gets ahead of the
-queue: its copies of the kept answers come in order, and each one meets the
-head. For example, a walk step issues reads 7 to 10. Lane 0 answers 7 with
+valid does not wait for a read of the queue. The other lane never gets ahead
+of the queue, because its copies of the kept answers come in order and each
+one meets the head. For example, a walk step issues reads 7 to 10. Lane 0 answers 7 with
 table 2 flagged and then 8, 9 and 10 clean, while lane 1 is busy with keys and
 its copies of 8 and 9 are damaged in table 1. We hold 7 and queue 8 to 10.
 When lane 1's copy of 7 comes, answer 7 goes on with table 2 from lane 1 and
@@ -644,9 +644,11 @@ open. It issues the reads of one walk step back to back (one per frontier
 member, and the partner reads of a step are a round of their own), and issues
 nothing more, not even the next message's home read, until every answer of the
 step has gone on. The queue costs four answers of 800 bits, about 3,200
-flip-flops. The checker asserts that no lane gives more than four answers past
-the last one passed, that the queue never overflows, and that it holds exactly
-the keeping lane's answers that have not gone on, oldest first.
+flip-flops. The merge checker asserts that no lane gives more than four
+answers past the last one passed, that the queue never overflows, and that it
+holds exactly the keeping lane's answers that have not gone on, oldest first.
+The insert engine's checker asserts the same bound of four open reads on the
+engine's side, and the random unit test of the engine reaches it.
 
 Both lanes get the same exact-match writes in the same order, so the two
 copies of answer ``n`` agree in every table that neither flags, and
