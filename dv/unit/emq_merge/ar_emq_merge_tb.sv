@@ -318,8 +318,9 @@ module ar_emq_merge_tb;
   endtask
 
   // Directed: one walk step of OPEN_MAX reads. The leading lane answers every read back to back
-  // from cycle 1 of the case, the other lane from cycle late. Expected values come from the
-  // reference above, and a case also fails when its answers did not all go on.
+  // from cycle 1 of the case, the other lane from cycle late. Each mask gives the flagged tables
+  // of every read, the step's first read last. Expected values come from the reference above,
+  // and a case also fails when its answers did not all go on.
   task automatic walk_case(string name, int unsigned lead, int unsigned late,
                            logic [OPEN_MAX-1:0][NUM_EM_TABLES-1:0] lead_mask,
                            logic [OPEN_MAX-1:0][NUM_EM_TABLES-1:0] trail_mask);
