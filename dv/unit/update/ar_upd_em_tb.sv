@@ -324,7 +324,8 @@ module ar_upd_em_tb;
   endfunction
 
   initial begin
-    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    $display("seed %0d", seed);
     random = new(seed);
     lane_ready = '0;
     lane_retire = '0;

@@ -20,4 +20,5 @@ update_em_FILES := dv/unit/update/files_em.f
 update_em_TOP := ar_upd_em_tb
 update_em_DUT := ar_update_engine
 update_em_SEEDS := $(shell cat dv/tests/cases/update/em.seeds)
+update_em_PLUSARGS = +seed=$(2)
 update_em_TIMEOUT := 600
