@@ -687,9 +687,9 @@ std::vector<NodeRead> Bench::lpm_nodes(int vrf, const Reads& reads, const TableS
 }
 
 // Also counts the error reports the key's reads should make in its lane
-bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
-                               const TableState& state, uint64_t epoch) {
-  if (!store_->damaged()) return false;
+PuntCause Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
+                                    const TableState& state, uint64_t epoch) {
+  if (!store_->damaged()) return kNoPunt;
   Severity worst = kClean;
   auto read = [&](int table, int addr) {
     Severity found = store_->read({lane, table, addr, 0}, epoch);
@@ -706,12 +706,33 @@ bool Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
     read(kTabColumn1 + node.column - 1, node.addr);
   }
 
-  // The partner row is a read of its own, counted apart from the hashed row
+  // The hashed row comes from member copy 0 and the partner row from copy 1
   for (const auto& [table, addr] : reads.fib) {
-    read(table, addr);
-    if (table == kTabMember && reads.partner_row >= 0) read(kTabMember, reads.partner_row);
+    if (table != kTabMember) {
+      read(table, addr);
+      continue;
+    }
+    Severity hashed = store_->read({lane, kTabMember, addr, 0}, epoch);
+    store_->count(lane, hashed);
+    worst = std::max(worst, hashed);
+    if (reads.partner_row >= 0) {
+      Severity partner = store_->read({lane, kTabMember, reads.partner_row, 1}, epoch);
+      store_->count(lane, partner);
+      worst = std::max(worst, partner);
+    }
   }
-  return worst == kUncorrectable;
+
+  // Rule words of the leaf's valid candidates
+  Severity acl_worst = kClean;
+  if (reads.acl_set >= 0 && acl_leaf_) {
+    for (int rule : acl_leaf_(reads.acl_set, epoch)) {
+      Severity found = store_->read_any_copy(lane, kTabAclRule, rule, epoch);
+      store_->count(lane, found);
+      acl_worst = std::max(acl_worst, found);
+    }
+  }
+  if (acl_worst == kUncorrectable) return kPuntAcl;
+  return worst == kUncorrectable ? kPuntOther : kNoPunt;
 }
 
 void Bench::sample_result(int lane, const ResultSample& sample) {
@@ -862,6 +883,8 @@ int Bench::cycle(const CycleSample& sample) {
         model_->live_event(cycle_, live_index_, live_state_);
         for (auto& hook : live_hooks_) hook(cycle_, live_index_, live_state_);
       }
+
+      for (auto& hook : cycle_hooks_) hook();
 
       // Script and register polling
       poll_completions();

@@ -93,6 +93,7 @@ class Bench {
   bool drive_live(int& index, int& state);
   bool drive_axi(AxiOp& op);
   bool drive_flip(FlipRequest& request) { return store_->next_flip(request); }
+  void sample_irq(int level) { irq_ = level; }
 
   // Checks
   void fail(const std::string& what);
@@ -128,6 +129,15 @@ class Bench {
   void on_live(std::function<void(uint64_t, int, int)> hook) { live_hooks_.push_back(std::move(hook)); }
   void on_result(std::function<void(int, const Key&, uint64_t, const Answer&)> hook) {
     result_hooks_.push_back(std::move(hook));
+  }
+  // Called once a cycle after reset, ahead of the script step
+  void on_cycle(std::function<void()> hook) { cycle_hooks_.push_back(std::move(hook)); }
+  int irq() const { return irq_; }
+  // Valid candidate rules of the leaf that a rule set's walk reaches, for
+  // tests that damage rule words. Every copy of a rule is damaged alike,
+  // because which copy serves which candidate is not specified.
+  void set_acl_leaf(std::function<std::vector<int>(int set, uint64_t epoch)> leaf) {
+    acl_leaf_ = std::move(leaf);
   }
   uint64_t failovers(int lane) const { return failovers_[lane]; }
   void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
@@ -217,8 +227,8 @@ class Bench {
   uint64_t lane_floor(int lane) const;
   std::vector<NodeRead> lpm_nodes(int vrf, const Reads& reads, const TableState& state,
                                   uint64_t epoch, bool& carved) const;
-  bool uncorrectable_read(int lane, const Key& key, const Reads& reads, const TableState& state,
-                          uint64_t epoch);
+  PuntCause uncorrectable_read(int lane, const Key& key, const Reads& reads,
+                               const TableState& state, uint64_t epoch);
 
   std::string test_;
   uint32_t seed_ = 0;
@@ -310,6 +320,9 @@ class Bench {
   std::vector<std::function<void(uint64_t, int, int)>> live_hooks_;
   std::vector<std::function<void(int, const Key&, uint64_t, const Answer&)>> result_hooks_;
   std::array<uint64_t, kLanes> failovers_{};
+  std::vector<std::function<void()>> cycle_hooks_;
+  std::function<std::vector<int>(int, uint64_t)> acl_leaf_;
+  int irq_ = 0;
 
   // Registers
   std::deque<AxiOp> axi_ops_;

@@ -49,6 +49,10 @@ void ar_tb_axi_done(int write, int addr, int data, int resp) {
                           resp);
 }
 
+void ar_tb_irq(int level) {
+  Bench::get().sample_irq(level);
+}
+
 // Lane bits of key_valid and key_ready come packed, lane 0 in bit 0
 void ar_tb_cycle(int rst_n, int key_valid, int key_ready, int upd_tvalid, int upd_tready,
                  int live_valid, int live_ready, int unknown, svBit* next_rst_n, svBit* finish,

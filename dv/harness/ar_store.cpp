@@ -18,6 +18,15 @@ bool word_table(int table) {
 
 }  // namespace
 
+int table_copies(int table) {
+  switch (table) {
+    case kTabPair: return kPairCopies;
+    case kTabMember: return kMemberCopies;
+    case kTabAclRule: return kRuleCopies;
+    default: return 1;
+  }
+}
+
 Store::Store(const Geometry& geometry) : geometry_(geometry) {}
 
 void Store::reset() {
@@ -30,6 +39,7 @@ void Store::reset() {
   uncorrectable_.fill(0);
   uncertain_.fill(0);
   healed_.clear();
+  watched_.clear();
 }
 
 Word Store::masked(int table, const Word& word) const {
@@ -135,7 +145,7 @@ void Store::apply(const std::vector<Beat>& message) {
       // Every write of the batch clears damage for keys of this epoch on
       if (epoch) {
         for (const auto& [written_table, written_addr] : batch_) {
-          int copies = written_table == kTabPair ? kPairCopies : 1;
+          int copies = table_copies(written_table);
           for (int lane = 0; lane < kLanes; lane++) {
             for (int copy = 0; copy < copies; copy++) {
               auto found = damage_.find({lane, written_table, written_addr, copy});
@@ -193,6 +203,7 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     case kTabAdj: request.ram = kRamAdj; break;
     case kTabPair: request.ram = kRamPair; break;
     case kTabAclCount: request.ram = kRamAclCount; break;
+    case kTabAclRule: request.ram = kRamAclRule; break;
     case kTabExact:
       request.ram = kRamExact;
       request.column = (site.addr >> 14) & 3;
@@ -267,6 +278,8 @@ bool Store::healed(const Site& site, uint64_t epoch) const {
 }
 
 Severity Store::read(const Site& site, uint64_t epoch) {
+  auto watched = watched_.find(site);
+  if (watched != watched_.end()) watched->second++;
   Severity found = severity(site, epoch);
   if (found == kClean && healed(site, epoch)) healed_[site]++;
   return found;
@@ -280,6 +293,19 @@ Severity Store::read_pair(int lane, int addr, uint64_t epoch) {
     if (healed(site, epoch)) healed_[site]++;
   }
   return found;
+}
+
+Severity Store::read_any_copy(int lane, int table, int addr, uint64_t epoch) {
+  Severity worst = kClean;
+  for (int copy = 0; copy < table_copies(table); copy++) {
+    worst = std::max(worst, read({lane, table, addr, copy}, epoch));
+  }
+  return worst;
+}
+
+uint64_t Store::watched_reads(const Site& site) const {
+  auto found = watched_.find(site);
+  return found == watched_.end() ? 0 : found->second;
 }
 
 uint64_t Store::healed_reads(const Site& site) const {

@@ -26,12 +26,19 @@ enum FlipRam : int {
   kRamPair = 7,
   kRamBank = 8,
   kRamExact = 9,
-  kRamAclCount = 10
+  kRamAclCount = 10,
+  kRamAclRule = 11
 };
 
 constexpr int kPairCopies = 1;
+constexpr int kMemberCopies = 2;
+constexpr int kRuleCopies = 4;
 
-// One stored word of one lane. `copy` names the pair copy and is 0 elsewhere.
+// Read copies of a table, 1 for a table kept once
+int table_copies(int table);
+
+// One stored word of one lane. `copy` names the pair, member-row or rule
+// copy and is 0 elsewhere.
 struct Site {
   int lane = 0;
   int table = 0;
@@ -78,7 +85,12 @@ class Store {
   // A key's read, which also counts reads of words whose damage was rewritten
   Severity read(const Site& site, uint64_t epoch);
   Severity read_pair(int lane, int addr, uint64_t epoch);
+  // A read served by any copy of a word that tests damage in every copy alike
+  Severity read_any_copy(int lane, int table, int addr, uint64_t epoch);
   uint64_t healed_reads(const Site& site) const;
+  // Key reads of a site, counted from the call on
+  void watch(const Site& site) { watched_[site] = 0; }
+  uint64_t watched_reads(const Site& site) const;
   bool damaged() const { return !damage_.empty(); }
   int flips_pending() const { return static_cast<int>(flips_.size()); }
 
@@ -112,6 +124,7 @@ class Store {
   std::array<uint64_t, kLanes> uncorrectable_{};
   std::array<uint64_t, kLanes> uncertain_{};
   std::map<Site, uint64_t> healed_;
+  std::map<Site, uint64_t> watched_;
 };
 
 }  // namespace ar

@@ -1395,40 +1395,7 @@ void expect_indirect(Bench& bench, std::shared_ptr<int> checks, int lane,
   bench.then([done]() { return *done; });
 }
 
-namespace {
-
 // Table errors
-
-struct EccPlan {
-  int vrf = 7;
-  std::vector<int> others = {300, 4000};
-  std::vector<std::pair<u128, bool>> focus;
-
-  // Hardware counters and the store's expected totals at the last sync
-  uint64_t sbe_base = 0;
-  uint64_t dbe_base = 0;
-  uint64_t store_sbe = 0;
-  uint64_t store_dbe = 0;
-  uint64_t store_uncertain = 0;
-  uint64_t punts = 0;
-  int phases = 0;
-
-  // The same per lane: corrected, uncorrectable and uncertain
-  std::array<std::array<uint64_t, 2>, kLanes> lane_base{};
-  std::array<std::array<uint64_t, 3>, kLanes> lane_store{};
-};
-
-struct EccPhase {
-  enum Repair { kInPlace, kShadow, kRebuild };
-
-  std::string name;
-  std::vector<std::pair<Site, Word>> flips;
-  bool probe = false;  // indirect read of the first site before the keys
-  bool log_first = false;  // ECC_LOG must name the first site
-  Repair repair = kInPlace;  // set by ecc_phase
-  uint64_t min_punts = 0;
-  uint64_t min_corrected = 0;
-};
 
 uint64_t store_total(Bench& bench, Severity severity) {
   uint64_t total = 0;
@@ -1510,9 +1477,24 @@ void rewrite_site(Bench& bench, const Site& site, bool in_place) {
   if (site.table == kTabRoot4 || site.table == kTabRoot6 ||
       (site.table >= kTabColumn1 && site.table < kTabColumn1 + kColumns)) {
     bench.rewrite(site.table, site.addr, value, in_place, 8);
+  } else if (site.table == kTabAclRule) {
+    bench.rewrite(site.table, site.addr, value, in_place, (kRuleBits + 63) / 64);
   } else {
     bench.word(site.table, site.addr, value, in_place);
   }
+}
+
+// A wait whose length is known only when the step starts
+Bench::Step wait_for(Bench& bench, std::function<int()> cycles) {
+  auto until = std::make_shared<uint64_t>(0);
+  auto armed = std::make_shared<bool>(false);
+  return [&bench, cycles, until, armed]() {
+    if (!*armed) {
+      *armed = true;
+      *until = bench.now() + cycles();
+    }
+    return bench.now() >= *until;
+  };
 }
 
 // Damage, keys, a rewrite, keys again, then the counters, the log and the
@@ -1536,6 +1518,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     for (const auto& [site, mask] : phase->flips) {
       bench.store().flip(site, mask, bench.current_epoch());
     }
+    for (const auto& [site, least] : phase->watched) bench.store().watch(site);
   });
   bench.then([&bench]() { return bench.store().flips_pending() == 0 && bench.axi_idle(); });
   bench.wait_cycles(4);
@@ -1574,7 +1557,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
   bench.then([probed]() { return *probed; });
 
   bench.then_do([&bench]() { bench.set_keys(true); });
-  bench.wait_cycles(1500);
+  bench.then(wait_for(bench, [phase]() { return phase->damaged_cycles; }));
 
   bench.then_do([&bench, plan, phase]() {
     if (phase->repair == EccPhase::kInPlace) {
@@ -1604,7 +1587,7 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     bench.wait_completions();
     bench.then_do([&bench]() { bench.set_keys(true); });
   }
-  bench.wait_cycles(1200);
+  bench.then(wait_for(bench, [phase]() { return phase->repaired_cycles; }));
   bench.wait_drained();
 
   // Counters, log and interrupt bits, and each lane's own error counters
@@ -1761,9 +1744,17 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     }
     uint64_t healed = 0;
     for (const auto& [site, mask] : phase->flips) healed += bench.store().healed_reads(site);
-    if (phase->repair != EccPhase::kRebuild && healed < 10) {
+    if (phase->repair != EccPhase::kRebuild && healed < phase->min_healed) {
       bench.fail("ecc phase " + phase->name + ": only " + std::to_string(healed) +
                  " reads of the rewritten word");
+    }
+    for (const auto& [site, least] : phase->watched) {
+      uint64_t reads = bench.store().watched_reads(site);
+      if (reads < least) {
+        bench.fail("ecc phase " + phase->name + ": only " + std::to_string(reads) +
+                   " reads of the undamaged copy " + std::to_string(site.copy) + " of word " +
+                   std::to_string(site.addr) + ", at least " + std::to_string(least) + " needed");
+      }
     }
 
     plan->sbe_base = seen_sbe;
@@ -1780,6 +1771,8 @@ void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair rep
     plan->focus.clear();
   });
 }
+
+namespace {
 
 // The design's answers never feed the expected punts. The store holds each
 // damaged word and the epochs it is damaged for, the model lists the FIB words
@@ -1916,8 +1909,10 @@ void test_ecc(Bench& bench) {
   ecc_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
     EccPhase phase;
     int row = 4 + static_cast<int>(bench.random(4));
-    phase.name = "member row " + std::to_string(row) + ", uncorrectable, lane 1";
-    phase.flips = {{{1, kTabMember, row, 0}, bits_mask({3, 59})}};
+    phase.name = "member row " + std::to_string(row) + " in both copies, uncorrectable, lane 1";
+    for (int copy = 0; copy < kMemberCopies; copy++) {
+      phase.flips.push_back({{1, kTabMember, row, copy}, bits_mask({3, 59})});
+    }
     phase.min_punts = 10;
     plan->focus = addresses_to_paths(bench, plan->vrf, {1, 5});
     return phase;
@@ -2051,7 +2046,9 @@ void test_ecc_multi(Bench& bench) {
     EccPhase phase;
     phase.name = "both member rows of every walk through group 1, corrected, lane 0";
     for (int row = 4; row < 8; row++) {
-      phase.flips.push_back({{0, kTabMember, row, 0}, bits_mask({20 + row})});
+      for (int copy = 0; copy < kMemberCopies; copy++) {
+        phase.flips.push_back({{0, kTabMember, row, copy}, bits_mask({20 + row})});
+      }
     }
     phase.min_corrected = 40;
     plan->focus = addresses_to_paths(bench, plan->vrf, {1, 5});

@@ -6,6 +6,7 @@
 #include <functional>
 #include <initializer_list>
 #include <memory>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -116,5 +117,53 @@ struct SmallFib {
 void write_catch_all(Bench& bench, int set, int rule);
 
 bool run_error_test(Bench& bench, const std::string& name);
+
+// Table errors: damage, keys, a rewrite, keys again, then the error counters,
+// ECC_LOG, ECC_LOST and the interrupt bits against the reads the harness counted
+
+struct EccPlan {
+  int vrf = 7;
+  std::vector<int> others = {300, 4000};
+  std::vector<std::pair<u128, bool>> focus;
+
+  // Hardware counters and the store's expected totals at the last sync
+  uint64_t sbe_base = 0;
+  uint64_t dbe_base = 0;
+  uint64_t store_sbe = 0;
+  uint64_t store_dbe = 0;
+  uint64_t store_uncertain = 0;
+  uint64_t punts = 0;
+  int phases = 0;
+
+  // The same per lane: corrected, uncorrectable and uncertain
+  std::array<std::array<uint64_t, 2>, kLanes> lane_base{};
+  std::array<std::array<uint64_t, 3>, kLanes> lane_store{};
+};
+
+struct EccPhase {
+  enum Repair { kInPlace, kShadow, kRebuild };
+
+  std::string name;
+  std::vector<std::pair<Site, Word>> flips;
+  bool probe = false;  // indirect read of the first site before the keys
+  bool log_first = false;  // ECC_LOG must name the first site
+  Repair repair = kInPlace;  // set by ecc_phase
+  uint64_t min_punts = 0;
+  uint64_t min_corrected = 0;
+  uint64_t min_healed = 10;  // clean reads of the rewritten words
+  int damaged_cycles = 1500;  // of keys before the rewrite, and after it
+  int repaired_cycles = 1200;
+  // Undamaged sites that keys must read during the phase, with the least count
+  std::vector<std::pair<Site, uint64_t>> watched;
+};
+
+uint64_t store_total(Bench& bench, Severity severity);
+uint64_t store_uncertain(Bench& bench);
+uint64_t model_punts(Bench& bench);
+std::vector<std::pair<u128, bool>> addresses_to_paths(Bench& bench, int vrf,
+                                                      const std::set<int>& paths);
+void rewrite_site(Bench& bench, const Site& site, bool in_place);
+void ecc_phase(Bench& bench, std::shared_ptr<EccPlan> plan, EccPhase::Repair repair,
+               std::function<EccPhase()> make);
 
 }  // namespace ar

@@ -357,12 +357,12 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
   bool round_robin = view.round_robin;
   failover_ = view.answer.status == kStForward && view.reads.failover;
 
-  // A punt for another table still counts the ACL hit. No test damages the
-  // ACL's own words, whose errors would stop the count.
-  if (view.answer.acl_hit) acl_hits_[lane][view.answer.acl_rule]++;
+  // A punt for another table still counts the ACL hit
+  PuntCause punt_cause = hooks_.punt ? hooks_.punt(lane, key, view.reads, state, epoch) : kNoPunt;
+  if (view.answer.acl_hit && punt_cause != kPuntAcl) acl_hits_[lane][view.answer.acl_rule]++;
 
   // An uncorrectable read overrides everything and leaves the default unit alone
-  if (hooks_.punt && hooks_.punt(lane, key, view.reads, state, epoch)) {
+  if (punt_cause != kNoPunt) {
     punts_[lane]++;
     failover_ = false;
     Answer punt;
@@ -439,6 +439,7 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
 
   // ACL, whose match is reported whichever source decides
   int acl_rule = acl_lookup(state, key, profile, epoch);
+  if (word0.get(456, 1)) reads.acl_set = static_cast<int>(word0.get(457, 4));
   const AclRule* acl = nullptr;
   if (acl_rule >= 0) acl = &state.acl_sets[word0.get(457, 4)]->at(acl_rule);
   auto with_acl = [acl, acl_rule](Answer answer) {

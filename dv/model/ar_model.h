@@ -140,13 +140,18 @@ struct Reads {
   bool failover = false;
   std::vector<int> exact;                // exact-match slots read, {table[1:0], index}
   bool exact_hit = false;
+  int acl_set = -1;                      // rule set walked, -1 with the ACL disabled
 };
+
+// Why a key is an error punt. A key punted for the ACL's own words is not an
+// ACL hit and is not counted.
+enum PuntCause : int { kNoPunt = 0, kPuntOther = 1, kPuntAcl = 2 };
 
 // Answers from outside the model, which never sees node images: whether the
 // LPM walk ends early in a carved bank, and whether a read is uncorrectable
 struct Hooks {
   std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
-  std::function<bool(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
+  std::function<PuntCause(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
 };
 
 // Whether the ACL walk ends early, in a bank not carved to the ACL. It gets

@@ -37,6 +37,8 @@ package ar_tb_pkg;
     input int resp
   );
 
+  import "DPI-C" function void ar_tb_irq(input int level);
+
   import "DPI-C" function void ar_tb_cycle(
     input  int rst_n,
     input  int key_valid,

@@ -22,6 +22,7 @@ module tb_top;
   localparam int FlipBank = 8;
   localparam int FlipExact = 9;
   localparam int FlipAclCount = 10;
+  localparam int FlipAclRule = 11;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -304,6 +305,7 @@ module tb_top;
       end
     end
 
+    ar_tb_irq(int'(irq === 1'b1));
     ar_tb_cycle(int'(rst_n), int'(key_valid), int'(key_ready), int'(upd_tvalid),
                 int'(upd_tready === 1'b1), int'(live_valid), int'(live_ready === 1'b1), unknown,
                 next_rst_n, finish, failed);
@@ -393,10 +395,9 @@ module tb_top;
       end
     end
 
-    // A member row is damaged in every copy, as the model expects of a row
     for (genvar copy = 0; copy < MEMBER_COPIES; copy++) begin : g_member
       always @(negedge clk) begin
-        if (flip_valid && flip_lane == lane && flip_ram == FlipMember) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipMember && flip_copy == copy) begin
           u_dut.g_lane[lane].u_table_mem.u_fib.u_member.g_copy[copy].u_table.u_ram.u_ram.flip(
               flip_row, flip_mask);
         end
@@ -408,6 +409,15 @@ module tb_top;
         if (flip_valid && flip_lane == lane && flip_ram == FlipPair && flip_copy == copy) begin
           u_dut.g_lane[lane].u_table_mem.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram.flip(
               flip_row, flip_mask);
+        end
+      end
+    end
+
+    for (genvar copy = 0; copy < ACL_RULE_COPIES; copy++) begin : g_rule
+      always @(negedge clk) begin
+        if (flip_valid && flip_lane == lane && flip_ram == FlipAclRule && flip_copy == copy) begin
+          u_dut.g_lane[lane].u_table_mem.u_rule.g_copy[copy].u_table.u_ram.u_ram.flip(flip_row,
+                                                                                      flip_mask);
         end
       end
     end
