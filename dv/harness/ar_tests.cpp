@@ -2637,6 +2637,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (name == "carve") return test_carve(bench);
   if (run_exact_test(bench, name)) return;
   if (run_error_test(bench, name)) return;
+  if (run_check_test(bench, name)) return;
   if (run_acl_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }

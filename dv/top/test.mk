@@ -149,6 +149,10 @@ $(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
 ERROR_TESTS := ecc_multi scrub_retry acl_count_bound acl_count_ecc
 $(foreach test,$(ERROR_TESTS),$(eval $(call top_test,$(test))))
 
+# Rule-word errors, the member-row copies and the interrupt pin
+CHECK_TESTS := ecc_tables fib_copy irq
+$(foreach test,$(CHECK_TESTS),$(eval $(call top_test,$(test))))
+
 # ACL compiler figures over seeds of rule sets at full size, outside CI
 ACL_STATS_SEEDS ?= 20
 ACL_STATS_DIR = $(BUILD)/acl_stats
