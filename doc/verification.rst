@@ -190,6 +190,32 @@ Top-level tests
        damaged in both lanes and repaired alone. A single key is then
        published in that slot, and the clean repair of the table 2 half,
        which follows its link, must leave it in place
+   * - ``top_ecc_tables``
+     - Corrected and uncorrectable errors in ACL rule words, damaged in all
+       four copies alike: the one candidate of a rule set, a valid candidate
+       that never wins, a rule that only an invalid candidate names, and the
+       last segment of a rule word, in one lane or both. Checks the punts,
+       the hit counters (a key punted for its own rule words is not
+       counted), the error counters, ``ECC_LOG``, ``ECC_LOST``,
+       ``IRQ_STATUS`` bits 2 and 3, and that an indirect read returns copy 0
+       with its flags
+   * - ``top_fib_copy``
+     - One member copy damaged at a time, corrected or uncorrectable, in
+       groups of four rows and in a group of one row, and both copies of one
+       row damaged differently. Walks whose hashed row is damaged only in
+       copy 1, or whose partner row is damaged only in copy 0, must answer
+       normally and report nothing, and at least 10 of them must read the
+       row in each such phase. Also checks the counters, ``ECC_LOG``, the
+       interrupt bits and that an indirect read returns copy 0
+   * - ``top_irq``
+     - Each of the seven interrupt causes (the failed insert at a class
+       limit of zero), first masked, then enabled alone, then cleared by
+       writing 1, with ``irq`` compared in
+       every settled cycle against ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the
+       test knows them. Also a clear of bit 4 while the failover log holds
+       an entry, an overflow, and a reset with an enabled interrupt pending,
+       in mid-traffic and with a commit on the stream, followed by a write
+       of ``IRQ_ENABLE`` in the first cycle after reset that must hold
    * - ``top_reset_busy``
      - Reset three times while the insert engine walks at 85 to 90% fill,
        then the tables rebuilt from zero
@@ -759,13 +785,18 @@ and ``p`` the pair copy:
    * - VRF binding, IPv4 and IPv6 roots
      - ``u_vrf_bind.u_ram``, ``u_root4.u_ram``, ``u_root6.u_ram``
      - VRF
-   * - Path list, ECMP group, member rows, adjacency
-     - ``u_path.u_ram``, ``u_group.u_ram``, ``u_member.u_ram``,
-       ``u_adj.u_ram``
+   * - Path list, ECMP group, adjacency
+     - ``u_fib.u_path.u_ram``, ``u_fib.u_group.u_ram``, ``u_fib.u_adj.u_ram``
      - Table address
+   * - Member rows, copy ``c``
+     - ``u_fib.u_member.g_copy[c].u_table.u_ram``
+     - Row
    * - Protected pairs
-     - ``g_pair[p].u_pair.u_ram``
+     - ``u_fib.u_pair.g_copy[p].u_table.u_ram``
      - Pair index
+   * - ACL rules, copy ``c``
+     - ``u_rule.g_copy[c].u_table.u_ram``
+     - Rule number
    * - Search columns
      - ``g_col[c].g_bank[b].u_bank.u_ram``
      - Row, the column address without its bank bits
@@ -783,7 +814,10 @@ Each such read is also expected to add one to ``ECC_SBE_COUNT`` or
 ``ECC_DBE_COUNT``. The counts are exact only while one word per lane is
 damaged, because reports of two reads in one cycle merge. With several words
 damaged the test checks bounds. Which pair copy serves which candidate is not
-specified, so a pair is damaged in every copy alike. A key whose only damaged
+specified, so a pair is damaged in every copy alike, and so is a rule, whose
+four copies serve the leaf's candidates in an order the specification leaves
+open. The member copies are specified: the hashed row is read from copy 0 and
+the partner row from copy 1, so the harness keeps their damage apart. A key whose only damaged
 pair is a non-chosen candidate may or may not be counted, and the test
 accepts either.
 
@@ -792,6 +826,7 @@ Not covered yet
 
 The parts of the design that no top-level test checks are listed beside the
 README's features. Repair messages are checked at the top only by
-``top_em_ecc``, and the unit tests ``em``, ``cuckoo`` and ``fib`` damage
-the exact-match slots and the second member copy that the top-level error
-tests leave alone.
+``top_em_ecc``. ``top_irq`` cannot tell an event lost in the cycle of its clear from one that came just
+before the clear, because no event has a specified cycle relative to the
+``IRQ_STATUS`` write. The profiles, the carve map and the stash entries are
+registers without check bits, so there is no error of theirs to test.
