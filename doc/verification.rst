@@ -210,9 +210,8 @@ Top-level tests
    * - ``top_irq``
      - Each of the seven interrupt causes (the failed insert at a class
        limit of zero), first masked, then enabled alone, then cleared by
-       writing 1, with ``irq`` compared in
-       every settled cycle against ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the
-       test knows them. Also a clear of bit 4 while the failover log holds
+       writing 1, with ``irq`` compared in every settled cycle against
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the test knows them. Also a clear of bit 4 while the failover log holds
        an entry, an overflow, and a reset with an enabled interrupt pending,
        in mid-traffic and with a commit on the stream, followed by a write
        of ``IRQ_ENABLE`` in the first cycle after reset that must hold
@@ -817,16 +816,16 @@ damaged the test checks bounds. Which pair copy serves which candidate is not
 specified, so a pair is damaged in every copy alike, and so is a rule, whose
 four copies serve the leaf's candidates in an order the specification leaves
 open. The member copies are specified: the hashed row is read from copy 0 and
-the partner row from copy 1, so the harness keeps their damage apart. A key whose only damaged
-pair is a non-chosen candidate may or may not be counted, and the test
-accepts either.
+the partner row from copy 1, so the harness keeps their damage apart. A key
+whose only damaged pair is a non-chosen candidate may or may not be counted,
+and the test accepts either.
 
 Not covered yet
 ---------------
 
 The parts of the design that no top-level test checks are listed beside the
 README's features. Repair messages are checked at the top only by
-``top_em_ecc``. ``top_irq`` cannot tell an event lost in the cycle of its clear from one that came just
-before the clear, because no event has a specified cycle relative to the
-``IRQ_STATUS`` write. The profiles, the carve map and the stash entries are
+``top_em_ecc``. ``top_irq`` cannot tell an event lost in the cycle of its
+clear from one that came just before the clear, because no event has a
+specified cycle relative to the ``IRQ_STATUS`` write. The profiles, the carve map and the stash entries are
 registers without check bits, so there is no error of theirs to test.
