@@ -967,13 +967,10 @@ at every moment, possibly in two slots with the same result for a while.
      - Every copy of the key is removed from the tables and from the stash.
        A delete of an absent key changes nothing and is not counted.
    * - Repair
-     - Slot ``addr`` of table ``aux[1:0]`` is cleared in both lanes. When the
-       slot reads without an uncorrectable error and holds a valid
-       double-width half, the partner slot named by its link is cleared too.
-       When the read is uncorrectable the link cannot be trusted, so only the
-       named slot is cleared and software repairs the partner with a second
-       repair message. The index is the low bits of ``addr`` that the table's
-       depth needs.
+     - Slot ``addr`` of table ``aux[1:0]`` is cleared in both lanes. When it
+       holds a half of a double-width key, the partner slot that its link
+       names is cleared too, but only after the checks of Repairs (below).
+       The index is the low bits of ``addr`` that the table's depth needs.
 
 A key is present when a table slot or a stash entry holds it with the same
 key class and width. Bits 135:0 of a single-width key are ignored, as in the
@@ -1085,8 +1082,73 @@ change it. An insert of a new key fails while ``enable`` is set and the
 class holds ``limit`` keys or more. The class counts include the keys added
 and removed by earlier messages of the batch, and a batch that is aborted
 leaves them as they were before it. A repair subtracts one from the class of
-a valid entry that it clears when the read was clean, and nothing otherwise.
+the valid entry that the batch view shows in its slot, unless the slot read
+uncorrectable and the open batch does not write it. A partner that a repair
+clears subtracts nothing more.
 A write of table 26 inside a commit is malformed with code 8.
+
+Repairs
+^^^^^^^
+
+A repair names one slot, table ``t`` at index ``i``, and clears it. Its
+quad read reads index ``i`` in all four tables. The contents of the repaired
+slot are taken from the batch view (see Commit writes and locks), so a slot
+that an earlier message of the open batch writes is judged by that write, and
+any other slot by its read. When that entry is a valid double-width half, its
+``partner_table`` ``u`` and the low bits of its ``partner_index`` ``j`` name
+the partner slot, and the engine reads it with a second quad read (index
+``j`` in table ``u``, index ``i`` in the other tables). The partner slot is
+cleared in the same commit only when every one of these holds:
+
+* ``u`` differs from ``t``.
+* The partner's read of table ``u`` is not uncorrectable, or the open batch
+  writes the partner slot.
+* The partner entry, taken from the batch view, has ``valid`` 1, ``wide`` 1,
+  the repaired half's ``key_class``, the other ``half`` value,
+  ``partner_table`` equal to ``t`` and ``partner_index`` equal to ``i``
+  (all 14 bits, so the upper bits must be zero at reduced depth).
+* The two halves form one key that sits in both slots. With ``h0`` the
+  ``key`` of the half with ``half`` 0 and ``h1`` that of the half with
+  ``half`` 1, bits 159:136 of ``h1`` are zero, and the 296-bit key
+  ``{h0, h1[135:0]}`` has ``index[t]`` equal to ``i`` and ``index[u]`` equal
+  to ``j`` (see Hashes).
+
+These are the checks that a walk makes before it moves a half, so a pair
+that a lookup can hit always passes them. When any check fails, only the
+repaired slot is cleared and the partner slot keeps what it holds. A repaired
+slot whose read is uncorrectable, and which the open batch does not write, is
+cleared alone as well, because its link cannot be trusted, and no partner
+read is made.
+
+Bit 30 of the completion record is set when a repair of the batch cleared
+its slot alone although the slot read uncorrectable or held a valid
+double-width half. A half may then be left in the tables without a partner.
+It never hits, and software finds it with indirect reads of table 14 and
+clears it with a repair of its own. A repair of a single-width entry or an
+empty slot that reads clean leaves bit 30 clear.
+
+For example, double-width key ``B`` has half 0 in table 0 at index 0x0040
+and half 1 in table 2 at index 0x0123. Both lanes' copies of the table 0
+slot are damaged, so its repair clears that slot alone and sets bits 29 and
+30. Single-width key ``X`` is then published at index 0x0040 of table 0. A
+later repair of table 2 at index 0x0123 reads a link to table 0 index 0x0040,
+finds ``X`` there (``wide`` 0) and clears only its own slot, so ``X`` stays.
+
+A repair waits before its first read until every slot lock has gone, that is
+until the completion record of every earlier batch with in-place writes has
+been pushed. Its reads then show what the earlier commits left, and a
+pending publish or clear of an earlier batch (a walk's publish, for example)
+can never be taken for the partner. A partner slot that the open batch writes
+is judged by the batch view, as above. For example, when an insert earlier
+in the batch has moved ``B``'s table 2 half to table 3 and will publish a
+new single-width key at table 2 index 0x0123, a repair of table 2 at index
+0x0123 sees that single and clears it alone (the new key is then absent at
+the commit), while a repair of table 0 at index 0x0040 follows the rewritten
+link to table 3 and clears both halves of ``B``.
+
+When the partner's read is uncorrectable in both lanes, the partner is not
+cleared, and the read sets bit 29 as well as bit 30. Software repairs that
+slot with a repair message of its own, which then clears it alone.
 
 Commit writes and locks
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1184,9 +1246,12 @@ in the slower lane is still performed there, in queue order.
 
    * - Step
      - Waits for
-   * - Home read, each walk read
+   * - Home read, each walk read, a repair's partner read
      - A free exact-match cycle in either lane, after that lane's earlier
        operations
+   * - A repair's first read
+     - The completion records of every earlier batch with in-place writes
+       (see Repairs)
    * - Moves
      - Room in both operation queues. Each move is then performed in each
        lane in a free exact-match cycle of that lane
@@ -1203,7 +1268,8 @@ For a batch whose exact-match messages move no entry (each key finds a free
 slot, goes to the stash or is already present, or the message is a delete or
 a repair) the waits are bounded as follows. Let ``c`` be the cycle in which
 the commit message's last beat is accepted and ``m`` the number of
-exact-match messages in the batch. Let ``e`` be the cycle in which the last
+exact-match messages in the batch, where a repair that reads its partner
+counts twice. Let ``e`` be the cycle in which the last
 key is accepted of the latest burst, on either lane, that is still in
 progress at cycle ``c + 24m``, or ``c + 24m`` when no burst is. The
 completion record is then pushed no later than cycle ``max(c + 24m, e) +
@@ -1252,8 +1318,8 @@ them, the answers that the faster lane gives to the later reads of the step
 are dropped, and the slower lane then answers those reads alone. A table that
 is uncorrectable in that copy is then treated as uncorrectable (the slot is
 neither moved nor free), even if the dropped copy was clean. Home reads are
-never answered this way, so presence, rewrites, deletes and repairs always
-use both copies.
+never answered this way, and neither is a repair's partner read, so
+presence, rewrites, deletes and repairs always use both copies.
 
 Bit 29 of the completion record is set when an exact-match message of the
 batch treated a slot as uncorrectable: a slot whose copies are uncorrectable
@@ -1584,7 +1650,10 @@ the update stream is not accepted after the next commit header. Records leave in
    * - 29
      - An exact-match message of the batch met a slot with an uncorrectable
        error
-   * - 31:30
+   * - 30
+     - A repair of the batch cleared its slot alone although the slot read
+       uncorrectable or held a double-width half (see Repairs)
+   * - 31
      - Zero
    * - 39:32
      - Inserts that succeeded
