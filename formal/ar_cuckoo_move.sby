@@ -20,13 +20,13 @@ smtbmc bitwuzla
 [script]
 # Small sizes: 16 slots per table, 4 significant key bits, kick-out bound
 # up to 2, single-width messages
-bmc: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-half: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=3 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+bmc: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+half: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=3 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 prep -top ar_cuckoo_move_fv
 # Slot indices are free values, which the moves must be safe for anyway
-cutpoint w:u_dut.hash_out
+cutpoint w:u_dut.u_intake.hash_out
 memory_map
 opt -fast
 
@@ -49,5 +49,6 @@ rtl/em/ar_cuckoo_walk.sv
 rtl/em/ar_cuckoo_frontier.sv
 rtl/em/ar_cuckoo_batch.sv
 rtl/em/ar_cuckoo_counts.sv
+rtl/em/ar_cuckoo_intake.sv
 rtl/em/ar_cuckoo_insert.sv
 formal/ar_cuckoo_move_fv.sv

@@ -1,10 +1,10 @@
-// The insert engine takes exact-match messages one at a time. It reads the
-// key's four slots with a quad read through lane 0, and when an insert finds
-// no free slot it walks (halves after a read of their partners, twice for a
-// double-width key with no free slot): one quad read per occupant of the last
-// step, back to back, until a free slot turns up or the kick-out bound is
-// reached. The path is then moved from its free end with ordinary writes to
-// both lanes, and publishes and clears wait in the pending list for the commit.
+// The insert engine takes exact-match messages one at a time and reads their
+// slots with quad reads sent to both lanes, whose answers ar_emq_merge turns into
+// one. An insert that finds no free slot walks, one quad read per occupant of the
+// last step (halves after a read of their partners, twice for a double-width key
+// with no free slot), until a free slot turns up or the kick-out bound is reached.
+// The path is then moved from its free end with ordinary writes to both lanes, and
+// publishes and clears wait in the pending list for the commit.
 module ar_cuckoo_insert
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -92,13 +92,8 @@ module ar_cuckoo_insert
   logic [EM_CLASS_W-1:0] req_class_q;
   leaf_res_t req_result_q;
   logic [EM_TABLE_W-1:0] req_table_q;
-  logic [EM_LOG2-1:0] req_index_q;
   logic req_take;
   logic room;
-
-  // Hashes
-  logic [KEY_W-1:0] hash_key;
-  logic [NUM_EM_TABLES-1:0][INDEX_W-1:0] hash_out;
   slot_index_t hash_slots;
   slot_index_t home_q;
 
@@ -122,23 +117,22 @@ module ar_cuckoo_insert
   logic [NUM_EM_TABLES-1:0] home_locked_q;
 
   // Home evaluation
-  em_entry_t [NUM_EM_TABLES-1:0] home_effective;
-  logic [NUM_EM_TABLES-1:0] home_single;
-  logic [NUM_EM_TABLES-1:0] home_pair;
-  logic [NUM_EM_TABLES-1:0] home_free;
-  logic [NUM_EM_TABLES-1:0] home_movable;
   em_entry_t [NUM_EM_TABLES-1:0] eff_q;
   em_entry_t [NUM_EM_TABLES-1:0] raw_q;
   logic [NUM_EM_TABLES-1:0] raw_dbe_q;
   logic [NUM_EM_TABLES-1:0] single_q;
   logic [NUM_EM_TABLES-1:0] pair_q;
-  logic [NUM_EM_TABLES-1:0] free_q;
   logic [NUM_EM_TABLES-1:0] movable_q;
+  logic [NUM_EM_TABLES-1:0] lowest_free;
+  logic [NUM_EM_TABLES-1:0] second_free;
+  logic [2:0] free_count;
+  logic [TABLE_IDX_W-1:0] first_free_table;
+  logic [TABLE_IDX_W-1:0] second_free_table;
 
   // Walk
   logic walking;
   logic [TABLE_IDX_W-1:0] rotate_q;
-  logic [PATH_PTR_W:0] bound, bound_q;
+  logic [PATH_PTR_W:0] bound_q;
   slot_index_t walk_query_index, partner_slots;
   logic [NUM_EM_TABLES-1:0] issue_pending, ret_dbe_mask;
   logic [KEY_W-1:0] issue_key;
@@ -194,14 +188,11 @@ module ar_cuckoo_insert
   logic batch_publish;
 
   // Stash view
-  logic stash_lookup;
   logic stash_match;
   logic [STASH_INDEX_W-1:0] stash_match_index;
   logic stash_match_listed;
   logic stash_free;
   logic [STASH_INDEX_W-1:0] stash_free_index;
-  logic stash_write;
-  logic [STASH_INDEX_W-1:0] stash_write_index;
 
   // Classes and outcomes
   logic class_full;
@@ -223,33 +214,85 @@ module ar_cuckoo_insert
   assign req.parts = WAVE_CNT_W'(list_count);
   assign req.overflow = list_overflow;
 
-  always_ff @(posedge clk) begin
-    if (req_take) begin
-      req_kind_q   <= req.kind;
-      req_wide_q   <= req.wide;
-      req_class_q  <= req.key_class;
-      req_result_q <= req.result;
-      req_table_q  <= req.table_sel;
-      req_index_q  <= EM_LOG2'(req.addr[INDEX_W-1:0]);
-      bound_q      <= bound;
-      // A single-width key is its top 160 bits
-      req_key_q    <= req.wide ? req.key : {req.key[KEY_W-1-:EM_HALF_W], EM_SINGLE_LSB'(0)};
-    end
-  end
-
-  // Hashes of the message key, or of the walk member being issued
-  assign hash_key = state_q == S_HASH ? req_key_q : issue_key;
-
-  ar_cuckoo_hash #(
-      .INDEX_W(INDEX_W)
-  ) u_hash (
-      .key  (hash_key),
-      .index(hash_out)
+  ar_cuckoo_intake #(
+      .INDEX_W(INDEX_W),
+      .SEQ_W  (SEQ_W)
+  ) u_intake (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .take              (req_take),
+      .kind              (req.kind),
+      .key               (req.key),
+      .wide              (req.wide),
+      .key_class         (req.key_class),
+      .result            (req.result),
+      .table_sel         (req.table_sel),
+      .addr              (req.addr),
+      .limit_last        (req.limit_last),
+      .limit             (req.limit),
+      .kick_bound        (kick_bound),
+      .msg_kind          (req_kind_q),
+      .msg_key           (req_key_q),
+      .msg_wide          (req_wide_q),
+      .msg_class         (req_class_q),
+      .msg_result        (req_result_q),
+      .msg_table         (req_table_q),
+      .msg_bound         (bound_q),
+      .hashing           (state_q == S_HASH),
+      .issue_key         (issue_key),
+      .partner_phase     (partner_phase),
+      .partner_slots     (partner_slots),
+      .hash_slots        (hash_slots),
+      .home              (home_q),
+      .evaluate          (state_q == S_HOME_EVAL),
+      .ret_entry         (ret_entry_q),
+      .ret_dbe           (ret_dbe_q),
+      .home_listed       (home_listed_q),
+      .home_entry        (home_entry_q),
+      .home_locked       (home_locked_q),
+      .effective         (eff_q),
+      .raw               (raw_q),
+      .raw_dbe           (raw_dbe_q),
+      .single            (single_q),
+      .pair              (pair_q),
+      .movable           (movable_q),
+      .free_count        (free_count),
+      .first_free_table  (first_free_table),
+      .second_free_table (second_free_table),
+      .lowest_free       (lowest_free),
+      .second_free       (second_free),
+      .stash             (stash),
+      .stashing          (state_q == S_STASH),
+      .list_stash        (list_stash),
+      .stash_listed_bit  (stash_listed_bit),
+      .publish           (batch_publish),
+      .publish_seq       (commit_seq_q),
+      .landed            (landed),
+      .landed_seq        (landed_seq_q),
+      .stash_match       (stash_match),
+      .stash_match_index (stash_match_index),
+      .stash_match_listed(stash_match_listed),
+      .stash_free        (stash_free),
+      .stash_free_index  (stash_free_index),
+      .stash_used        (stash_used),
+      .batch_end         (req.batch_end),
+      .aborted           (req.aborted),
+      .outcome_ok        (outcome_ok),
+      .outcome_fail      (outcome_fail),
+      .outcome_delete    (outcome_delete),
+      .class_add         (class_add),
+      .class_sub         (class_sub),
+      .class_sub_class   (class_sub_class),
+      .dbe_now           (dbe_now),
+      .class_full        (class_full),
+      .insert_ok_count   (insert_ok_count),
+      .insert_fail_count (insert_fail_count),
+      .delete_count      (delete_count),
+      .dbe_count         (dbe_count),
+      .em_insert_ok      (em_insert_ok),
+      .em_insert_fail    (em_insert_fail),
+      .em_delete         (em_delete)
   );
-
-  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash_slot
-    assign hash_slots[t] = partner_phase ? partner_slots[t] : EM_LOG2'(hash_out[t]);
-  end
 
   // Operation register
   assign op_free  = !op_valid_q || op_ready;
@@ -290,45 +333,7 @@ module ar_cuckoo_insert
     write_op.data = NODE_W'(entry);
   endfunction
 
-  // The list and the locks answer for the key's own slots from registers.
-  // Nothing is listed or locked between S_HASH and S_DECIDE, and lock
-  // releases are applied before the register, so the answer is current.
-  ar_cuckoo_home u_home (
-      .key         (req_key_q),
-      .wide        (req_wide_q),
-      .key_class   (req_class_q),
-      .index       (home_q),
-      .entry       (ret_entry_q),
-      .dbe         (ret_dbe_q),
-      .listed      (home_listed_q),
-      .listed_entry(home_entry_q),
-      .locked      (home_locked_q),
-      .effective   (home_effective),
-      .single_match(home_single),
-      .pair_match  (home_pair),
-      .free        (home_free),
-      .movable     (home_movable)
-  );
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_HOME_EVAL) begin
-      eff_q     <= home_effective;
-      raw_q     <= ret_entry_q;
-      raw_dbe_q <= ret_dbe_q;
-      single_q  <= home_single;
-      pair_q    <= home_pair;
-      free_q    <= home_free;
-      movable_q <= home_movable;
-    end
-  end
-
   assign walking = state_q inside {S_WALK_HASH, S_WALK_READ, S_WALK_WAIT};
-
-  // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK.
-  // It is taken with the message, so that a write of the bound during a double-width key's two
-  // walks cannot leave the second walk a negative share.
-  assign bound = kick_bound > 8'(MAX_KICK) ? (PATH_PTR_W + 1)'(MAX_KICK) :
-      (PATH_PTR_W + 1)'(kick_bound);
 
   ar_cuckoo_batch #(
       .SEQ_W(SEQ_W)
@@ -377,68 +382,7 @@ module ar_cuckoo_insert
       .part_stage       (part_stage)
   );
 
-  ar_cuckoo_stash #(
-      .SEQ_W(SEQ_W)
-  ) u_stash (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lane_valid  (stash.valid),
-      .entry       (stash.entry),
-      .listed      (list_stash),
-      .listed_bit  (stash_listed_bit),
-      .publish     (batch_publish),
-      .publish_seq (commit_seq_q),
-      .landed      (landed),
-      .landed_seq  (landed_seq_q),
-      .lookup      (stash_lookup),
-      .lookup_key  (req_key_q),
-      .lookup_wide (req_wide_q),
-      .lookup_class(req_class_q),
-      .match       (stash_match),
-      .match_index (stash_match_index),
-      .match_listed(stash_match_listed),
-      .free        (stash_free),
-      .free_index  (stash_free_index),
-      .used        (stash_used)
-  );
-
-  assign stash_lookup = state_q == S_HASH;
-
-  // Stash data, written only into an entry that neither lane holds
-  always_comb begin
-    stash.wr_en = stash_write;
-    stash.wr_index = stash_write_index;
-    stash.wr_entry = '0;
-    stash.wr_entry.key = req_key_q;
-    stash.wr_entry.wide = req_wide_q;
-    stash.wr_entry.key_class = req_class_q;
-    stash.wr_entry.result = req_result_q;
-  end
-
   // Main sequence
-  logic [NUM_EM_TABLES-1:0] lowest_free;
-  logic [NUM_EM_TABLES-1:0] second_free;
-  logic [2:0] free_count;
-  logic [TABLE_IDX_W-1:0] first_free_table;
-  logic [TABLE_IDX_W-1:0] second_free_table;
-
-  always_comb begin
-    free_count = '0;
-    first_free_table = '0;
-    second_free_table = '0;
-    for (int t = NUM_EM_TABLES - 1; t >= 0; t--) begin
-      free_count += 3'(free_q[t]);
-      if (free_q[t]) begin
-        second_free_table = first_free_table;
-        first_free_table  = TABLE_IDX_W'(t);
-      end
-    end
-    lowest_free = '0;
-    second_free = '0;
-    lowest_free[first_free_table] = free_count != '0;
-    second_free[second_free_table] = free_count > 3'd1;
-  end
-
   always_comb begin
     op_load = 1'b0;
     op_d = '0;
@@ -684,19 +628,6 @@ module ar_cuckoo_insert
       .class_sub_class   (class_sub_class)
   );
 
-  assign stash_write = state_q == S_STASH && (stash_free || (stash_match && stash_match_listed));
-  assign stash_write_index = (stash_match && stash_match_listed) ? stash_match_index :
-      stash_free_index;
-
-  // Key slots
-  always_ff @(posedge clk) begin
-    if (state_q == S_HASH) begin
-      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-        home_q[t] <= req_kind_q == EMR_REPAIR ? req_index_q : hash_slots[t];
-      end
-    end
-  end
-
   // A double-width key with none of its slots free walks twice. The first
   // walk leaves one move to the second, so the second
   // always has room when the first has found its end
@@ -725,32 +656,5 @@ module ar_cuckoo_insert
   // A partner read counts only the partner's slot
   assign dbe_now = ret_valid_q && ((walking && (ret_dbe_q & ret_dbe_mask) != '0) ||
       (state_q == S_HOME_WAIT && ret_dbe_q != '0));
-
-  ar_cuckoo_counts u_counts (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .limit_write      (req_take && req.kind == EMR_LIMIT),
-      .limit_first      (req.addr[EM_CLASS_W-1:0]),
-      .limit_last       (req.limit_last),
-      .limit            (req.limit),
-      .key_class        (req_class_q),
-      .class_full       (class_full),
-      .batch_end        (req.batch_end),
-      .aborted          (req.aborted),
-      .outcome_ok       (outcome_ok),
-      .outcome_fail     (outcome_fail),
-      .outcome_delete   (outcome_delete),
-      .class_add        (class_add),
-      .class_sub        (class_sub),
-      .class_sub_class  (class_sub_class),
-      .dbe_now          (dbe_now),
-      .insert_ok_count  (insert_ok_count),
-      .insert_fail_count(insert_fail_count),
-      .delete_count     (delete_count),
-      .dbe_count        (dbe_count),
-      .em_insert_ok     (em_insert_ok),
-      .em_insert_fail   (em_insert_fail),
-      .em_delete        (em_delete)
-  );
 
 endmodule

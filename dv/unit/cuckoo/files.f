@@ -16,6 +16,7 @@ rtl/em/ar_cuckoo_walk.sv
 rtl/em/ar_cuckoo_frontier.sv
 rtl/em/ar_cuckoo_batch.sv
 rtl/em/ar_cuckoo_counts.sv
+rtl/em/ar_cuckoo_intake.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/check/ar_cuckoo_insert_chk.sv
 dv/unit/update/ar_tb_prng_pkg.sv

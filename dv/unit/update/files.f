@@ -20,6 +20,7 @@ rtl/em/ar_cuckoo_walk.sv
 rtl/em/ar_cuckoo_frontier.sv
 rtl/em/ar_cuckoo_batch.sv
 rtl/em/ar_cuckoo_counts.sv
+rtl/em/ar_cuckoo_intake.sv
 rtl/em/ar_cuckoo_insert.sv
 rtl/update/ar_upd_header_check.sv
 rtl/update/ar_upd_parser.sv
