@@ -285,7 +285,7 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .move_addr        (op_d.addr),
     .move_data        (op_d.data[ar_pkg::EM_ENTRY_W-1:0]),
     .moving           (state_q == S_MOVE),
-    .move_partner     (move_partner_q),
+    .move_partner     (u_frontier.move_partner_q),
     .second_walk      (second_q),
     .first_end_addr   (ADDR_W'({u_frontier.end1_table_q, u_frontier.end1_index_q})),
     .idle             (state_q == S_IDLE),

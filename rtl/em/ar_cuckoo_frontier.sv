@@ -74,14 +74,13 @@ module ar_cuckoo_frontier
     output logic                     second_q,
 
     // moves
-    output logic                       move_partner_q,
     output logic                       move_last,
-    output logic      [EM_TABLE_W-1:0] dest_table_q,
-    output logic      [   EM_LOG2-1:0] dest_index_q,
-    output em_entry_t                  path_entry,
     output logic      [EM_TABLE_W-1:0] path_table,
     output logic      [   EM_LOG2-1:0] path_index,
-    output em_entry_t                  path_partner,
+    // the write of the current move
+    output logic      [EM_TABLE_W-1:0] move_table,
+    output logic      [   EM_LOG2-1:0] move_index,
+    output em_entry_t                  move_entry,
 
     // the key's second slot: a free one of its own, or where the second walk began
     output logic                  reserved_valid_q,
@@ -97,6 +96,11 @@ module ar_cuckoo_frontier
   logic [NUM_EM_TABLES-1:0] ok_q;
   em_entry_t [NUM_EM_TABLES-1:0] partner_q;
   logic phase_q;
+  logic move_partner_q;
+  logic [EM_TABLE_W-1:0] dest_table_q;
+  logic [EM_LOG2-1:0] dest_index_q;
+  em_entry_t path_entry;
+  em_entry_t path_partner;
   slot_index_t [NUM_EM_TABLES-1:0] member_hash_q;
   logic [TABLE_IDX_W-1:0] ret_member_q;
   logic [NUM_EM_TABLES-1:0] issued_q;
@@ -353,6 +357,20 @@ module ar_cuckoo_frontier
   end
 
   assign move_last = move_ptr_q == '0 && (move_partner_q || !path_half);
+
+  // A moved half's partner, linked to the half's new slot
+  always_comb begin
+    move_table = dest_table_q;
+    move_index = dest_index_q;
+    move_entry = path_entry;
+    if (move_partner_q) begin
+      move_table = path_entry.side.partner_table;
+      move_index = path_entry.side.partner_index;
+      move_entry = path_partner;
+      move_entry.side.partner_table = dest_table_q;
+      move_entry.side.partner_index = dest_index_q;
+    end
+  end
 
   // The key's second slot, at its own index in that table: a free one, or
   // where the second walk began, whose old copy an abort must clear

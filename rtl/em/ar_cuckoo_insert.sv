@@ -59,8 +59,7 @@ module ar_cuckoo_insert
   localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES);
   // most list entries one message adds: four table slots and a stash entry
   localparam int unsigned MESSAGE_WRITES_MAX = NUM_EM_TABLES + 1;
-  localparam int unsigned PLAN_STASH = 2;
-  localparam int unsigned PLAN_SLOTS = NUM_EM_TABLES + PLAN_STASH;
+  localparam int unsigned PLAN_SLOTS = NUM_EM_TABLES + 2;
   localparam int unsigned PLAN_PTR_W = $clog2(PLAN_SLOTS);
 
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
@@ -102,7 +101,7 @@ module ar_cuckoo_insert
   logic op_free;
   logic op_load;
   logic [NUM_LANES-1:0] op_lanes_d;
-  op_t op_d, partner_op;
+  op_t op_d;
 
   // Quad read returns
   logic ret_valid_q;
@@ -144,22 +143,21 @@ module ar_cuckoo_insert
   logic [EM_TABLE_W-1:0] reserved_table;
 
   // Path and moves
-  logic move_partner_q, move_last;
-  em_entry_t path_entry, path_partner;
+  logic move_last;
+  em_entry_t move_entry;
   logic [EM_TABLE_W-1:0] path_table;
   logic [EM_LOG2-1:0] path_index;
-  logic [EM_TABLE_W-1:0] dest_table_q;
-  logic [EM_LOG2-1:0] dest_index_q;
+  logic [EM_TABLE_W-1:0] move_table;
+  logic [EM_LOG2-1:0] move_index;
 
   // Planned list writes of one message
-  logic [NUM_EM_TABLES-1:0] plan_valid_q;
-  slot_index_t plan_index_q;
-  em_entry_t [NUM_EM_TABLES-1:0] plan_entry_q;
-  logic [NUM_EM_TABLES-1:0] plan_abort_q;
-  logic [PLAN_STASH-1:0] plan_stash_valid_q;
-  logic [PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q;
-  logic [PLAN_STASH-1:0] plan_stash_bit_q;
   logic [PLAN_PTR_W-1:0] apply_ptr_q;
+  logic apply_write;
+  logic apply_stash;
+  logic [EM_TABLE_W-1:0] apply_table;
+  logic [EM_LOG2-1:0] apply_index;
+  em_entry_t apply_entry;
+  logic apply_abort;
 
   // Pending list
   logic pend_write;
@@ -408,22 +406,16 @@ module ar_cuckoo_insert
       end
       S_MOVE: begin
         op_load = op_free;
-        op_d = move_partner_q ? partner_op : write_op(dest_table_q, dest_index_q, path_entry);
+        op_d = write_op(move_table, move_index, move_entry);
         op_lanes_d = '1;
       end
       S_APPLY: begin
-        if (32'(apply_ptr_q) < NUM_EM_TABLES) begin
-          pend_write = plan_valid_q[apply_ptr_q[TABLE_IDX_W-1:0]];
-          pend_write_table = EM_TABLE_W'(apply_ptr_q);
-          pend_write_index = plan_index_q[apply_ptr_q[TABLE_IDX_W-1:0]];
-          pend_write_entry = plan_entry_q[apply_ptr_q[TABLE_IDX_W-1:0]];
-          pend_write_abort = plan_abort_q[apply_ptr_q[TABLE_IDX_W-1:0]];
-        end else begin
-          pend_write = plan_stash_valid_q[apply_ptr_q[0]];
-          pend_write_stash = 1'b1;
-          pend_write_index = EM_LOG2'(plan_stash_index_q[apply_ptr_q[0]]);
-          pend_write_entry.key[0] = plan_stash_bit_q[apply_ptr_q[0]];
-        end
+        pend_write = apply_write;
+        pend_write_stash = apply_stash;
+        pend_write_table = apply_table;
+        pend_write_index = apply_index;
+        pend_write_entry = apply_entry;
+        pend_write_abort = apply_abort;
       end
       S_CLEANUP: begin
         if (pend_count != '0 && !read_stash && read_abort_clear) begin
@@ -565,14 +557,12 @@ module ar_cuckoo_insert
       .next_valid_q    (next_valid_q),
       .walk_len        (walk_len),
       .second_q        (second_q),
-      .move_partner_q  (move_partner_q),
       .move_last       (move_last),
-      .dest_table_q    (dest_table_q),
-      .dest_index_q    (dest_index_q),
-      .path_entry      (path_entry),
       .path_table      (path_table),
       .path_index      (path_index),
-      .path_partner    (path_partner),
+      .move_table      (move_table),
+      .move_index      (move_index),
+      .move_entry      (move_entry),
       .reserved_valid_q(reserved_valid_q),
       .reserved_table  (reserved_table)
   );
@@ -613,13 +603,13 @@ module ar_cuckoo_insert
       .stash_match_listed(stash_match_listed),
       .stash_free        (stash_free),
       .stash_free_index  (stash_free_index),
-      .plan_valid_q      (plan_valid_q),
-      .plan_index_q      (plan_index_q),
-      .plan_entry_q      (plan_entry_q),
-      .plan_abort_q      (plan_abort_q),
-      .plan_stash_valid_q(plan_stash_valid_q),
-      .plan_stash_index_q(plan_stash_index_q),
-      .plan_stash_bit_q  (plan_stash_bit_q),
+      .apply_ptr         (apply_ptr_q),
+      .apply_write       (apply_write),
+      .apply_stash       (apply_stash),
+      .apply_table       (apply_table),
+      .apply_index       (apply_index),
+      .apply_entry       (apply_entry),
+      .apply_abort       (apply_abort),
       .outcome_ok        (outcome_ok),
       .outcome_fail      (outcome_fail),
       .outcome_delete    (outcome_delete),
@@ -642,16 +632,6 @@ module ar_cuckoo_insert
 
   // The partner reads of a step are all back and checked
   assign phase_switch = state_q == S_WALK_WAIT && step_done && partner_phase;
-
-  // A moved half's partner, linked to the half's new slot
-  always_comb begin
-    em_entry_t relinked;
-    relinked = path_partner;
-    relinked.side.partner_table = dest_table_q;
-    relinked.side.partner_index = dest_index_q;
-    partner_op = write_op(path_entry.side.partner_table, path_entry.side.partner_index, relinked);
-  end
-
 
   // A partner read counts only the partner's slot
   assign dbe_now = ret_valid_q && ((walking && (ret_dbe_q & ret_dbe_mask) != '0) ||

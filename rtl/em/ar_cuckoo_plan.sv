@@ -6,7 +6,8 @@ module ar_cuckoo_plan
 #(
     parameter  int unsigned INDEX_W     = EM_LOG2,
     localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES),
-    localparam int unsigned PLAN_STASH  = 2
+    localparam int unsigned PLAN_STASH  = 2,
+    localparam int unsigned PLAN_PTR_W  = $clog2(NUM_EM_TABLES + PLAN_STASH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,11 +40,11 @@ module ar_cuckoo_plan
     input logic      [NUM_EM_TABLES-1:0]              second_free,
 
     // end of a walk, and a double-width key's second slot: free, or where a second walk began
-    input logic [EM_TABLE_W-1:0] path_table,
-    input logic [   EM_LOG2-1:0] path_index,
-    input logic                  reserved_valid,
-    input logic [EM_TABLE_W-1:0] reserved_table,
-    input logic                  reserved_abort,
+    input logic [   EM_TABLE_W-1:0] path_table,
+    input logic [      EM_LOG2-1:0] path_index,
+    input logic                     reserved_valid,
+    input logic [   EM_TABLE_W-1:0] reserved_table,
+    input logic                     reserved_abort,
     // stash
     input logic                     stash_match,
     input logic [STASH_INDEX_W-1:0] stash_match_index,
@@ -51,13 +52,14 @@ module ar_cuckoo_plan
     input logic                     stash_free,
     input logic [STASH_INDEX_W-1:0] stash_free_index,
 
-    output logic      [NUM_EM_TABLES-1:0]                    plan_valid_q,
-    output logic      [NUM_EM_TABLES-1:0][      EM_LOG2-1:0] plan_index_q,
-    output em_entry_t [NUM_EM_TABLES-1:0]                    plan_entry_q,
-    output logic      [NUM_EM_TABLES-1:0]                    plan_abort_q,
-    output logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q,
-    output logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q,
-    output logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q,
+    // list writes of the plan, one slot after the other
+    input  logic      [PLAN_PTR_W-1:0] apply_ptr,
+    output logic                       apply_write,
+    output logic                       apply_stash,
+    output logic      [EM_TABLE_W-1:0] apply_table,
+    output logic      [   EM_LOG2-1:0] apply_index,
+    output em_entry_t                  apply_entry,
+    output logic                       apply_abort,
 
     output logic                  outcome_ok,
     output logic                  outcome_fail,
@@ -66,6 +68,14 @@ module ar_cuckoo_plan
     output logic                  class_sub,
     output logic [EM_CLASS_W-1:0] class_sub_class
 );
+
+  logic      [NUM_EM_TABLES-1:0]                    plan_valid_q;
+  logic      [NUM_EM_TABLES-1:0][      EM_LOG2-1:0] plan_index_q;
+  em_entry_t [NUM_EM_TABLES-1:0]                    plan_entry_q;
+  logic      [NUM_EM_TABLES-1:0]                    plan_abort_q;
+  logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q;
+  logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q;
+  logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q;
 
   // Entries for a new key
   function automatic em_entry_t new_half(
@@ -222,6 +232,28 @@ module ar_cuckoo_plan
         end
         default: ;
       endcase
+    end
+  end
+
+  // Table slots first, then the stash entries
+  always_comb begin
+    apply_write = 1'b0;
+    apply_stash = 1'b0;
+    apply_table = '0;
+    apply_index = '0;
+    apply_entry = '0;
+    apply_abort = 1'b0;
+    if (32'(apply_ptr) < NUM_EM_TABLES) begin
+      apply_write = plan_valid_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_table = EM_TABLE_W'(apply_ptr);
+      apply_index = plan_index_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_entry = plan_entry_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_abort = plan_abort_q[apply_ptr[TABLE_IDX_W-1:0]];
+    end else begin
+      apply_write = plan_stash_valid_q[apply_ptr[0]];
+      apply_stash = 1'b1;
+      apply_index = EM_LOG2'(plan_stash_index_q[apply_ptr[0]]);
+      apply_entry.key[0] = plan_stash_bit_q[apply_ptr[0]];
     end
   end
 
