@@ -44,7 +44,18 @@ module ar_cuckoo_insert_chk
     input logic [4:0] parts,
     input logic       req_valid,
     input logic       req_ready,
-    input logic       end_found
+    input logic       end_found,
+
+    // list writes of a repair, and the entries it read
+    input logic                  repairing,
+    input logic [EM_ENTRY_W-1:0] list_write_data,
+    input logic [EM_TABLE_W-1:0] repair_table,
+    input logic [   EM_LOG2-1:0] repair_index,
+    // only the side fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input em_entry_t             repair_entry,
+    input em_entry_t             partner_entry
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SHADOW_DEPTH = 64;
@@ -272,6 +283,22 @@ module ar_cuckoo_insert_chk
   a_reset_end_found :
   assert property (disable iff (1'b0) !rst_n |=> !end_found);
 
+  // A repair only clears, and it clears a slot other than its own only when
+  // that slot's half names the repaired half back
+  a_repair_clears :
+  assert property (list_write && repairing |-> !list_write_stash && list_write_data == '0);
+
+  a_repair_partner_named_back :
+  assert property (list_write && repairing &&
+                   !(list_write_table == repair_table && list_write_index == repair_index) |->
+                   repair_entry.side.valid && repair_entry.side.wide &&
+                   list_write_table == repair_entry.side.partner_table &&
+                   partner_entry.side.valid && partner_entry.side.wide &&
+                   partner_entry.side.half != repair_entry.side.half &&
+                   partner_entry.side.key_class == repair_entry.side.key_class &&
+                   partner_entry.side.partner_table == repair_table &&
+                   partner_entry.side.partner_index == repair_index);
+
 endmodule
 
 bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
@@ -309,5 +336,11 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .parts            (req.parts),
     .req_valid        (req.valid),
     .req_ready        (req.ready),
-    .end_found        (end_found_q)
+    .end_found        (end_found_q),
+    .repairing        (state_q == S_APPLY && req_kind_q == EMR_REPAIR),
+    .list_write_data  (pend_write_entry),
+    .repair_table     (req_table_q),
+    .repair_index     (u_intake.msg_index),
+    .repair_entry     (repair_entry),
+    .partner_entry    (u_intake.partner_entry_q)
 );

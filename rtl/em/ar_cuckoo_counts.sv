@@ -25,11 +25,13 @@ module ar_cuckoo_counts
     input logic                  class_sub,
     input logic [EM_CLASS_W-1:0] class_sub_class,
     input logic                  dbe_now,
+    input logic                  alone_now,
 
     output logic [7:0] insert_ok_count,
     output logic [7:0] insert_fail_count,
     output logic [7:0] delete_count,
     output logic       dbe_count,
+    output logic       alone_count,
 
     output logic em_insert_ok,
     output logic em_insert_fail,
@@ -78,6 +80,7 @@ module ar_cuckoo_counts
       insert_fail_count <= '0;
       delete_count <= '0;
       dbe_count <= 1'b0;
+      alone_count <= 1'b0;
       class_live_q <= '0;
       class_done_q <= '0;
     end else begin
@@ -89,6 +92,7 @@ module ar_cuckoo_counts
         insert_fail_count <= '0;
         delete_count <= '0;
         dbe_count <= 1'b0;
+        alone_count <= 1'b0;
         if (aborted) class_live_q <= class_done_q;
         else class_done_q <= class_live_q;
       end else begin
@@ -99,6 +103,7 @@ module ar_cuckoo_counts
         end
         if (outcome_delete && delete_count != 8'(COUNT_MAX)) delete_count <= delete_count + 1'b1;
         if (dbe_now) dbe_count <= 1'b1;
+        if (alone_now) alone_count <= 1'b1;
         if (class_add) class_live_q[key_class] <= class_live_q[key_class] + 1'b1;
         if (class_sub && class_live_q[class_sub_class] != '0) begin
           class_live_q[class_sub_class] <= class_live_q[class_sub_class] - 1'b1;

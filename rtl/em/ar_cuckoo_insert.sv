@@ -42,6 +42,7 @@ module ar_cuckoo_insert
     output logic [7:0] insert_fail_count,
     output logic [7:0] delete_count,
     output logic       dbe_count,
+    output logic       repair_alone,
 
     output logic                   em_insert_ok,
     output logic                   em_insert_fail,
@@ -64,12 +65,14 @@ module ar_cuckoo_insert
 
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_HASH,
     S_HOME_READ,
     S_HOME_WAIT,
     S_HOME_EVAL,
+    S_PARTNER,
+    S_PARTNER_CHECK,
     S_DECIDE,
     S_WALK_HASH,
     S_WALK_READ,
@@ -118,7 +121,6 @@ module ar_cuckoo_insert
   // Home evaluation
   em_entry_t [NUM_EM_TABLES-1:0] eff_q;
   em_entry_t [NUM_EM_TABLES-1:0] raw_q;
-  logic [NUM_EM_TABLES-1:0] raw_dbe_q;
   logic [NUM_EM_TABLES-1:0] single_q;
   logic [NUM_EM_TABLES-1:0] pair_q;
   logic [NUM_EM_TABLES-1:0] movable_q;
@@ -127,6 +129,16 @@ module ar_cuckoo_insert
   logic [2:0] free_count;
   logic [TABLE_IDX_W-1:0] first_free_table;
   logic [TABLE_IDX_W-1:0] second_free_table;
+
+  // Repair
+  logic partner_wanted;
+  logic partner_round;
+  // The key bits of the repaired entry are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  em_entry_t repair_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic repair_clean;
+  logic repair_partner;
 
   // Walk
   logic walking;
@@ -201,6 +213,7 @@ module ar_cuckoo_insert
   logic class_sub;
   logic [EM_CLASS_W-1:0] class_sub_class;
   logic dbe_now;
+  logic alone_now;
 
   // Message intake
   assign room = LOCK_COUNT_W'(lock_count) + LOCK_COUNT_W'(list_count) +
@@ -250,7 +263,6 @@ module ar_cuckoo_insert
       .home_locked       (home_locked_q),
       .effective         (eff_q),
       .raw               (raw_q),
-      .raw_dbe           (raw_dbe_q),
       .single            (single_q),
       .pair              (pair_q),
       .movable           (movable_q),
@@ -259,6 +271,13 @@ module ar_cuckoo_insert
       .second_free_table (second_free_table),
       .lowest_free       (lowest_free),
       .second_free       (second_free),
+      .partner_load      (state_q == S_PARTNER),
+      .pair_check        (state_q == S_PARTNER_CHECK),
+      .partner_wanted    (partner_wanted),
+      .partner_round     (partner_round),
+      .repair_entry      (repair_entry),
+      .repair_clean      (repair_clean),
+      .repair_partner    (repair_partner),
       .stash             (stash),
       .stashing          (state_q == S_STASH),
       .list_stash        (list_stash),
@@ -282,11 +301,13 @@ module ar_cuckoo_insert
       .class_sub         (class_sub),
       .class_sub_class   (class_sub_class),
       .dbe_now           (dbe_now),
+      .alone_now         (alone_now),
       .class_full        (class_full),
       .insert_ok_count   (insert_ok_count),
       .insert_fail_count (insert_fail_count),
       .delete_count      (delete_count),
       .dbe_count         (dbe_count),
+      .alone_count       (repair_alone),
       .em_insert_ok      (em_insert_ok),
       .em_insert_fail    (em_insert_fail),
       .em_delete         (em_delete)
@@ -449,7 +470,13 @@ module ar_cuckoo_insert
         S_HASH: state_q <= S_HOME_READ;
         S_HOME_READ: if (op_free) state_q <= S_HOME_WAIT;
         S_HOME_WAIT: if (ret_valid_q) state_q <= S_HOME_EVAL;
-        S_HOME_EVAL: state_q <= S_DECIDE;
+        S_HOME_EVAL: begin
+          if (partner_wanted) state_q <= S_PARTNER;
+          else if (partner_round) state_q <= S_PARTNER_CHECK;
+          else state_q <= S_DECIDE;
+        end
+        S_PARTNER: state_q <= S_HOME_READ;
+        S_PARTNER_CHECK: state_q <= S_DECIDE;
         S_DECIDE: begin
           apply_ptr_q <= '0;
           state_q <= S_APPLY;
@@ -567,9 +594,7 @@ module ar_cuckoo_insert
       .reserved_table  (reserved_table)
   );
 
-  ar_cuckoo_plan #(
-      .INDEX_W(INDEX_W)
-  ) u_plan (
+  ar_cuckoo_plan u_plan (
       .clk               (clk),
       .rst_n             (rst_n),
       .decide            (state_q == S_DECIDE),
@@ -584,8 +609,6 @@ module ar_cuckoo_insert
       .class_full        (class_full),
       .home              (home_q),
       .effective         (eff_q),
-      .raw               (raw_q),
-      .raw_dbe           (raw_dbe_q),
       .single            (single_q),
       .pair              (pair_q),
       .free_count        (free_count),
@@ -598,6 +621,12 @@ module ar_cuckoo_insert
       .reserved_valid    (reserved_valid_q),
       .reserved_table    (reserved_table),
       .reserved_abort    (second_q),
+      .repair_valid      (repair_entry.side.valid),
+      .repair_wide       (repair_entry.side.wide),
+      .repair_class      (repair_entry.side.key_class),
+      .repair_link_table (repair_entry.side.partner_table),
+      .repair_clean      (repair_clean),
+      .repair_partner    (repair_partner),
       .stash_match       (stash_match),
       .stash_match_index (stash_match_index),
       .stash_match_listed(stash_match_listed),
@@ -615,7 +644,8 @@ module ar_cuckoo_insert
       .outcome_delete    (outcome_delete),
       .class_add         (class_add),
       .class_sub         (class_sub),
-      .class_sub_class   (class_sub_class)
+      .class_sub_class   (class_sub_class),
+      .repair_alone      (alone_now)
   );
 
   // A double-width key with none of its slots free walks twice. The first

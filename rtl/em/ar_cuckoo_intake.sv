@@ -51,7 +51,6 @@ module ar_cuckoo_intake
     input  logic      [NUM_EM_TABLES-1:0] home_locked,
     output em_entry_t [NUM_EM_TABLES-1:0] effective,
     output em_entry_t [NUM_EM_TABLES-1:0] raw,
-    output logic      [NUM_EM_TABLES-1:0] raw_dbe,
     output logic      [NUM_EM_TABLES-1:0] single,
     output logic      [NUM_EM_TABLES-1:0] pair,
     output logic      [NUM_EM_TABLES-1:0] movable,
@@ -60,6 +59,15 @@ module ar_cuckoo_intake
     output logic      [  TABLE_IDX_W-1:0] second_free_table,
     output logic      [NUM_EM_TABLES-1:0] lowest_free,
     output logic      [NUM_EM_TABLES-1:0] second_free,
+
+    // repair of a double-width half and the check of its partner
+    input  logic      partner_load,
+    input  logic      pair_check,
+    output logic      partner_wanted,
+    output logic      partner_round,
+    output em_entry_t repair_entry,
+    output logic      repair_clean,
+    output logic      repair_partner,
 
     // stash view
            ar_stash_if.insert                     stash,
@@ -87,11 +95,13 @@ module ar_cuckoo_intake
     input  logic                  class_sub,
     input  logic [EM_CLASS_W-1:0] class_sub_class,
     input  logic                  dbe_now,
+    input  logic                  alone_now,
     output logic                  class_full,
     output logic [           7:0] insert_ok_count,
     output logic [           7:0] insert_fail_count,
     output logic [           7:0] delete_count,
     output logic                  dbe_count,
+    output logic                  alone_count,
     output logic                  em_insert_ok,
     output logic                  em_insert_fail,
     output logic                  em_delete
@@ -109,6 +119,15 @@ module ar_cuckoo_intake
   logic [NUM_EM_TABLES-1:0] home_free;
   logic [NUM_EM_TABLES-1:0] home_movable;
   logic [NUM_EM_TABLES-1:0] free_q;
+  logic [NUM_EM_TABLES-1:0] flagged;
+  logic [EM_TABLE_W-1:0] partner_table;
+  logic [EM_LOG2-1:0] partner_index;
+  em_entry_t partner_entry_q;
+  logic partner_clean_q;
+  logic [EM_HALF_W-1:0] high_key;
+  logic [EM_HALF_W-1:0] low_key;
+  logic [KEY_W-1:0] pair_key;
+  logic pair_good;
 
   // The kick-out bound counts moved entries, halves included, and the path holds at most MAX_KICK.
   // It is taken with the message, so that a write of the bound during a double-width key's two
@@ -131,8 +150,8 @@ module ar_cuckoo_intake
     end
   end
 
-  // Hashes of the message key, or of the walk member being issued
-  assign hash_key = hashing ? msg_key : issue_key;
+  // Hashes of the message key, of a repaired pair, or of the walk member being issued
+  assign hash_key = hashing ? msg_key : pair_check ? pair_key : issue_key;
 
   ar_cuckoo_hash #(
       .INDEX_W(INDEX_W)
@@ -145,12 +164,14 @@ module ar_cuckoo_intake
     assign hash_slots[t] = partner_phase ? partner_slots[t] : EM_LOG2'(hash_out[t]);
   end
 
-  // Key slots
+  // Key slots. The partner read of a repair reads the partner's slot in its own table.
   always_ff @(posedge clk) begin
     if (hashing) begin
       for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
         home[t] <= msg_kind == EMR_REPAIR ? msg_index : hash_slots[t];
       end
+    end else if (partner_load) begin
+      home[partner_table] <= partner_index;
     end
   end
 
@@ -178,13 +199,61 @@ module ar_cuckoo_intake
     if (evaluate) begin
       effective <= home_effective;
       raw       <= ret_entry;
-      raw_dbe   <= ret_dbe;
       single    <= home_single;
       pair      <= home_pair;
       free_q    <= home_free;
       movable   <= home_movable;
     end
   end
+
+  // Repair. A slot that the batch lists is judged by its listed word, which
+  // carries no error.
+  assign flagged = ret_dbe & ~home_listed;
+  assign partner_table = repair_entry.side.partner_table;
+  assign partner_index = EM_LOG2'(repair_entry.side.partner_index[INDEX_W-1:0]);
+
+  assign partner_wanted = msg_kind == EMR_REPAIR && !partner_round && !flagged[msg_table] &&
+      home_effective[msg_table].side.valid && home_effective[msg_table].side.wide &&
+      home_effective[msg_table].side.partner_table != msg_table;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partner_round  <= 1'b0;
+      repair_partner <= 1'b0;
+    end else if (hashing) begin
+      partner_round  <= 1'b0;
+      repair_partner <= 1'b0;
+    end else begin
+      if (partner_load) partner_round <= 1'b1;
+      if (pair_check) repair_partner <= pair_good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evaluate && !partner_round) begin
+      repair_entry <= home_effective[msg_table];
+      repair_clean <= !flagged[msg_table];
+    end
+    if (evaluate && partner_round) begin
+      partner_entry_q <= home_effective[partner_table];
+      partner_clean_q <= !flagged[partner_table];
+    end
+  end
+
+  // The partner must name the repaired slot back, and both halves must sit at
+  // the slots that their joined key hashes to
+  assign high_key = repair_entry.side.half ? partner_entry_q.key : repair_entry.key;
+  assign low_key = repair_entry.side.half ? repair_entry.key : partner_entry_q.key;
+  assign pair_key = {high_key, low_key[EM_SINGLE_LSB-1:0]};
+
+  assign pair_good = partner_clean_q && partner_entry_q.side.valid &&
+      partner_entry_q.side.wide && partner_entry_q.side.half != repair_entry.side.half &&
+      partner_entry_q.side.key_class == repair_entry.side.key_class &&
+      partner_entry_q.side.partner_table == msg_table &&
+      partner_entry_q.side.partner_index == msg_index &&
+      low_key[EM_HALF_W-1:EM_SINGLE_LSB] == '0 &&
+      hash_out[msg_table] == msg_index[INDEX_W-1:0] &&
+      hash_out[partner_table] == partner_index[INDEX_W-1:0];
 
   // Free slots, lowest table first
   always_comb begin
@@ -263,10 +332,12 @@ module ar_cuckoo_intake
       .class_sub        (class_sub),
       .class_sub_class  (class_sub_class),
       .dbe_now          (dbe_now),
+      .alone_now        (alone_now),
       .insert_ok_count  (insert_ok_count),
       .insert_fail_count(insert_fail_count),
       .delete_count     (delete_count),
       .dbe_count        (dbe_count),
+      .alone_count      (alone_count),
       .em_insert_ok     (em_insert_ok),
       .em_insert_fail   (em_insert_fail),
       .em_delete        (em_delete)

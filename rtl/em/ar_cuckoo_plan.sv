@@ -4,7 +4,6 @@
 module ar_cuckoo_plan
   import ar_pkg::*;
 #(
-    parameter  int unsigned INDEX_W     = EM_LOG2,
     localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES),
     localparam int unsigned PLAN_STASH  = 2,
     localparam int unsigned PLAN_PTR_W  = $clog2(NUM_EM_TABLES + PLAN_STASH)
@@ -29,8 +28,6 @@ module ar_cuckoo_plan
     // the message's slots
     input logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home,
     input em_entry_t [NUM_EM_TABLES-1:0]              effective,
-    input em_entry_t [NUM_EM_TABLES-1:0]              raw,
-    input logic      [NUM_EM_TABLES-1:0]              raw_dbe,
     input logic      [NUM_EM_TABLES-1:0]              single,
     input logic      [NUM_EM_TABLES-1:0]              pair,
     input logic      [              2:0]              free_count,
@@ -40,11 +37,20 @@ module ar_cuckoo_plan
     input logic      [NUM_EM_TABLES-1:0]              second_free,
 
     // end of a walk, and a double-width key's second slot: free, or where a second walk began
-    input logic [   EM_TABLE_W-1:0] path_table,
-    input logic [      EM_LOG2-1:0] path_index,
-    input logic                     reserved_valid,
-    input logic [   EM_TABLE_W-1:0] reserved_table,
-    input logic                     reserved_abort,
+    input logic [EM_TABLE_W-1:0] path_table,
+    input logic [   EM_LOG2-1:0] path_index,
+    input logic                  reserved_valid,
+    input logic [EM_TABLE_W-1:0] reserved_table,
+    input logic                  reserved_abort,
+
+    // repaired slot in the batch view, and whether its partner passed the check
+    input logic                  repair_valid,
+    input logic                  repair_wide,
+    input logic [EM_CLASS_W-1:0] repair_class,
+    input logic [EM_TABLE_W-1:0] repair_link_table,
+    input logic                  repair_clean,
+    input logic                  repair_partner,
+
     // stash
     input logic                     stash_match,
     input logic [STASH_INDEX_W-1:0] stash_match_index,
@@ -66,7 +72,8 @@ module ar_cuckoo_plan
     output logic                  outcome_delete,
     output logic                  class_add,
     output logic                  class_sub,
-    output logic [EM_CLASS_W-1:0] class_sub_class
+    output logic [EM_CLASS_W-1:0] class_sub_class,
+    output logic                  repair_alone
 );
 
   logic      [NUM_EM_TABLES-1:0]                    plan_valid_q;
@@ -176,14 +183,8 @@ module ar_cuckoo_plan
             EMR_REPAIR: begin
               for (int unsigned t = 0; t < NUM_EM_TABLES; t++) plan_entry_q[t] <= '0;
               plan_valid_q[msg_table] <= 1'b1;
-              // The partner link is trusted only when the read was clean
-              if (!raw_dbe[msg_table] && raw[msg_table].side.valid &&
-                  raw[msg_table].side.wide &&
-                  raw[msg_table].side.partner_table != msg_table) begin
-                plan_valid_q[raw[msg_table].side.partner_table] <= 1'b1;
-                plan_index_q[raw[msg_table].side.partner_table] <=
-                    EM_LOG2'(raw[msg_table].side.partner_index[INDEX_W-1:0]);
-              end
+              // The partner's slot is already in home
+              if (repair_partner) plan_valid_q[repair_link_table] <= 1'b1;
             end
             default: ;
           endcase
@@ -265,6 +266,7 @@ module ar_cuckoo_plan
     class_add = 1'b0;
     class_sub = 1'b0;
     class_sub_class = msg_class;
+    repair_alone = 1'b0;
     case (1'b1)
       decide: begin
         case (msg_kind)
@@ -284,8 +286,9 @@ module ar_cuckoo_plan
             class_sub = outcome_delete;
           end
           EMR_REPAIR: begin
-            class_sub = !raw_dbe[msg_table] && raw[msg_table].side.valid;
-            class_sub_class = raw[msg_table].side.key_class;
+            class_sub = repair_clean && repair_valid;
+            class_sub_class = repair_class;
+            repair_alone = !repair_clean || (repair_valid && repair_wide && !repair_partner);
           end
           default: ;
         endcase

@@ -18,6 +18,7 @@ module ar_completion
     input  logic        [               7:0] commit_insert_fail,
     input  logic        [               7:0] commit_deletes,
     input  logic                             commit_em_dbe,
+    input  logic                             commit_em_alone,
     input  logic        [     NUM_LANES-1:0] retire,
     output logic                             record_free,
     output logic                             landed,
@@ -69,6 +70,7 @@ module ar_completion
     record_new.insert_fail = commit_insert_fail;
     record_new.delete_ok = commit_deletes;
     record_new.em_dbe = commit_em_dbe;
+    record_new.em_repair_alone = commit_em_alone;
   end
 
   always_ff @(posedge clk) begin

@@ -106,6 +106,7 @@ module ar_update_engine
   logic   [             7:0]             em_insert_fail_count;
   logic   [             7:0]             em_delete_count;
   logic                                  em_dbe;
+  logic                                  em_repair_alone;
   logic                                  buffer_write;
   logic   [      PART_W-1:0]             buffer_index;
   part_t                                 buffer_part;
@@ -171,6 +172,7 @@ module ar_update_engine
       .insert_fail_count(em_insert_fail_count),
       .delete_count     (em_delete_count),
       .dbe_count        (em_dbe),
+      .repair_alone     (em_repair_alone),
       .em_insert_ok     (stat.em_insert_ok),
       .em_insert_fail   (stat.em_insert_fail),
       .em_delete        (stat.em_delete),
@@ -352,6 +354,7 @@ module ar_update_engine
       .commit_insert_fail(em_insert_fail_count),
       .commit_deletes    (em_delete_count),
       .commit_em_dbe     (em_dbe),
+      .commit_em_alone   (em_repair_alone),
       .retire            (retire),
       .record_free       (record_free),
       .landed            (landed),
