@@ -1134,17 +1134,17 @@ slot are damaged, so its repair clears that slot alone and sets bits 29 and
 later repair of table 2 at index 0x0123 reads a link to table 0 index 0x0040,
 finds ``X`` there (``wide`` 0) and clears only its own slot, so ``X`` stays.
 
-A repair waits before its first read until every slot lock has gone, that is
-until the completion record of every earlier batch with in-place writes has
-been pushed. Its reads then show what the earlier commits left, and a
-pending publish or clear of an earlier batch (a walk's publish, for example)
-can never be taken for the partner. A partner slot that the open batch writes
-is judged by the batch view, as above. For example, when an insert earlier
-in the batch has moved ``B``'s table 2 half to table 3 and will publish a
-new single-width key at table 2 index 0x0123, a repair of table 2 at index
-0x0123 sees that single and clears it alone (the new key is then absent at
-the commit), while a repair of table 0 at index 0x0040 follows the rewritten
-link to table 3 and clears both halves of ``B``.
+A pending publish or clear of an earlier batch whose commit has not
+completed (a walk's publish, for example) locks its slot, but it does not
+hold a repair back. Its wave is ahead of the repair's quad reads in every
+lane's queue (see Ordering), so whichever lane answers shows the slot as that
+commit leaves it. A partner slot that the open batch writes is judged by the
+batch view, as above. For example, when an insert earlier in the batch has
+moved ``B``'s table 2 half to table 3 and will publish a new single-width key
+at table 2 index 0x0123, a repair of table 2 at index 0x0123 sees that single
+and clears it alone (the new key is then absent at the commit), while a
+repair of table 0 at index 0x0040 follows the rewritten link to table 3 and
+clears both halves of ``B``.
 
 When the partner's read is uncorrectable in both lanes, the partner is not
 cleared, and the read sets bit 29 as well as bit 30. Software repairs that
@@ -1249,9 +1249,6 @@ in the slower lane is still performed there, in queue order.
    * - Home read, each walk read, a repair's partner read
      - A free exact-match cycle in either lane, after that lane's earlier
        operations
-   * - A repair's first read
-     - The completion records of every earlier batch with in-place writes
-       (see Repairs)
    * - Moves
      - Room in both operation queues. Each move is then performed in each
        lane in a free exact-match cycle of that lane
