@@ -60,6 +60,7 @@ module ar_cuckoo_tb;
   logic [7:0] insert_fail_count;
   logic [7:0] delete_count;
   logic dbe_count;
+  logic repair_alone;
   logic em_insert_ok;
   logic em_insert_fail;
   logic em_delete;
@@ -91,6 +92,7 @@ module ar_cuckoo_tb;
       .insert_fail_count(insert_fail_count),
       .delete_count     (delete_count),
       .dbe_count        (dbe_count),
+      .repair_alone     (repair_alone),
       .em_insert_ok     (em_insert_ok),
       .em_insert_fail   (em_insert_fail),
       .em_delete        (em_delete),
@@ -148,6 +150,7 @@ module ar_cuckoo_tb;
   int unsigned batch_inserts;
   int unsigned batch_deletes;
   bit batch_dbe;
+  bit batch_alone;
   int unsigned walk_count;
   int unsigned ready_percent;
   int unsigned pop_percent[NUM_LANES];
@@ -682,6 +685,8 @@ module ar_cuckoo_tb;
     check(int'(delete_count) == batch_deletes, $sformatf(
           "delete count %0d, expected %0d", delete_count, batch_deletes));
     check(dbe_count == batch_dbe, "uncorrectable flag of the batch");
+    check(repair_alone == batch_alone, $sformatf(
+          "repair flag of the batch %0b, expected %0b", repair_alone, batch_alone));
 
     req.batch_end <= 1'b1;
     req.aborted   <= aborted;
@@ -717,6 +722,7 @@ module ar_cuckoo_tb;
     batch_inserts = 0;
     batch_deletes = 0;
     batch_dbe = 1'b0;
+    batch_alone = 1'b0;
   endtask
 
   // Wait until both lanes and the engine are idle, then check that every key
@@ -915,6 +921,9 @@ module ar_cuckoo_tb;
             end
           end
           batch_dbe = 1'b1;
+          // The flagged slot is cleared unread, and a half's partner then finds
+          // the pending clear where its link points
+          batch_alone = 1'b1;
           send(EMR_REPAIR, 0, '0, t, index);
           if (entry.side.wide) begin
             send(EMR_REPAIR, 0, '0, entry.side.partner_table, entry.side.partner_index);
@@ -1965,6 +1974,189 @@ module ar_cuckoo_tb;
     settle("stash rewrites after an overflow");
   endtask
 
+  // Directed cases of repairs
+
+  // One repair message. The caller sets the key model, and `alone` says
+  // whether the repair clears its slot without a partner it may have had.
+  task automatic repair(int unsigned table_id, int unsigned row, bit alone);
+    send(EMR_REPAIR, 0, '0, table_id, row);
+    if (alone) batch_alone = 1'b1;
+  endtask
+
+  // A double-width key B with half 0 in table 0 and half 1 in table 2, all of
+  // its slots free before
+  function automatic int unsigned spread_double();
+    int unsigned b;
+    bit free;
+    do begin
+      b = new_key(1'b1, 0);
+      free = 1'b1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[b][t]);
+    end while (!free);
+    preload_wide(b, 0, 2);
+    return b;
+  endfunction
+
+  // Until every batch has completed. Unlike settle, this allows a half without
+  // a partner in the tables.
+  task automatic wait_landed();
+    wait_applied(0, batch);
+    wait_applied(1, batch);
+    while (!req.idle || landed_count != batch) @(negedge clk);
+  endtask
+
+  // Both lanes' copies of B's half in table `damaged` read uncorrectable, and
+  // its repair clears that slot alone. The half in the other table stays,
+  // and B no longer hits.
+  task automatic repair_unread(int unsigned b, int unsigned damaged);
+    int unsigned row = pool_slot[b][damaged];
+    dbe_flag[damaged][row] = 1'b1;
+    batch_present[b] = 1'b0;
+    last_touch[b] = int'(batch);
+    repair(damaged, row, 1'b1);
+    commit(0, 1'b0);
+    wait_landed();
+    // The wave rewrote the slot in both lanes with fresh check bits
+    dbe_flag[damaged][row] = 1'b0;
+  endtask
+
+  // A new single whose lowest free slot is row `row` of table `table_id`
+  function automatic int unsigned single_into(int unsigned table_id, int unsigned row);
+    int unsigned x = key_in_slot(table_id, row);
+    for (int unsigned t = 0; t < table_id; t++) begin
+      if (slot_free(t, pool_slot[x][t])) preload(key_in_slot(t, pool_slot[x][t]), t);
+    end
+    return x;
+  endfunction
+
+  // B's half in one table is repaired unread, key X takes the cleared slot,
+  // and then B's other half is repaired. Its link names X's slot, which holds
+  // a single, so only B's half is cleared and X stays. In the first round X's
+  // publish is pending in the same batch as the repair. In the second it is in
+  // the batch before, which lane 1 holds, so X's slot is still locked when the
+  // repair reads it.
+  task automatic case_repair_order(int unsigned damaged);
+    int unsigned kept = damaged == 0 ? 2 : 0;
+    bit ok;
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      int unsigned b = spread_double();
+      int unsigned x;
+      bit held = 1'b0;
+      repair_unread(b, damaged);
+
+      x = single_into(damaged, pool_slot[b][damaged]);
+      if (round == 1) hold_until[1] = cycle + HOLD_CYCLES;
+      insert(x, new_result(), ok);
+      check(ok, "insert into the slot of a repaired half failed");
+      if (round == 1) begin
+        commit(0, 1'b0);
+        wait_applied(0, batch);
+        held = lane_applied[1] < batch;
+      end
+
+      // B's class count drops with the clean repair of its last half
+      batch_class[pool_class[b]]--;
+      last_touch[b] = int'(batch);
+      repair(kept, pool_slot[b][kept], 1'b1);
+      commit(0, 1'b0);
+      if (round == 1) check(held, "lane 1 applied the insert before the repair was sent");
+      settle(round == 0 ? "repair beside a pending publish" : "repair after a held publish");
+      check(done_present[x] && !done_present[b], "key X or B after the repairs");
+    end
+  endtask
+
+  // A walk moves a half of D and relinks the other, then a repair in the
+  // same batch names D's unmoved half, which leads to the moved one, so both
+  // are cleared. Then a walk moves a half again, and a repair names the slot
+  // that the half left. The batch shows X's publish there, a single, so that
+  // slot alone is cleared and X is gone.
+  task automatic case_repair_moved();
+    int unsigned d;
+    int unsigned x;
+    bit ok;
+
+    half_in_path(d, x);
+    insert(x, new_result(), ok);
+    check(ok, "insert next to a double-width key failed");
+    batch_present[d] = 1'b0;
+    last_touch[d] = int'(batch);
+    batch_class[pool_class[d]]--;
+    repair(1, pool_slot[d][1], 1'b0);
+    commit(0, 1'b0);
+    settle("repair of a half whose partner moved");
+    check(done_present[x] && !done_present[d], "key X or D after the repair");
+
+    half_in_path(d, x);
+    insert(x, new_result(), ok);
+    check(ok, "insert next to a double-width key failed");
+    batch_present[x] = 1'b0;
+    batch_class[pool_class[x]]--;
+    repair(0, pool_slot[d][0], 1'b0);
+    commit(0, 1'b0);
+    settle("repair of the slot a half left");
+    check(!done_present[x] && done_present[d], "key X or D after the repair");
+  endtask
+
+  // B's table 0 half is repaired unread and single S takes its slot. X's
+  // walk then moves S and publishes X there, and lane 1 holds that batch, so
+  // X's publish locks the slot that B's table 2 half still names. The repair
+  // of that half reads while the lock is held and must find X there.
+  task automatic case_repair_locked();
+    int unsigned b = spread_double();
+    int unsigned row = pool_slot[b][0];
+    int unsigned keep_table[2] = '{0, NUM_EM_TABLES};
+    int unsigned keep_row[2] = '{row, 0};
+    int unsigned x;
+    int unsigned single;
+    int unsigned moves_start;
+    bit free_alternative;
+    bit held;
+    bit ok;
+
+    repair_unread(b, 0);
+
+    // X's other occupants cannot move, and S can
+    x = key_in_slot(0, row);
+    for (int unsigned t = 1; t < NUM_EM_TABLES; t++) begin
+      int unsigned slot = pool_slot[x][t];
+      if (slot_free(t, slot)) begin
+        int unsigned occupant = key_in_slot(t, slot);
+        preload(occupant, t);
+        crowd_around(occupant, t, keep_table, keep_row);
+      end
+    end
+    do begin
+      single = key_in_slot(0, row);
+      free_alternative = 1'b0;
+      for (int unsigned t = 1; t < NUM_EM_TABLES; t++) begin
+        free_alternative |= slot_free(t, pool_slot[single][t]) &&
+            pool_slot[single][t] != pool_slot[x][t];
+      end
+    end while (!free_alternative);
+    insert(single, new_result(), ok);
+    check(ok, "insert of S failed");
+    commit(0, 1'b0);
+    wait_landed();
+
+    hold_until[1] = cycle + HOLD_CYCLES;
+    moves_start = moves_total;
+    insert(x, new_result(), ok);
+    check(ok && moves_total != moves_start, "X did not walk");
+    commit(0, 1'b0);
+    wait_applied(0, batch);
+    held = lane_applied[1] < batch;
+
+    batch_class[pool_class[b]]--;
+    last_touch[b] = int'(batch);
+    repair(2, pool_slot[b][2], 1'b1);
+    commit(0, 1'b0);
+    check(held, "lane 1 applied X's batch before the repair was sent");
+    settle("repair after a walk's publish");
+    check(done_present[x] && done_present[single] && !done_present[b],
+          "keys X, S or B after the repair");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -2039,6 +2231,10 @@ module ar_cuckoo_tb;
         "lock_landing": case_lock_landing();
         "rewrite_many": case_rewrite_many();
         "stash_overflow": case_stash_overflow();
+        "repair_order": case_repair_order(0);
+        "repair_reverse": case_repair_order(2);
+        "repair_moved": case_repair_moved();
+        "repair_locked": case_repair_locked();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
