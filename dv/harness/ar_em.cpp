@@ -128,6 +128,10 @@ void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
   }
   bool clean = !Model::em_uncorrectable(damaged[0], damaged[1]);
   if (!clean) batch_.damage = 1;
+  // An unread slot is always cleared alone. Whether a clean half's partner
+  // passes the check is left to the test that knows the slots.
+  if (!clean) batch_.alone = 1;
+  else if (batch_.alone == 0) batch_.alone = 2;
   if (cleared) {
     touch(*cleared);
     bench_.model().em_repair(bench_.open_epoch(), *cleared, clean);
@@ -174,6 +178,9 @@ std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
   if ((batch.damage == 0 && counts.damaged) || (batch.damage == 1 && !counts.damaged)) {
     complaints.push_back(std::string("uncorrectable-slot flag ") +
                          (counts.damaged ? "set" : "clear"));
+  }
+  if ((batch.alone == 0 && counts.alone) || (batch.alone == 1 && !counts.alone)) {
+    complaints.push_back(std::string("repair flag ") + (counts.alone ? "set" : "clear"));
   }
 
   bool decided = fresh_ok == fresh || counts.failed == 0 || fresh_ok == 0 || fresh <= 1;

@@ -60,6 +60,8 @@ class ExactPlane {
   void commit(const CommitOptions& options = CommitOptions());
   // Bit 29 of the open batch's record: 0 clear, 1 set, 2 either
   void expect_damage(int damage) { batch_.damage = damage; }
+  // Bit 30 of the open batch's record, as above
+  void expect_alone(int alone) { batch_.alone = alone; }
   int writes_max() const { return batch_.writes_max; }
 
   // Keys and places
@@ -103,6 +105,7 @@ class ExactPlane {
     int writes_min = 0;  // beyond the new inserts', which the outcome decides
     int writes_max = 0;
     int damage = 0;
+    int alone = 0;
     std::vector<ExactKey> touched;
   };
 

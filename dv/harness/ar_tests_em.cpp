@@ -1038,6 +1038,7 @@ void test_em_repair_stale(Bench& bench) {
   bench.then([&bench]() { return bench.keys_idle(); });
   bench.then_do([&bench, plane, wide, place]() {
     plane->repair(2, place->partner_index, &wide->key);
+    plane->expect_alone(1);
     plane->commit();
   });
   bench.wait_completions();
