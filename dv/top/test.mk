@@ -86,9 +86,6 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_repair_stale_FILES := dv/top/tb_em.f
 top_em_batch_TIMEOUT := 1800
-# A repair that reads clean follows its link to a slot that an earlier
-# repair cleared unread, and clears the key published there since
-KNOWN_FAIL += top_em_repair_stale
 
 # Walks that move a double-width half, built on keys whose slots collide.
 # The collisions are searched for at TABLE_SHIFT 6.
