@@ -400,11 +400,16 @@ moves in ``doc/design.rst`` (Exact-match insert engine):
 * An abort leaves the moves in place and clears the slots that the new key
   would have taken with ordinary writes, as for single-width moves. A slot
   that a half left then holds a half that no partner names.
-* A repair message clears its slot in both lanes, and the partner slot as
-  well when the read is clean and shows a half.
+* A repair message clears its slot in both lanes. When the read is clean and
+  shows a half, it also clears the slot that the half's link names, but only
+  when that slot, in the batch view and not flagged in lane 0, holds a half
+  of the same key with the other half number that names the repaired slot
+  back, and both halves sit at that key's rows. Keys are numbers in the
+  model, so one key number stands for the class, the key bits and the hash
+  check of the interface. Otherwise only the repaired slot is cleared.
 
 The start state also picks at most one uncorrectable word, in lane 0's copy
-of ``B``'s slot or in lane 1's copy of a half of ``D``.
+of ``B``'s slot or in either lane's copy of ``D``'s half in table 1.
 
 .. list-table:: Sizes of the second model
    :header-rows: 1
@@ -427,7 +432,7 @@ of ``B``'s slot or in lane 1's copy of a half of ``D``.
    * - Messages
      - at most 2 a batch and 3 a run
    * - Uncorrectable words
-     - none, lane 0's table 1 row 1, or lane 1's table 1 row 0
+     - none, lane 0's table 1 row 1, or either lane's table 1 row 0
    * - Walk pointer at the start
      - 0 or 3
 
@@ -484,9 +489,10 @@ of ``B``'s slot or in lane 1's copy of a half of ``D``.
      - 0
      - absent
 
-Table 2 row 1 and table 3 row 1 start empty. Each message is one of six:
+Table 2 row 1 and table 3 row 1 start empty. Each message is one of seven:
 insert X, insert W, insert D (a rewrite while D is present), delete D, repair
-table 1 row 0 (a half of D at the start) and repair table 1 row 1 (B). With
+table 1 row 0 (half 1 of D at the start), repair table 0 row 0 (half 0 of D)
+and repair table 1 row 1 (B). With
 this layout, insert X finds its four slots full and moves half 0 of D, insert
 W needs both of its slots freed, and after insert X a walk of W can reach a
 half of D in the second step. Which walks reach a half depends on the pointer
@@ -498,13 +504,15 @@ four the run went past five minutes on 2 threads.
 The checks are those of the first model, with a placement of a double-width
 key counted as one pair. A write may replace a half only when that half no
 longer forms a pair. Once a lane is drained at the engine's epoch, every half
-in it must form a pair. A lookup of a key with an uncorrectable word among its
+in it must form a pair, except a half in a slot that a repair's link named
+and did not clear. A lookup of a key with an uncorrectable word among its
 slots punts in that lane and is not checked. Rumur ``cover`` statements make
 sure that the run reaches a half moved out of the new key's slot and one moved
 deeper in a path, a double-width insert that frees one slot and one that frees
 two, a second path that is not found, an abort that clears a slot a half has
-left, a repair of an uncorrectable word, and a write that replaces one. A
-cover that is not reached is an error.
+left, a repair of an uncorrectable word, a write that replaces one, and a
+repair whose link names a slot that does not name it back. A cover that is
+not reached is an error.
 
 Partner link in the commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -571,7 +579,8 @@ W3. The slots a double-width key has won (a free one or the start of its
 W4. A repair clears its slot in both lanes and removes the key the slot holds
     from the next epoch. When lane 0's read is uncorrectable, only that slot
     is cleared, and the repair is the one write that may go to a word flagged
-    in lane 0. A clean repair clears the partner that the batch view names.
+    in lane 0. A clean repair clears the slot that the half's link names only
+    as W7 states.
 W5. The engine cannot see lane 1's uncorrectable words. A write of any kind
     to such a slot replaces the bad word with a whole good one, taken from
     lane 0 or from the batch view, and lookups of keys that read the slot
@@ -589,6 +598,18 @@ W6. The engine tells whether a key is in the stash from the valid bits that
     found W both in the stash and in the tables with two results. The insert
     engine keeps such bits of its own (``ar_cuckoo_stash``).
 
+W7. A repair takes a half's link at its word only when the slot it names
+    still holds the other half of the same key, which names the repaired
+    slot back. With ``FIX_REPAIR_CHECK`` off, lane 0's copy of D's half 1
+    in table 1 row 0 reads uncorrectable and the pointer starts at 0. Batch 1
+    repairs table 1 row 0, which is cleared alone. Batch 2 inserts X, whose
+    lowest free slot is now table 1 row 0, and then repairs table 0 row 0,
+    where D's half 0 still names table 1 row 0. The repair clears that slot
+    too, and the wave removes X, which the new epoch holds. Rumur stopped on
+    it after 1 s. The first round of ``cuckoo_repair_reverse`` replays this
+    trace on the RTL with D's halves in tables 0 and 2, and
+    ``cuckoo_repair_order`` replays it with the damaged half in table 0.
+
 What the second model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -597,11 +618,8 @@ What the second model leaves out
 * The partner read of a walk step is part of the step's one read, as the
   quad reads of a step are in the first model. Nothing else writes the tables
   between them.
-* A repair of a half whose lane-0 read is uncorrectable, which leaves its
-  partner as a half that names a cleared slot. The walk does not move such a
-  half, and software clears it with a second repair. A repair that names a
-  half whose partner does not name it back would, as the interface states it,
-  still clear the slot that the link names. The model never builds that case.
+* Class counts and bit 30 of the completion record. Which slots a repair
+  clears is checked, and the testbench checks the record bit.
 * A delete or rewrite of a double-width key while one of its halves reads
   uncorrectable in lane 0.
 * Lane-1 errors other than one word of D, and errors that appear during a
@@ -610,12 +628,18 @@ What the second model leaves out
 Result of the second model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make model`` reports no error for ``model/cuckoo_wide.m`` with the design's
-settings (``LINK_IN_COMMIT`` off, every switch on): 246,850 states and 746,091
-rules fired in 51 s on 8 threads, with every cover reached. The machine was
-shared, at a load average near 30 on 8 cores. Compiling the generated C took
-about nine minutes under that load, which the five-minute limit does not
-count. The directed cases ``cuckoo_half_abort``, ``cuckoo_half_view`` and
+The model finds no error for ``model/cuckoo_wide.m`` with the design's
+settings (``LINK_IN_COMMIT`` off, every switch on): 404,670 states and
+1,218,407 rules fired in 140 s on 2 threads, with every cover reached. This
+was measured with the commands of ``make model`` and Rumur's ``--threads 2``
+on a shared machine at a load average between 13 and 40 on 8 cores. Compiling
+the generated C took 638 s under that load, which the five-minute limit does
+not count. The uncorrectable word in lane 0's copy of D's half and the repair
+of D's half 0 raised the count from the 246,850 states of the model before
+the checked repair. With that word in place, a delete of D clears half 0 and
+leaves the flagged half 1 without a partner, which the drained-lane check
+rejects, so deletes and rewrites of D are not sent while lane 0 reads that
+word as uncorrectable (see What the second model leaves out). The directed cases ``cuckoo_half_abort``, ``cuckoo_half_view`` and
 ``cuckoo_wide_walks`` of the insert engine testbench replay the traces of
 this model on the RTL (a half moved and the batch aborted, a half moved and
 its key rewritten or deleted in the same batch, and a double-width key that

@@ -4,8 +4,8 @@
 -- in-order lane queues with one pending register per table, waves that land
 -- at a time of each lane's own) with entries that may be halves of a
 -- double-width key. A walk may move one half, a double-width insert may walk
--- twice, a repair clears a slot and its partner, and either lane may start
--- with an uncorrectable word. Lookups are the invariants.
+-- twice, a repair clears a slot and a partner that names it back, and either
+-- lane may start with an uncorrectable word. Lookups are the invariants.
 
 const
   TABLES: 4;
@@ -26,7 +26,8 @@ const
   QUEUE_DEPTH: 2;
   PLACE_MAX: 8;
   -- Uncorrectable words, when the start state sets one: lane 0 at table 1
-  -- row 1 (key B), lane 1 at table 1 row 0 (a half of D)
+  -- row 1 (key B), lane 1 at table 1 row 0 (a half of D), or lane 0 at
+  -- table 1 row 0
   ERR0_TABLE: 1;
   ERR0_ROW: 1;
   ERR1_TABLE: 1;
@@ -43,6 +44,7 @@ const
   FIX_HALF_HEAD: true;    -- commit links: a half moves only out of one of the new key's own slots
   FIX_HALF_ABORT: true;   -- commit links: an abort clears the copy a half move wrote
   FIX_HALF_VIEW: true;    -- commit links: rewrites and repairs take a half's link from the batch view
+  FIX_REPAIR_CHECK: true; -- a repair clears the slot its link names only when that half names it back
 
 type
   TableId: 0..TABLES - 1;
@@ -53,6 +55,7 @@ type
   Half: 0..1;
   StashId: 0..STASH - 1;
   LaneId: 0..1;
+  ErrChoice: 0..2;        -- lane 0 at B, lane 1 at D's half, lane 0 at D's half
   Epoch: 0..BATCHES;
   BatchId: 1..BATCHES;
   MsgCount: 0..MSGS;
@@ -122,7 +125,7 @@ type
   end;
   KeySet: array [KeyId] of Ref;
 
-  Msg: enum { InsX, InsW, InsD, DelD, RepD, RepB };
+  Msg: enum { InsX, InsW, InsD, DelD, RepD, RepB, RepD0 };
   MsgOp: enum { Insert, Delete, Repair };
   Phase: enum { Idle, Find, Walk, Move, Next, Stale, Done };
 
@@ -178,6 +181,9 @@ var
   lanes: array [LaneId] of Lane;
   engine: Engine;
   bad: array [LaneId] of boolean;
+  bad_at_d: boolean;      -- lane 0's uncorrectable word is D's half in table 1
+  -- Halves that a repair may have left without a partner
+  loose: array [TableId] of array [Row] of boolean;
 
 -- Fixed hashes: key k sits in table t only at row hash(k, t)
 function hash(k: KeyId; t: TableId): Row;
@@ -210,7 +216,7 @@ function msg_op(m: Msg): MsgOp;
 begin
   switch m
   case DelD: return Delete;
-  case RepD, RepB: return Repair;
+  case RepD, RepB, RepD0: return Repair;
   else return Insert;
   endswitch;
 end;
@@ -233,7 +239,10 @@ function error_slot(l: LaneId): Slot;
 var
   s: Slot;
 begin
-  if l = 0 then
+  if l = 0 & bad_at_d then
+    s.t := ERR1_TABLE;
+    s.r := ERR1_ROW;
+  elsif l = 0 then
     s.t := ERR0_TABLE;
     s.r := ERR0_ROW;
   else
@@ -1098,7 +1107,34 @@ begin
   finish_message();
 end;
 
--- A repair clears its slot, and the partner its link names when the read is clean
+function listed(s: Slot): boolean;
+begin
+  return exists i: PlaceIndex do
+           i < engine.waves[open_batch()].count
+           & slot_place(engine.waves[open_batch()].place[i].kind)
+           & same_slot(engine.waves[open_batch()].place[i].slot, s)
+         endexists;
+end;
+
+-- The half in slot p names the repaired half in slot s back, belongs to the
+-- same key, and both sit at that key's rows, so that a lookup pairs them
+function named_back(s: Slot; e: Entry): boolean;
+var
+  p: Entry;
+begin
+  if e.link.t = s.t | is_dbe(0, e.link) & !listed(e.link) then
+    return false;
+  endif;
+  p := view(e.link);
+  if isundefined(p.key) then
+    return false;
+  endif;
+  return p.key = e.key & p.half != e.half & same_slot(p.link, s)
+         & same_slot(s, cand(e.key, s.t)) & same_slot(e.link, cand(e.key, e.link.t));
+end;
+
+-- A repair clears its slot, and the partner its link names only when the
+-- read is clean and the partner names the repaired half back
 procedure repair_found();
 var
   s: Slot;
@@ -1109,15 +1145,25 @@ begin
   if !isundefined(e.key) then
     set_cur(e.key, false, 0);
   endif;
-  if is_dbe(0, s) then
+  if is_dbe(0, s) & !listed(s) then
     cover "a repair clears a word that reads uncorrectable" true;
     add_clear(s, true);
+    if !isundefined(e.key) then
+      if wide(e.key) then
+        loose[e.link.t][e.link.r] := true;
+      endif;
+    endif;
   else
     e := base(s);
     add_clear(s, true);
     if !isundefined(e.key) then
       if wide(e.key) then
-        add_clear(e.link, true);
+        if named_back(s, e) | !FIX_REPAIR_CHECK then
+          add_clear(e.link, true);
+        else
+          cover "a repair leaves a slot that does not name its half back" true;
+          loose[e.link.t][e.link.r] := true;
+        endif;
       endif;
     endif;
   endif;
@@ -1267,12 +1313,18 @@ begin
   lanes[l].table[t][r] := single_entry(k, 0);
 end;
 
-procedure reset_all(err: LaneId; err_on: boolean; ptr: TableId);
+procedure reset_all(err: ErrChoice; err_on: boolean; ptr: TableId);
 begin
   undefine lanes;
   undefine engine;
-  bad[0] := err_on & err = 0;
+  bad[0] := err_on & err != 1;
   bad[1] := err_on & err = 1;
+  bad_at_d := err_on & err = 2;
+  for t: TableId do
+    for r: Row do
+      loose[t][r] := false;
+    endfor;
+  endfor;
   for l: LaneId do
     -- D in tables 0 and 1 at row 0; table 2 row 1 and table 3 row 1 empty
     place_key(l, 0, 0, KEY_D);
@@ -1320,7 +1372,7 @@ end;
 
 -- The start chooses the walk's pointer, 0 or 3, and at most one uncorrectable
 -- word. Pointers 1 and 2 are left out to keep the run within five minutes.
-ruleset err: LaneId; err_on: boolean; ptr: TableId do
+ruleset err: ErrChoice; err_on: boolean; ptr: TableId do
   startstate "reset"
   begin
     if ptr = 0 | ptr = 3 then
@@ -1333,10 +1385,13 @@ end;
 
 -- Engine: messages of a batch, in order, one at a time
 
+-- A delete or rewrite of D while lane 0 reads one of its halves as
+-- uncorrectable is left out
 ruleset m: Msg do
   rule "message"
     engine.phase = Idle & engine.committed < BATCHES & engine.msgs < MSGS
     & engine.run_msgs < RUN_MSGS & lanes[0].queued < QUEUE_DEPTH
+    & !(bad_at_d & (m = DelD | m = InsD))
   ==>
   begin
     engine.run_msgs := engine.run_msgs + 1;
@@ -1345,6 +1400,8 @@ ruleset m: Msg do
       engine.repair_slot := cand(KEY_D, 1);
     elsif m = RepB then
       engine.repair_slot := cand(KEY_B, 1);
+    elsif m = RepD0 then
+      engine.repair_slot := cand(KEY_D, 0);
     else
       engine.key := msg_key(m);
       if engine.cur[engine.key].present then
@@ -1550,7 +1607,7 @@ ruleset l: LaneId do
   end;
 end;
 
-ruleset err: LaneId; err_on: boolean; ptr: TableId do
+ruleset err: ErrChoice; err_on: boolean; ptr: TableId do
   rule "start over"
     finished() & (ptr = 0 | ptr = 3)
   ==>
@@ -1572,5 +1629,5 @@ invariant "no stale copy once a lane is drained"
     (engine.phase = Idle | engine.phase = Done) & engine.msgs = 0 & drained(l)
     & lanes[l].epoch = engine.committed
     -> forall k: KeyId do copies(l, k) <= 1 endforall
-       & forall t: TableId do forall r: Row do !orphan(l, t, r) endforall endforall
+       & forall t: TableId do forall r: Row do !orphan(l, t, r) | loose[t][r] endforall endforall
   endforall;
