@@ -1133,6 +1133,8 @@ slot are damaged, so its repair clears that slot alone and sets bits 29 and
 30. Single-width key ``X`` is then published at index 0x0040 of table 0. A
 later repair of table 2 at index 0x0123 reads a link to table 0 index 0x0040,
 finds ``X`` there (``wide`` 0) and clears only its own slot, so ``X`` stays.
+The same holds when the insert of ``X`` and the second repair are in one
+batch, where the batch view shows the pending publish of ``X``.
 
 A pending publish or clear of an earlier batch whose commit has not
 completed (a walk's publish, for example) locks its slot, but it does not
