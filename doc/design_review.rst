@@ -298,9 +298,18 @@ halves and of quad reads answered by either lane.
        that slot alone. A single-width key is then published there, and the
        repair of the table 2 half follows its link and clears the new key.
      - high
-     - None yet. Software must repair both halves before it inserts again.
-       Listed in the README's known issues.
-     - ``top_em_repair_stale``, which fails and is a known failure
+     - A repair reads the slot that its half's link names with a second quad
+       read and clears it only when that slot, in the batch view, holds a
+       clean valid half of the same class with the other ``half`` value that
+       names the repaired slot back, and the two halves' joined key hashes
+       to both slots. Otherwise the repair clears its own slot alone and sets
+       bit 30 of the completion record. The insert engine's checker asserts
+       that a repair clears no other slot without that link back.
+     - ``cuckoo_repair_order`` and ``cuckoo_repair_reverse`` (both orders,
+       with the new key's publish in the same batch and in a batch that one
+       lane still holds), ``cuckoo_repair_moved``, ``cuckoo_repair_locked``,
+       ``top_em_repair_stale``, ``top_em_repair_order``,
+       ``top_em_repair_moved``, ``top_em_repair_locked``, and ``make model``
    * - E3
      - The cuckoo move model sent quad reads through lane 0 only, forbade any
        write to a flagged slot, and left out double-width keys and repairs,
