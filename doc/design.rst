@@ -484,14 +484,22 @@ with the same slot match as the step's other reads, and the whole key of the
 member to be read next is registered a cycle before its read, so the hash
 starts from a register.
 
-The engine is split into the main sequence (``ar_cuckoo_insert``), the
-message decision (``ar_cuckoo_plan``), the slot view of the key's own slots
-(``ar_cuckoo_home``), the walk with its frontier, issue order and path
-(``ar_cuckoo_frontier`` around ``ar_cuckoo_walk`` and ``ar_cuckoo_path``), the
-batch bookkeeping with the pending list, the landing locks and the commit parts
-(``ar_cuckoo_batch``), the class limits and outcome counts
-(``ar_cuckoo_counts``) and the stash view. The list, the locks and the path
-share one slot match (``ar_cuckoo_slot_query``). Single-width entries and
+The engine is split into the main sequence and the operation register
+(``ar_cuckoo_insert``), the message side (``ar_cuckoo_intake``: the message
+registers, the hashes, the key's own slots with their view through
+``ar_cuckoo_home``, the stash view, and the class limits and outcome counts
+of ``ar_cuckoo_counts``), the message decision with its list writes
+(``ar_cuckoo_plan``), the walk with its frontier, issue order, path and moves
+(``ar_cuckoo_frontier`` around ``ar_cuckoo_walk`` and ``ar_cuckoo_path``), and
+the batch bookkeeping with the pending list, the landing locks and the commit
+parts (``ar_cuckoo_batch``). The list, the locks and the path share one slot
+match (``ar_cuckoo_slot_query``).
+
+A repair of a clean half makes a second quad read of the slot that the
+half's link names, with that index in the partner's table. The intake then
+hashes the key that the two halves join into, through the same hash unit,
+and the partner slot is listed for clearing only when it names the repaired
+slot back and both halves sit at that key's slots. Single-width entries and
 halves of double-width entries move alike, each half with its partner's link
 rewritten, and a double-width key takes up to two walks, one for each half
 that has no free slot. At the top level the parser still
