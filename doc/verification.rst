@@ -189,7 +189,7 @@ Top-level tests
      - A double key with halves in tables 0 and 2 whose table 0 half is
        damaged in both lanes and repaired alone. A single key is then
        published in that slot, and the clean repair of the table 2 half,
-       which follows its link, must leave it in place
+       whose link names that slot, must leave it in place and set bit 30
    * - ``top_reset_busy``
      - Reset three times while the insert engine walks at 85 to 90% fill,
        then the tables rebuilt from zero
@@ -378,6 +378,15 @@ Unit tests
        aborts in the batch, locked, listed or uncorrectable partners, and a
        double-width key that walks twice (the last three from the
        double-width model, ``doc/cuckoo_model.rst``)
+   * - ``cuckoo_repair_order``, ``cuckoo_repair_reverse``,
+       ``cuckoo_repair_moved``, ``cuckoo_repair_locked``
+     - Repairs of double-width halves (E2): a half repaired unread, a new
+       key in its slot and the other half repaired, with the table 0 half
+       first or the table 2 half first and the new key's publish in the
+       same batch or in one that lane 1 holds; a repair whose partner a walk
+       has just moved, and one of the slot the half left; a repair whose
+       partner slot holds a walk's publish still locked. Each batch's bit 30
+       is checked against the testbench's rule
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
