@@ -337,7 +337,7 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .req_valid        (req.valid),
     .req_ready        (req.ready),
     .end_found        (end_found_q),
-    .repairing        (state_q == S_APPLY && req_kind_q == EMR_REPAIR),
+    .repairing        (state_q == S_APPLY && req_kind_q == ar_pkg::EMR_REPAIR),
     .list_write_data  (pend_write_entry),
     .repair_table     (req_table_q),
     .repair_index     (u_intake.msg_index),
