@@ -1113,8 +1113,8 @@ cleared in the same commit only when every one of these holds:
   ``{h0, h1[135:0]}`` has ``index[t]`` equal to ``i`` and ``index[u]`` equal
   to ``j`` (see Hashes).
 
-These are the checks that a walk makes before it moves a half, so a pair
-that a lookup can hit always passes them. When any check fails, only the
+The last two are the checks of a pair that a walk makes before it moves a
+half, so a pair that a lookup can hit always passes them. When any check fails, only the
 repaired slot is cleared and the partner slot keeps what it holds. A repaired
 slot whose read is uncorrectable, and which the open batch does not write, is
 cleared alone as well, because its link cannot be trusted, and no partner
