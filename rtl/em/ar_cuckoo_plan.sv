@@ -4,9 +4,9 @@
 module ar_cuckoo_plan
   import ar_pkg::*;
 #(
-    parameter  int unsigned INDEX_W     = EM_LOG2,
     localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES),
-    localparam int unsigned PLAN_STASH  = 2
+    localparam int unsigned PLAN_STASH  = 2,
+    localparam int unsigned PLAN_PTR_W  = $clog2(NUM_EM_TABLES + PLAN_STASH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,8 +28,6 @@ module ar_cuckoo_plan
     // the message's slots
     input logic      [NUM_EM_TABLES-1:0][EM_LOG2-1:0] home,
     input em_entry_t [NUM_EM_TABLES-1:0]              effective,
-    input em_entry_t [NUM_EM_TABLES-1:0]              raw,
-    input logic      [NUM_EM_TABLES-1:0]              raw_dbe,
     input logic      [NUM_EM_TABLES-1:0]              single,
     input logic      [NUM_EM_TABLES-1:0]              pair,
     input logic      [              2:0]              free_count,
@@ -44,6 +42,15 @@ module ar_cuckoo_plan
     input logic                  reserved_valid,
     input logic [EM_TABLE_W-1:0] reserved_table,
     input logic                  reserved_abort,
+
+    // repaired slot in the batch view, and whether its partner passed the check
+    input logic                  repair_valid,
+    input logic                  repair_wide,
+    input logic [EM_CLASS_W-1:0] repair_class,
+    input logic [EM_TABLE_W-1:0] repair_link_table,
+    input logic                  repair_clean,
+    input logic                  repair_partner,
+
     // stash
     input logic                     stash_match,
     input logic [STASH_INDEX_W-1:0] stash_match_index,
@@ -51,21 +58,31 @@ module ar_cuckoo_plan
     input logic                     stash_free,
     input logic [STASH_INDEX_W-1:0] stash_free_index,
 
-    output logic      [NUM_EM_TABLES-1:0]                    plan_valid_q,
-    output logic      [NUM_EM_TABLES-1:0][      EM_LOG2-1:0] plan_index_q,
-    output em_entry_t [NUM_EM_TABLES-1:0]                    plan_entry_q,
-    output logic      [NUM_EM_TABLES-1:0]                    plan_abort_q,
-    output logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q,
-    output logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q,
-    output logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q,
+    // list writes of the plan, one slot after the other
+    input  logic      [PLAN_PTR_W-1:0] apply_ptr,
+    output logic                       apply_write,
+    output logic                       apply_stash,
+    output logic      [EM_TABLE_W-1:0] apply_table,
+    output logic      [   EM_LOG2-1:0] apply_index,
+    output em_entry_t                  apply_entry,
+    output logic                       apply_abort,
 
     output logic                  outcome_ok,
     output logic                  outcome_fail,
     output logic                  outcome_delete,
     output logic                  class_add,
     output logic                  class_sub,
-    output logic [EM_CLASS_W-1:0] class_sub_class
+    output logic [EM_CLASS_W-1:0] class_sub_class,
+    output logic                  repair_alone
 );
+
+  logic      [NUM_EM_TABLES-1:0]                    plan_valid_q;
+  logic      [NUM_EM_TABLES-1:0][      EM_LOG2-1:0] plan_index_q;
+  em_entry_t [NUM_EM_TABLES-1:0]                    plan_entry_q;
+  logic      [NUM_EM_TABLES-1:0]                    plan_abort_q;
+  logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q;
+  logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q;
+  logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q;
 
   // Entries for a new key
   function automatic em_entry_t new_half(
@@ -166,14 +183,8 @@ module ar_cuckoo_plan
             EMR_REPAIR: begin
               for (int unsigned t = 0; t < NUM_EM_TABLES; t++) plan_entry_q[t] <= '0;
               plan_valid_q[msg_table] <= 1'b1;
-              // The partner link is trusted only when the read was clean
-              if (!raw_dbe[msg_table] && raw[msg_table].side.valid &&
-                  raw[msg_table].side.wide &&
-                  raw[msg_table].side.partner_table != msg_table) begin
-                plan_valid_q[raw[msg_table].side.partner_table] <= 1'b1;
-                plan_index_q[raw[msg_table].side.partner_table] <=
-                    EM_LOG2'(raw[msg_table].side.partner_index[INDEX_W-1:0]);
-              end
+              // The partner's slot is already in home
+              if (repair_partner) plan_valid_q[repair_link_table] <= 1'b1;
             end
             default: ;
           endcase
@@ -225,6 +236,28 @@ module ar_cuckoo_plan
     end
   end
 
+  // Table slots first, then the stash entries
+  always_comb begin
+    apply_write = 1'b0;
+    apply_stash = 1'b0;
+    apply_table = '0;
+    apply_index = '0;
+    apply_entry = '0;
+    apply_abort = 1'b0;
+    if (32'(apply_ptr) < NUM_EM_TABLES) begin
+      apply_write = plan_valid_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_table = EM_TABLE_W'(apply_ptr);
+      apply_index = plan_index_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_entry = plan_entry_q[apply_ptr[TABLE_IDX_W-1:0]];
+      apply_abort = plan_abort_q[apply_ptr[TABLE_IDX_W-1:0]];
+    end else begin
+      apply_write = plan_stash_valid_q[apply_ptr[0]];
+      apply_stash = 1'b1;
+      apply_index = EM_LOG2'(plan_stash_index_q[apply_ptr[0]]);
+      apply_entry.key[0] = plan_stash_bit_q[apply_ptr[0]];
+    end
+  end
+
   // Outcomes
   always_comb begin
     outcome_ok = 1'b0;
@@ -233,6 +266,7 @@ module ar_cuckoo_plan
     class_add = 1'b0;
     class_sub = 1'b0;
     class_sub_class = msg_class;
+    repair_alone = 1'b0;
     case (1'b1)
       decide: begin
         case (msg_kind)
@@ -252,8 +286,9 @@ module ar_cuckoo_plan
             class_sub = outcome_delete;
           end
           EMR_REPAIR: begin
-            class_sub = !raw_dbe[msg_table] && raw[msg_table].side.valid;
-            class_sub_class = raw[msg_table].side.key_class;
+            class_sub = repair_clean && repair_valid;
+            class_sub_class = repair_class;
+            repair_alone = !repair_clean || (repair_valid && repair_wide && !repair_partner);
           end
           default: ;
         endcase
