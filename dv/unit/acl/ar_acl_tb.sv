@@ -626,10 +626,14 @@ module ar_acl_tb;
     for (int unsigned n = 0; n < length; n++) cycle(idle_record(SLOT_IDLE), 1'b0, 0, 1'b0);
   endtask
 
+  // Code bits of a counter word (count, kept carry and restart flag). Verilator
+  // sizes $bits of a path into a parameterised instance by the module's default
+  // width, so the width is not read from the RAM.
+  localparam int unsigned CODE_BITS = ar_tmem_pkg::ecc_code_w(HIT_COUNT_W + 2);
+
   // Flips one or two bits of a counter word in the RAM. The pipeline must be
   // idle on that rule, so that its next operation reads the word.
   task automatic flip_counter(int unsigned rule, flip_e kind);
-    localparam int unsigned CODE_BITS = $bits(u_dut.u_acl_count.u_ram.rdata);
     int unsigned first;
     int unsigned second;
     first = $urandom_range(0, CODE_BITS - 1);
