@@ -150,11 +150,8 @@ verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 test: $(sim_results) | test-definitions
 	@$(TEST_SUMMARY) test '$(KNOWN_FAIL)' $^
 
-# Tests that fail in Verilator only, run and reported like KNOWN_FAIL. The acl unit test's
-# first seed gets wrong hit counter answers in Verilator (no corrected-error flag at cycle
-# 14,269, or with coverage on a count of 41 for 24 at cycle 13,221), where the simulator's run
-# of the same seed passes. The cause is not known yet.
-VERILATOR_KNOWN_FAIL ?= acl
+# Tests that fail in Verilator only, run and reported like KNOWN_FAIL
+VERILATOR_KNOWN_FAIL ?=
 
 test-verilator: $(verilator_results) | test-definitions
 	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL)' $^
