@@ -589,22 +589,35 @@ finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
      - 266 checker points (235 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
      -
 
-The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is
-below 90% of its branches, because no run here walked the scrubber past the
-last word of a RAM. The top-level tests start it at the 4,096 VRF bindings
-with the default interval, and the table memory unit tests, which run whole
-passes, had not finished. The ``acl`` unit test also fails in Verilator. Its
-first seed gets wrong hit counter answers (a count of 41 where 24 was
-expected at cycle 13,221 with coverage on, and a missing corrected-error flag
-at cycle 14,269 without it), while the simulator's run of the same seed
-passes. It is listed in ``VERILATOR_KNOWN_FAIL``, so it is run and reported.
-The cuckoo insert engine is being changed for double-width moves, so its
-figure holds for this tree only.
+The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is below
+90% of its branches, because no run here walked the scrubber past the last
+word of a RAM. The top-level tests start it at the 4,096 VRF bindings with the
+default interval, and the table memory unit tests, which run whole passes, had
+not finished. The ``acl`` unit test also failed in Verilator on that tree,
+with wrong hit counter answers (a count of 41 where 24 was expected at cycle
+13,221 with coverage on, and a missing corrected-error flag at cycle 14,269
+without it), while the simulator's run of the same seed passed. The fault was
+in the testbench. It drew the bits to flip in a counter word up to ``$bits``
+of the counter RAM's read port, taken by a path into the RAM instance.
+Verilator 5.052 sizes such a path by the module's default parameters, so it
+gave 64 bits where the word has 57 (50 data and 7 check bits). A flip drawn at
+bit 57 or above was dropped, and the model still expected its corrected or
+uncorrectable flag. In the failing run the single flip of rule 4466 was drawn
+at bit 59, so its clear at cycle 14,269 came back without the flag. A double
+flip that loses one bit is corrected and keeps its count where the model
+restarts it, which fits the count seen with coverage on, though that build was
+not run again. The simulator gives the right width (with a warning about a
+path in a constant expression), so its runs lost no flip. The testbench now
+takes the width from the package's code width of the counter word, and all
+four seeds pass in Verilator (``make test-verilator TESTS=acl``), so ``acl``
+has left ``VERILATOR_KNOWN_FAIL``. The coverage figures above are from before
+that change. The cuckoo insert engine is being changed for double-width moves,
+so its figure holds for this tree only.
 
 ``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
 machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
 ``table_mem_macros`` 559 s. 25 of its 26 runs passed, and ``acl`` failed as
-above. The ``csr`` unit test now builds. Its expected-value function looked
+above (since fixed). The ``csr`` unit test now builds. Its expected-value function looked
 up a counter by a loop over every lane and counter, which Verilator unrolled
 at each of the many inlined reads, and its front end grew past 6 GB. The
 counter is now found from its register block and offset, which brings the
