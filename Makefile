@@ -122,6 +122,15 @@ COVERAGE_TIMEOUT_FACTOR ?= 3
 # The test plan's cover points are bound into the top only
 coverage_files = $(if $(COVERAGE),$(if $(filter tb_top,$($(1)_TOP)),-f dv/cover/cover.f))
 
+# The C++ of a test is compiled once into a shared library, which every run of a
+# test with the same sources loads. Compiling it in each run took most of a
+# top-level test's time. svdpi.h is the standard one that Verilator carries.
+HARNESS_CXXFLAGS ?= -O1 -fPIC
+DPI_INCLUDE = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+harness_key = $(shell printf '%s' '$($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)
+harness_library = $(if $($(1)_CXX),$(abspath $(BUILD))/harness/$(call harness_key,$(1))/libharness.so)
+harness_object = $(dir $(1))$(subst /,_,$(basename $(2))).o
+
 -include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
 
 # Formal proofs, outside CI
@@ -169,7 +178,7 @@ test-definitions:
 	@$(if $(strip $(TEST_ERRORS)),echo "test variables not set: $(strip $(TEST_ERRORS))"; exit 1)
 
 define sim_run
-$(BUILD)/$(1)/sim/seed$(2).result: FORCE | test-definitions
+$(BUILD)/$(1)/sim/seed$(2).result: $(call harness_library,$(1)) FORCE | test-definitions
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/seed$(2).status
 	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
@@ -177,6 +186,31 @@ $(BUILD)/$(1)/sim/seed$(2).result: FORCE | test-definitions
 	  $(RUN_TEST) '$(1) seed $(2)' $$@ $$(@D)/seed$(2).log -- \
 	  $(call sim_test_command,$(1),$(2),$$(@D)/seed$(2).status)
 endef
+
+# $(call harness_object_rule,OBJECT,SOURCE,INCLUDE_DIRS)
+define harness_object_rule
+$(1): $(2) $(wildcard $(addsuffix /*.h,$(3)))
+	@mkdir -p $$(@D)
+	$$(CXX) $$(HARNESS_CXXFLAGS) $(addprefix -I,$(3)) -I$$(DPI_INCLUDE) -c $(2) -o $$@
+endef
+
+# $(call harness_link_rule,LIBRARY,OBJECTS)
+define harness_link_rule
+$(1): $(2)
+	$$(CXX) -shared -o $$@ $$^
+endef
+
+# Every test with C++, in TESTS or not, so that targets such as capacity find their library
+HARNESS_TESTS := $(sort $(foreach variable,$(filter %_CXX,$(.VARIABLES)), \
+  $(if $($(variable:_CXX=_TOP)),$(variable:_CXX=))))
+HARNESS_LIBRARIES :=
+$(foreach test,$(HARNESS_TESTS), \
+  $(eval harness_path := $(call harness_library,$(test))) \
+  $(if $(filter $(harness_path),$(HARNESS_LIBRARIES)),, \
+    $(eval HARNESS_LIBRARIES += $(harness_path)) \
+    $(foreach source,$($(test)_CXX), \
+      $(eval $(call harness_object_rule,$(call harness_object,$(harness_path),$(source)),$(source),$($(test)_CXX_INCLUDES)))) \
+    $(eval $(call harness_link_rule,$(harness_path),$(foreach source,$($(test)_CXX),$(call harness_object,$(harness_path),$(source)))))))
 
 # Tests that share sources, top and C++ share one Verilator build
 verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)

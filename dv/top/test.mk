@@ -58,7 +58,7 @@ capacity: $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result)
 	@for run in $(CAPACITY_RUNS); do grep -q '^PASS' $(CAPACITY_DIR)/$$run.result || echo "capacity: $$run failed, see $(CAPACITY_DIR)/$$run.log"; done
 	@! grep -L '^PASS' $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result) | grep -q .
 
-$(CAPACITY_DIR)/%.result: FORCE
+$(CAPACITY_DIR)/%.result: $(call harness_library,top_capacity) FORCE
 	@mkdir -p $(@D)
 	@rm -f $(CAPACITY_DIR)/$*.status
 	@TEST_TIMEOUT=$(CAPACITY_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
@@ -138,7 +138,7 @@ $(EM_FILL_DIR)/tb.f: FORCE
 	@printf '+define+AR_TABLE_SHIFT=%s\n-f dv/top/tb.f\n' $(EM_FILL_SHIFT) > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
+$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f $(call harness_library,top_em_fill_single) FORCE
 	@rm -f $(EM_FILL_DIR)/$*.status
 	@TEST_TIMEOUT=$(EM_FILL_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
 	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \
