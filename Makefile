@@ -100,6 +100,9 @@ KNOWN_FAIL ?=
 TEST_TIMEOUT ?= 900
 TEST_PASS_LINE := TEST PASSED
 TEST_FAIL_LINE := TEST FAILED
+# A run that needs only its verdict, such as a mutant's, may end at its first error
+# message. A passing run has none, so the verdict does not change.
+STOP_AT_FIRST_ERROR ?=
 VERILATOR_FAIL_PATTERN := ^%(Error|Fatal)
 VERILATOR_BUILD_JOBS ?= 2
 # A build is timed apart from its runs, because a coverage build of the top

@@ -76,7 +76,8 @@ if ! OLD=${fields[3]} NEW=${fields[4]} awk -v number="$line" '
 fi
 mv "$copy/$file.mutant" "$copy/$file"
 
-make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "${test}_TIMEOUT=$MUTANT_TIMEOUT" "${test}_SEEDS=$seed")
+make_arguments=(test BUILD=build "TESTS=$test" KNOWN_FAIL= "${test}_TIMEOUT=$MUTANT_TIMEOUT" "${test}_SEEDS=$seed"
+  STOP_AT_FIRST_ERROR=1)
 make -C "$copy" --no-print-directory "${make_arguments[@]}" > "$copy/mutant.log" 2>&1 || true
 
 results=("$copy"/build/"$test"/sim/seed*.result)
