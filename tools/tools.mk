@@ -3,13 +3,14 @@
 # Simulator
 SIM ?= poppy sim
 SIM_THREADS ?= 1
-SIM_FLAGS ?= --threads $(SIM_THREADS)
+SIM_FLAGS ?= --threads $(SIM_THREADS) $(if $(STOP_AT_FIRST_ERROR),--stop-after-errors 1)
 
 # One test run. Registers of the test's DUT start from random values drawn
-# from the run's seed, and assertions stay on.
+# from the run's seed, and assertions stay on. The test's C++ comes as the
+# library that the Makefile builds, which -sv_lib names without its suffix.
 # $(call sim_test_command,TEST,SEED,STATUS_FILE)
 sim_test_command = $(SIM) $(SIM_FLAGS) \
-  $(addprefix -f ,$($(1)_FILES)) $($(1)_CXX) $(addprefix --c-include ,$($(1)_CXX_INCLUDES)) \
+  $(addprefix -f ,$($(1)_FILES)) $(addprefix -sv_lib ,$(basename $(call harness_library,$(1)))) \
   --top $($(1)_TOP) --seed $(2) \
   --two-state=random:$(2) --two-state-module $($(1)_DUT) \
   --status $(3) --status-ended $($(1)_PLUSARGS)
