@@ -800,6 +800,95 @@ specified, so a pair is damaged in every copy alike. A key whose only damaged
 pair is a non-chosen candidate may or may not be counted, and the test
 accepts either.
 
+Test command run time
+---------------------
+
+CI runs the test command through ``.ci/run``. The requirements aim it at half
+an hour, and it must finish within 75 minutes on two cores. make starts jobs
+in the order of its goals and of their prerequisites, so ``.ci/run`` names the
+goals as ``formal-ci test-verilator-ci test mutants lint elab``. The proofs,
+the longest single runs, then start first, the Verilator builds next, and the
+short unit runs fill the cores at the end. Top-level tests come before unit
+tests in ``TESTS`` because ``dv/top/test.mk`` is read first.
+
+Most of a top-level run used to be compilation. The simulator compiled the
+harness and the model (18 C++ files) again in every run, which took about
+100 s of the 115 to 150 s of CPU time of a run. The Makefile now compiles the
+C++ of a test once into a shared library under ``build/harness``, one library
+per set of sources, and every run of every test with those sources loads it.
+The RTL is still elaborated in each run, because the simulator's compile cache
+takes no run with a random start state and no loaded library. No check, seed
+or case has changed, and a run ends as it did (``top_smoke`` seed 1 checks
+3,050 results in 18,852 cycles either way).
+
+A mutant run needs only its verdict, so it now ends at its first error
+message (``STOP_AT_FIRST_ERROR``). A passing run has none, so no verdict can
+change. The saving depends on where the first error falls, and in the three
+``table_mem`` mutants we sampled it was small, because that testbench already
+stops after 20 errors. In simulation time the first error and the end of the
+full run were 77,040 and 77,230 for ``m068``, 2,586,986 and 2,590,786 for
+``m038``, and 5,563,775 and 5,646,696 for ``m007``.
+
+We measured the CPU time (user and system, ``/usr/bin/time`` around each
+simulator run) with ``make JOBS=2 TOP_SEEDS=first test``, on a machine shared
+with other jobs at a load average of 25 to 33 on 8 cores. The first eight
+top-level tests ran before the change as well (``top_smoke`` to
+``top_upd_repoint``, 1,014 s before and 196 s after, 102 s less per run). The
+other rows were not run again on this tree and are given from earlier runs.
+
+.. list-table:: CPU time of the test command by step
+   :header-rows: 1
+   :widths: 20 14 22 22 22
+
+   * - Step
+     - Runs
+     - Before (s)
+     - After (s)
+     - Source
+   * - ``test``, top-level
+     - 44
+     - about 5,940
+     - 1,439
+     - After measured. Before is the eight tests measured, and 102 s more
+       per run for the other 36
+   * - ``test``, unit
+     - 93
+     - not measured
+     - 362
+     - After measured. Only the six ``fib`` runs changed, by the compile of
+       their two C++ files
+   * - ``formal-ci``
+     - 10
+     - about 2,150
+     - unchanged
+     - The runs of ``doc/formal.rst`` (Runs): 1,791 s for the nine
+       k-inductions on an idle machine and 361 s of CPU for the bounded run
+   * - ``test-verilator-ci``
+     - 39 in 19 builds
+     - at most 6,456
+     - unchanged
+     - 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
+       Coverage). The ``acl`` run now passes
+   * - ``mutants``
+     - 77
+     - not measured
+     - not measured
+     - Samples above
+   * - ``lint``, ``elab``
+     - 
+     - not measured
+     - unchanged
+     - 
+
+The release tree's ``.ci/run`` took 37 min 46 s on eight cores and 221 min of
+CPU time. The top-level tests alone now take about 75 min less (44 runs of
+102 s), which leaves about 146 min, or about 73 min on two cores if make keeps
+both busy. That is within the limit by a small margin, and the two-core run
+has not been repeated. On eight cores the longest proof (``ar_lane_ctrl``
+``release``, 855 s in that run) now starts first and bounds the run from
+below, and the whole is about 18 min of work per core, so we expect the run
+to take about 20 to 25 minutes there.
+
 Not covered yet
 ---------------
 
