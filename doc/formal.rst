@@ -511,7 +511,11 @@ wall-clock time on a machine shared with other jobs. The failover and insert
 engine runs were timed one at a time, beside other jobs.
 
 All runs use the ``smtbmc`` engine with Bitwuzla, which closed the inductions
-where Yices and ABC's ``pdr`` had not finished after ten minutes. We checked
+where Yices and ABC's ``pdr`` had not finished after ten minutes. Boolector on
+``ar_lane_ctrl-release`` at the same depth passed the base case but had no
+answer for the induction step after 30 minutes of wall clock, in which the
+loaded machine gave the solver only a few minutes of CPU time. That says
+little either way, and Bitwuzla stays. We checked
 each induction harness against planted faults (a stage-0 write left
 undelivered, a write booked one cycle late, a slack limit one cycle loose, the
 epoch stepped at the first slot, a result ripening a cycle early, a FIFO stage
