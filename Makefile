@@ -92,7 +92,8 @@ synth: $(RTL_LIST) $(SYNTH_SDC)
 # Each test folder has a test.mk that adds its names to TESTS and sets, for
 # each name T: T_FILES (file lists), T_TOP (testbench top), T_DUT (module whose
 # registers start random), T_SEEDS, and optionally T_CXX (C++ sources),
-# T_CXX_INCLUDES, T_PLUSARGS and T_TIMEOUT (seconds of wall clock per run).
+# T_CXX_INCLUDES, T_PLUSARGS, T_TIMEOUT (seconds of wall clock per run) and
+# T_VERILATOR_OPT (see VERILATOR_OPT).
 # Names in KNOWN_FAIL are run and reported but do not fail the target. Each
 # must be in the README's known issues.
 TESTS :=
@@ -114,11 +115,13 @@ VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
 COVERAGE ?=
 # The model of a coverage build, and of the CI subset, is compiled at -O0 (VERILATOR_OPT),
 # because the top's coverage build at the default -Os, and still at -O1, took well over an
-# hour on a loaded machine. Optimisation does not change what a test checks.
+# hour on a loaded machine. Optimisation does not change what a test checks. A test whose
+# run is long beside its build sets T_VERILATOR_OPT, which then takes the place of -O0.
 VERILATOR_OPT ?= $(if $(COVERAGE),-O0)
-VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user) \
-  $(if $(VERILATOR_OPT),-MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT) \
-  -MAKEFLAGS OPT_GLOBAL=-O1)
+verilator_opt = $(if $(VERILATOR_OPT),$(or $($(1)_VERILATOR_OPT),$(VERILATOR_OPT)))
+verilator_coverage_flags = $(if $(COVERAGE),--coverage-line --coverage-user) \
+  $(if $(call verilator_opt,$(1)),-MAKEFLAGS OPT_FAST=$(call verilator_opt,$(1)) \
+  -MAKEFLAGS OPT_SLOW=$(call verilator_opt,$(1)) -MAKEFLAGS OPT_GLOBAL=-O1)
 coverage_plusargs = $(if $(COVERAGE),+verilator+coverage+file+$(1))
 # A coverage run is slower than a plain one, so its time limit is scaled
 COVERAGE_TIMEOUT_FACTOR ?= 3
@@ -216,7 +219,7 @@ $(foreach test,$(HARNESS_TESTS), \
     $(eval $(call harness_link_rule,$(harness_path),$(foreach source,$($(test)_CXX),$(call harness_object,$(harness_path),$(source)))))))
 
 # Tests that share sources, top and C++ share one Verilator build
-verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)
+verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES) $(call verilator_opt,$(1))' | md5sum | cut -c1-8)
 
 define verilator_run
 $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FORCE | test-definitions
@@ -231,7 +234,7 @@ endef
 define verilator_build
 $(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
 	@mkdir -p $$(@D)
-	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilator_coverage_flags,$(1)) \
 	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
 	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
 	    $(addprefix -f ,$($(1)_FILES)) $(call coverage_files,$(1)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \

@@ -471,7 +471,9 @@ none of which changes what a test checks:
 * The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On the
   loaded machine a top-level build at the default ``-Os``, and again at
   ``-O1``, was still compiling after an hour, because Verilator puts the
-  whole top into three very large files.
+  whole top into three very large files. A test can name another level for
+  its build (``T_VERILATOR_OPT``). The ``table_mem`` builds take ``-O1``,
+  because their runs are long beside the build.
 * A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
   apart from the runs, and a run gets three times its test's limit
   (``COVERAGE_TIMEOUT_FACTOR``).

@@ -40,3 +40,9 @@ table_mem_em_hold_TOP := tb_table_mem
 table_mem_em_hold_DUT := ar_table_mem
 table_mem_em_hold_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
 table_mem_em_hold_PLUSARGS = +seed=$(2) +case=em_hold
+
+# Verilator builds at -O1 where others take -O0. The first seed of table_mem ran
+# 65 s at -O1 and 428 s at -O0, and build and run together took 428 s of CPU time
+# against 566 s.
+table_mem_VERILATOR_OPT := -O1
+table_mem_em_hold_VERILATOR_OPT := -O1
