@@ -868,9 +868,12 @@ other rows were not run again on this tree and are given from earlier runs.
    * - ``test-verilator-ci``
      - 39 in 19 builds
      - at most 6,456
-     - unchanged
-     - 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
-       Coverage). The ``acl`` run now passes
+     - about 140 less
+     - Before, 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
+       Coverage). The ``table_mem`` build now takes ``-O1``, and its build
+       and first run took 428 s of CPU time against 566 s at ``-O0`` (``make
+       test-verilator TESTS=table_mem VERILATOR_SEEDS=first``), while the run
+       itself went from 428 s to 65 s. The ``acl`` run now passes
    * - ``mutants``
      - 77
      - not measured
@@ -884,8 +887,8 @@ other rows were not run again on this tree and are given from earlier runs.
 
 The release tree's ``.ci/run`` took 37 min 46 s on eight cores and 221 min of
 CPU time. The top-level tests alone now take about 75 min less (44 runs of
-102 s), which leaves about 146 min, or about 73 min on two cores if make keeps
-both busy. That is within the limit by a small margin, and the two-core run
+102 s), and the Verilator subset about 2 min less, which leaves about 144 min,
+or about 72 min on two cores if make keeps both busy. That is within the limit by a small margin, and the two-core run
 has not been repeated. On eight cores the longest proof (``ar_lane_ctrl``
 ``release``, 855 s in that run) now starts first and bounds the run from
 below, and the whole is about 18 min of work per core, so we expect the run
