@@ -863,8 +863,8 @@ other rows were not run again on this tree and are given from earlier runs.
      - 10
      - about 2,150
      - unchanged
-     - The runs of ``doc/formal.rst`` (Runs): 1,791 s for the nine
-       k-inductions on an idle machine and 361 s of CPU for the bounded run
+     - The formal proofs notes (Runs): 1,791 s for the nine k-inductions
+       on an idle machine and 361 s of CPU for the bounded run
    * - ``test-verilator-ci``
      - 39 in 19 builds
      - at most 6,456
@@ -886,13 +886,13 @@ other rows were not run again on this tree and are given from earlier runs.
      - 
 
 The release tree's ``.ci/run`` took 37 min 46 s on eight cores and 221 min of
-CPU time. The top-level tests alone now take about 75 min less (44 runs of
-102 s), and the Verilator subset about 2 min less, which leaves about 144 min,
-or about 72 min on two cores if make keeps both busy. That is within the limit by a small margin, and the two-core run
-has not been repeated. On eight cores the longest proof (``ar_lane_ctrl``
-``release``, 855 s in that run) now starts first and bounds the run from
-below, and the whole is about 18 min of work per core, so we expect the run
-to take about 20 to 25 minutes there.
+CPU time. The top-level tests alone now take about 75 min less (44 runs of 102
+s), and the Verilator subset about 2 min less, which leaves about 144 min, or
+about 72 min on two cores if make keeps both busy. That is within the limit by
+a small margin, and the two-core run has not been repeated. On eight cores the
+longest proof (``ar_lane_ctrl`` ``release``, 855 s in that run) now starts
+first and bounds the run from below, and the whole is about 18 min of work per
+core, so we expect the run to take about 20 to 25 minutes there.
 
 Not covered yet
 ---------------
