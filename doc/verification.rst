@@ -472,8 +472,8 @@ none of which changes what a test checks:
   loaded machine a top-level build at the default ``-Os``, and again at
   ``-O1``, was still compiling after an hour, because Verilator puts the
   whole top into three very large files. A test can name another level for
-  its build (``T_VERILATOR_OPT``). The ``table_mem`` builds take ``-O1``,
-  because their runs are long beside the build.
+  its build (``T_VERILATOR_OPT``). The two ``table_mem`` builds take
+  ``-O1``, because their runs are long beside the build.
 * A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
   apart from the runs, and a run gets three times its test's limit
   (``COVERAGE_TIMEOUT_FACTOR``).
@@ -868,12 +868,14 @@ other rows were not run again on this tree and are given from earlier runs.
    * - ``test-verilator-ci``
      - 39 in 19 builds
      - at most 6,456
-     - about 140 less
+     - about 260 less
      - Before, 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
-       Coverage). The ``table_mem`` build now takes ``-O1``, and its build
-       and first run took 428 s of CPU time against 566 s at ``-O0`` (``make
-       test-verilator TESTS=table_mem VERILATOR_SEEDS=first``), while the run
-       itself went from 428 s to 65 s. The ``acl`` run now passes
+       Coverage). The two ``table_mem`` builds now take ``-O1``. Build and
+       first run took 428 s of CPU time against 566 s at ``-O0`` for
+       ``table_mem``, and 306 s against 430 s for ``table_mem_macros`` (``make
+       test-verilator VERILATOR_SEEDS=first`` with each ``VERILATOR_OPT``),
+       and their runs went from 428 s and 454 s to 65 s and 70 s. The ``acl``
+       run now passes
    * - ``mutants``
      - 77
      - not measured
@@ -887,8 +889,8 @@ other rows were not run again on this tree and are given from earlier runs.
 
 The release tree's ``.ci/run`` took 37 min 46 s on eight cores and 221 min of
 CPU time. The top-level tests alone now take about 75 min less (44 runs of 102
-s), and the Verilator subset about 2 min less, which leaves about 144 min, or
-about 72 min on two cores if make keeps both busy. That is within the limit by
+s), and the Verilator subset about 4 min less, which leaves about 142 min, or
+about 71 min on two cores if make keeps both busy. That is within the limit by
 a small margin, and the two-core run has not been repeated. On eight cores the
 longest proof (``ar_lane_ctrl`` ``release``, 855 s in that run) now starts
 first and bounds the run from below, and the whole is about 18 min of work per

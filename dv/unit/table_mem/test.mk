@@ -43,6 +43,8 @@ table_mem_em_hold_PLUSARGS = +seed=$(2) +case=em_hold
 
 # Verilator builds at -O1 where others take -O0. The first seed of table_mem ran
 # 65 s at -O1 and 428 s at -O0, and build and run together took 428 s of CPU time
-# against 566 s.
+# against 566 s. For table_mem_macros these were 70 s and 454 s, and 306 s against
+# 430 s.
 table_mem_VERILATOR_OPT := -O1
 table_mem_em_hold_VERILATOR_OPT := -O1
+table_mem_macros_VERILATOR_OPT := -O1
