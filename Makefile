@@ -92,7 +92,8 @@ synth: $(RTL_LIST) $(SYNTH_SDC)
 # Each test folder has a test.mk that adds its names to TESTS and sets, for
 # each name T: T_FILES (file lists), T_TOP (testbench top), T_DUT (module whose
 # registers start random), T_SEEDS, and optionally T_CXX (C++ sources),
-# T_CXX_INCLUDES, T_PLUSARGS and T_TIMEOUT (seconds of wall clock per run).
+# T_CXX_INCLUDES, T_PLUSARGS, T_TIMEOUT (seconds of wall clock per run) and
+# T_VERILATOR_OPT (see VERILATOR_OPT).
 # Names in KNOWN_FAIL are run and reported but do not fail the target. Each
 # must be in the README's known issues.
 TESTS :=
@@ -100,6 +101,9 @@ KNOWN_FAIL ?=
 TEST_TIMEOUT ?= 900
 TEST_PASS_LINE := TEST PASSED
 TEST_FAIL_LINE := TEST FAILED
+# A run that needs only its verdict, such as a mutant's, may end at its first error
+# message. A passing run has none, so the verdict does not change.
+STOP_AT_FIRST_ERROR ?=
 VERILATOR_FAIL_PATTERN := ^%(Error|Fatal)
 VERILATOR_BUILD_JOBS ?= 2
 # A build is timed apart from its runs, because a coverage build of the top
@@ -111,16 +115,27 @@ VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal \
 COVERAGE ?=
 # The model of a coverage build, and of the CI subset, is compiled at -O0 (VERILATOR_OPT),
 # because the top's coverage build at the default -Os, and still at -O1, took well over an
-# hour on a loaded machine. Optimisation does not change what a test checks.
+# hour on a loaded machine. Optimisation does not change what a test checks. A test whose
+# run is long beside its build sets T_VERILATOR_OPT, which then takes the place of -O0.
 VERILATOR_OPT ?= $(if $(COVERAGE),-O0)
-VERILATOR_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user) \
-  $(if $(VERILATOR_OPT),-MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT) \
-  -MAKEFLAGS OPT_GLOBAL=-O1)
+verilator_opt = $(if $(VERILATOR_OPT),$(or $($(1)_VERILATOR_OPT),$(VERILATOR_OPT)))
+verilator_coverage_flags = $(if $(COVERAGE),--coverage-line --coverage-user) \
+  $(if $(call verilator_opt,$(1)),-MAKEFLAGS OPT_FAST=$(call verilator_opt,$(1)) \
+  -MAKEFLAGS OPT_SLOW=$(call verilator_opt,$(1)) -MAKEFLAGS OPT_GLOBAL=-O1)
 coverage_plusargs = $(if $(COVERAGE),+verilator+coverage+file+$(1))
 # A coverage run is slower than a plain one, so its time limit is scaled
 COVERAGE_TIMEOUT_FACTOR ?= 3
 # The test plan's cover points are bound into the top only
 coverage_files = $(if $(COVERAGE),$(if $(filter tb_top,$($(1)_TOP)),-f dv/cover/cover.f))
+
+# The C++ of a test is compiled once into a shared library, which every run of a
+# test with the same sources loads. Compiling it in each run took most of a
+# top-level test's time. svdpi.h is the standard one that Verilator carries.
+HARNESS_CXXFLAGS ?= -O1 -fPIC
+DPI_INCLUDE = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+harness_key = $(shell printf '%s' '$($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)
+harness_library = $(if $($(1)_CXX),$(abspath $(BUILD))/harness/$(call harness_key,$(1))/libharness.so)
+harness_object = $(dir $(1))$(subst /,_,$(basename $(2))).o
 
 -include $(sort $(wildcard dv/*/*/test.mk dv/top/test.mk))
 
@@ -150,11 +165,8 @@ verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 test: $(sim_results) | test-definitions
 	@$(TEST_SUMMARY) test '$(KNOWN_FAIL)' $^
 
-# Tests that fail in Verilator only, run and reported like KNOWN_FAIL. The acl unit test's
-# first seed gets wrong hit counter answers in Verilator (no corrected-error flag at cycle
-# 14,269, or with coverage on a count of 41 for 24 at cycle 13,221), where the simulator's run
-# of the same seed passes. The cause is not known yet.
-VERILATOR_KNOWN_FAIL ?= acl
+# Tests that fail in Verilator only, run and reported like KNOWN_FAIL
+VERILATOR_KNOWN_FAIL ?=
 
 test-verilator: $(verilator_results) | test-definitions
 	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL)' $^
@@ -172,7 +184,7 @@ test-definitions:
 	@$(if $(strip $(TEST_ERRORS)),echo "test variables not set: $(strip $(TEST_ERRORS))"; exit 1)
 
 define sim_run
-$(BUILD)/$(1)/sim/seed$(2).result: FORCE | test-definitions
+$(BUILD)/$(1)/sim/seed$(2).result: $(call harness_library,$(1)) FORCE | test-definitions
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/seed$(2).status
 	@TEST_TIMEOUT=$(call test_timeout,$(1)) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
@@ -181,8 +193,33 @@ $(BUILD)/$(1)/sim/seed$(2).result: FORCE | test-definitions
 	  $(call sim_test_command,$(1),$(2),$$(@D)/seed$(2).status)
 endef
 
+# $(call harness_object_rule,OBJECT,SOURCE,INCLUDE_DIRS)
+define harness_object_rule
+$(1): $(2) $(wildcard $(addsuffix /*.h,$(3)))
+	@mkdir -p $$(@D)
+	$$(CXX) $$(HARNESS_CXXFLAGS) $(addprefix -I,$(3)) -I$$(DPI_INCLUDE) -c $(2) -o $$@
+endef
+
+# $(call harness_link_rule,LIBRARY,OBJECTS)
+define harness_link_rule
+$(1): $(2)
+	$$(CXX) -shared -o $$@ $$^
+endef
+
+# Every test with C++, in TESTS or not, so that targets such as capacity find their library
+HARNESS_TESTS := $(sort $(foreach variable,$(filter %_CXX,$(.VARIABLES)), \
+  $(if $($(variable:_CXX=_TOP)),$(variable:_CXX=))))
+HARNESS_LIBRARIES :=
+$(foreach test,$(HARNESS_TESTS), \
+  $(eval harness_path := $(call harness_library,$(test))) \
+  $(if $(filter $(harness_path),$(HARNESS_LIBRARIES)),, \
+    $(eval HARNESS_LIBRARIES += $(harness_path)) \
+    $(foreach source,$($(test)_CXX), \
+      $(eval $(call harness_object_rule,$(call harness_object,$(harness_path),$(source)),$(source),$($(test)_CXX_INCLUDES)))) \
+    $(eval $(call harness_link_rule,$(harness_path),$(foreach source,$($(test)_CXX),$(call harness_object,$(harness_path),$(source)))))))
+
 # Tests that share sources, top and C++ share one Verilator build
-verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES)' | md5sum | cut -c1-8)
+verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES) $(call verilator_opt,$(1))' | md5sum | cut -c1-8)
 
 define verilator_run
 $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FORCE | test-definitions
@@ -197,7 +234,7 @@ endef
 define verilator_build
 $(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
 	@mkdir -p $$(@D)
-	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilator_coverage_flags,$(1)) \
 	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
 	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
 	    $(addprefix -f ,$($(1)_FILES)) $(call coverage_files,$(1)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
