@@ -22,6 +22,8 @@ module ar_cuckoo_insert_chk
     input logic [           7:0] kick_bound,
 
     input logic                                      emq_valid,
+    input em_entry_t [ NUM_EM_TABLES-1:0]                  emq_entry,
+    input logic      [ NUM_EM_TABLES-1:0]                  emq_dbe,
     input logic                                      stash_write,
     input logic [STASH_INDEX_W-1:0]                  stash_index,
     input logic [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
@@ -178,6 +180,110 @@ module ar_cuckoo_insert_chk
   assert property (op_load && entry_move && move_side.wide |->
                    move_side.partner_table != move_addr[EM_LOG2+:EM_TABLE_W]);
 
+  // Make-before-break against the lanes' contents. We keep what the lanes
+  // hold in every slot that the message has read or written, tagged with the
+  // message's number so that nothing has to be cleared between messages. A
+  // write that replaces a valid entry must find that entry already written to
+  // another slot that still holds it, unless it only relinks a partner half.
+  localparam int unsigned SLOTS = 1 << (EM_TABLE_W + EM_LOG2);
+  localparam int unsigned READS_MAX = 8;
+  localparam int unsigned WRITES_MAX = 2 * MAX_KICK;
+
+  typedef logic [EM_TABLE_W+EM_LOG2-1:0] slot_addr_t;
+  typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] quad_slots_t;
+
+  int unsigned message_q;
+  em_entry_t   lane_entry    [SLOTS];
+  int unsigned lane_tag      [SLOTS];
+  logic        lane_clean    [SLOTS];
+  int unsigned write_tag     [SLOTS];
+  quad_slots_t quad_slots    [READS_MAX];
+  int unsigned quad_count;
+  slot_addr_t  written_slot  [WRITES_MAX];
+  int unsigned written_count;
+  logic        slot_write;
+  logic        quad_send;
+  slot_addr_t  write_slot;
+  em_entry_t   new_entry;
+  logic        old_known;
+  em_entry_t   old_entry;
+  logic        kept_elsewhere;
+  logic        relink_only;
+
+  assign slot_write = op_valid && op_ready && op.kind == OP_WRITE && op.table_id == TBL_EM;
+  assign quad_send  = op_valid && op_ready && op.kind == OP_EMQUAD;
+  assign write_slot = slot_addr_t'(op.addr);
+  assign new_entry  = em_entry_t'(op.data[EM_ENTRY_W-1:0]);
+  assign old_known  = lane_tag[write_slot] == message_q && lane_clean[write_slot];
+  assign old_entry  = lane_entry[write_slot];
+
+  always_comb begin
+    kept_elsewhere = 1'b0;
+    for (int unsigned index = 0; index < WRITES_MAX; index++) begin
+      if (index < written_count && written_slot[index] != write_slot
+          && lane_entry[written_slot[index]] == old_entry) begin
+        kept_elsewhere = 1'b1;
+      end
+    end
+  end
+
+  assign relink_only = new_entry.key == old_entry.key && new_entry.side.valid
+      && new_entry.side.wide && old_entry.side.wide
+      && new_entry.side.half == old_entry.side.half
+      && new_entry.side.key_class == old_entry.side.key_class
+      && new_entry.side.result == old_entry.side.result;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (idle && !op_valid)) begin
+      message_q <= message_q + 1;
+      quad_count <= 0;
+      written_count <= 0;
+    end else begin
+      quad_count <= quad_count + (quad_send ? 1 : 0) - (emq_valid && quad_count != 0 ? 1 : 0);
+      // A read returns the slots as they were when it was queued, so a slot
+      // written since keeps the written entry
+      if (emq_valid && quad_count != 0) begin
+        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          if (write_tag[{EM_TABLE_W'(t), quad_slots[0][t]}] != message_q) begin
+            lane_entry[{EM_TABLE_W'(t), quad_slots[0][t]}] <= emq_entry[t];
+            lane_tag[{EM_TABLE_W'(t), quad_slots[0][t]}]   <= message_q;
+            lane_clean[{EM_TABLE_W'(t), quad_slots[0][t]}] <= !emq_dbe[t];
+          end
+        end
+        for (int unsigned index = 0; index + 1 < READS_MAX; index++) begin
+          quad_slots[index] <= quad_slots[index+1];
+        end
+      end
+
+      // Queued behind the shift, so that a read sent in the cycle of a return lands last
+      if (quad_send) begin
+        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          quad_slots[quad_count-(emq_valid && quad_count != 0 ? 1 : 0)][t] <=
+              op.data[HASH_W*t+:EM_LOG2];
+        end
+      end
+
+      if (slot_write) begin
+        lane_entry[write_slot] <= new_entry;
+        lane_tag[write_slot] <= message_q;
+        lane_clean[write_slot] <= 1'b1;
+        write_tag[write_slot] <= message_q;
+        if (written_count < WRITES_MAX) written_slot[written_count] <= write_slot;
+        written_count <= written_count + 1;
+      end
+    end
+  end
+
+  a_move_reads_room :
+  assert property (quad_send |-> quad_count < READS_MAX);
+
+  a_move_writes_room :
+  assert property (slot_write |-> written_count < WRITES_MAX);
+
+  a_move_before_break :
+  assert property (slot_write && old_known && old_entry.side.valid && new_entry != old_entry
+                   |-> kept_elsewhere || relink_only);
+
   // Slots with a pending or landing in-place write, kept here apart from the
   // engine's own tables. Commits land in order, so a sequence number per
   // slot is enough to release them.
@@ -291,6 +397,8 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .idle             (state_q == S_IDLE),
     .kick_bound       (kick_bound),
     .emq_valid        (emq.valid),
+    .emq_entry        (emq.entry),
+    .emq_dbe          (emq.dbe),
     .stash_write      (stash.wr_en),
     .stash_index      (stash.wr_index),
     .stash_valid      (stash.valid),
