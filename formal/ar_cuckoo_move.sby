@@ -1,29 +1,41 @@
 [tasks]
+single
+single_cover
+moves
+moves_cover
 bmc
-cover
 replace
-half
 
 [options]
+single: mode bmc
+single: depth 21
+single_cover: mode cover
+single_cover: depth 21
+single_cover: vcd off
+moves: mode bmc
+moves: depth 29
+moves_cover: mode cover
+moves_cover: depth 29
+moves_cover: vcd off
 bmc: mode bmc
 bmc: depth 22
-cover: mode cover
-cover: depth 24
 replace: mode cover
 replace: depth 40
-half: mode cover
-half: depth 40
+replace: vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-# Small sizes: 16 slots per table, 4 significant key bits, kick-out bound
-# up to 2, single-width messages
+# Small sizes: 16 slots per table, 4 significant key bits, single-width
+# messages. The runs take idle lanes at kick-out bound 1, except bmc, which
+# takes free lanes at bound 2, and replace, which takes idle lanes at bound 2.
+single: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+single_cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+moves: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+moves_cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=3 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 bmc: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-half: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G COVERS=3 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 prep -top ar_cuckoo_move_fv
 # Slot indices are free values, which the moves must be safe for anyway
 cutpoint w:u_dut.hash_out

@@ -9,8 +9,11 @@ module ar_cuckoo_move_fv
     parameter  int unsigned KEY_BITS    = KEY_W,
     parameter  int unsigned KICK_MAX    = 255,
     parameter  bit          WIDE_KEYS   = 1'b1,
-    // Covers of a run: 1 for the listing and the completed move, 2 for the
-    // replace, which needs a longer walk, and 3 for a moved half
+    // Lanes without key traffic: every operation is taken at once and every
+    // quad read is answered in the next cycle
+    parameter  bit          IDLE_LANES  = 1'b0,
+    // Covers of a run: 1 for the listing and the completed single-width move,
+    // 2 for the replace, which needs a longer walk, and 3 for both moves
     parameter  int unsigned COVERS      = 1,
     localparam int unsigned INDEX_W     = scaled_log2(EM_LOG2, TABLE_SHIFT),
     localparam int unsigned READS_MAX   = 4,
@@ -73,6 +76,7 @@ module ar_cuckoo_move_fv
   ar_stash_if stash ();
 
   logic op_valid;
+  logic lanes_ready;
   logic [NUM_LANES-1:0] op_lanes;
   op_t op;
 
@@ -123,6 +127,7 @@ module ar_cuckoo_move_fv
   assign req.batch_end = 1'b0;
   assign req.aborted = 1'b0;
 
+  assign lanes_ready = IDLE_LANES || op_ready;
   assign stash.valid = stash_valid;
   for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
     assign stash.entry[index] = '0;
@@ -136,7 +141,7 @@ module ar_cuckoo_move_fv
       .req              (req),
       .kick_bound       (kick_bound),
       .op_valid         (op_valid),
-      .op_ready         (op_ready),
+      .op_ready         (lanes_ready),
       .op_lanes         (op_lanes),
       .op               (op),
       .emq              (emq),
@@ -167,7 +172,7 @@ module ar_cuckoo_move_fv
   logic [SHADOWS-1:0] shadow_read;
   em_entry_t write_entry;
 
-  assign op_accept   = rst_n && op_valid && op_ready;
+  assign op_accept   = rst_n && op_valid && lanes_ready;
   assign write_entry = em_entry_t'(op.data[EM_ENTRY_W-1:0]);
   assign slot_write  = op_accept && op.kind == OP_WRITE && op.table_id == TBL_EM;
   assign quad_read   = op_accept && op.kind == OP_EMQUAD;
@@ -204,7 +209,7 @@ module ar_cuckoo_move_fv
   em_entry_t [READS_MAX-1:0][SHADOWS-1:0] read_content_q;
   logic [READS_W-1:0] reads_kept;
 
-  assign emq.valid  = rst_n && emq_return && reads_q != '0;
+  assign emq.valid  = rst_n && (IDLE_LANES || emq_return) && reads_q != '0;
   assign reads_kept = reads_q - READS_W'(emq.valid);
 
   always_comb begin
@@ -265,11 +270,31 @@ module ar_cuckoo_move_fv
       && u_dut.pend_write_table == watched_table
       && u_dut.pend_write_index == EM_LOG2'(watched_index);
 
+  // The partner of a moved half is rewritten in place with a link to the
+  // half's new slot, which keeps its key present through the new pair
+  logic relink_write;
+  logic relink_only;
+  logic relinked_q;
+
+  assign relink_write = slot_write && content_q.side.wide
+      && op.addr[EM_LOG2+:EM_TABLE_W] == content_q.side.partner_table
+      && op.addr[EM_LOG2-1:0] == content_q.side.partner_index
+      && write_entry.side.partner_table == shadow_table_q[1]
+      && write_entry.side.partner_index == EM_LOG2'(shadow_index_q[1]);
+
+  assign relink_only = write_entry.key == content_q.key
+      && write_entry.side.valid && write_entry.side.wide && content_q.side.wide
+      && write_entry.side.half == content_q.side.half
+      && write_entry.side.key_class == content_q.side.key_class
+      && write_entry.side.result == content_q.side.result;
+
   always_ff @(posedge clk) begin
     if (first) begin
       copied_q <= 1'b0;
       locked_q <= 1'b0;
+      relinked_q <= 1'b0;
     end else begin
+      if (relink_write && copied_now) relinked_q <= 1'b1;
       if (watched_write && write_entry != content_q) copied_q <= 1'b0;
       else if (copy_write) copied_q <= 1'b1;
       else if (shadow_write[1] && write_entry != content_q) copied_q <= 1'b0;
@@ -280,7 +305,7 @@ module ar_cuckoo_move_fv
   // An entry is written at its new slot before its old slot is overwritten
   f_move_before_break :
   assert property (@(posedge clk) !checking || !watched_write || !content_q.side.valid
-      || write_entry == content_q || copied_now);
+      || write_entry == content_q || copied_now || relink_only);
 
   // A publish into a slot that holds another key waits for that key's copy
   f_move_one_owner :
@@ -304,7 +329,7 @@ module ar_cuckoo_move_fv
       || u_dut.path_index != EM_LOG2'(watched_index));
 
   // Reachability
-  if (COVERS == 1) begin : g_cover_move
+  if (COVERS != 2) begin : g_cover_move
     c_move_publish :
     cover property (@(posedge clk) checking && watched_listing
         && u_dut.pend_write_entry.side.valid && content_q.side.valid
@@ -315,16 +340,19 @@ module ar_cuckoo_move_fv
     // listing, so both are sticky here.
     c_move_complete :
     cover property (@(posedge clk) checking && locked_q && copied_q && content_q.side.valid);
-  end else if (COVERS == 2) begin : g_cover_replace
+  end else begin : g_cover_replace
     // A valid occupant of the watched slot is replaced by the next move
     c_move_replace :
     cover property (@(posedge clk) checking && watched_write && content_q.side.valid
         && write_entry != content_q);
-  end else begin : g_cover_half
-    // The watched entry is a double-width half and is copied to another slot
+  end
+
+  // The same for a double-width half, whose partner has also been relinked
+  // to the new slot
+  if (COVERS == 3) begin : g_cover_half
     c_move_half :
-    cover property (@(posedge clk) checking && copy_write && content_q.side.valid
-        && content_q.side.wide);
+    cover property (@(posedge clk) checking && locked_q && copied_q && relinked_q
+        && content_q.side.valid && content_q.side.wide);
   end
 
   f_inv_reset :

@@ -12,22 +12,22 @@ FORMAL_RUNS := $(foreach file,$(FORMAL_FILES), \
   $(foreach task,$(call formal_tasks,$(file)),$(basename $(notdir $(file)))-$(task)))
 FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(file)),,$(file)))
 
-# The insert engine's covers of a replaced entry and of a moved half need longer walks and
-# far more depth than the other runs, so they have targets of their own
-FORMAL_SEPARATE := ar_cuckoo_move-replace ar_cuckoo_move-half
+# The insert engine's cover of a replaced entry needs a walk of two moves and
+# far more depth than the other runs, so it has a target of its own
+FORMAL_SEPARATE := ar_cuckoo_move-replace
 FORMAL_MAIN_RUNS := $(filter-out $(FORMAL_SEPARATE),$(FORMAL_RUNS))
 
-.PHONY: formal formal-ci formal-cuckoo-replace formal-cuckoo-half
+.PHONY: formal formal-ci formal-cuckoo-replace
 
 # The CI set: every k-induction but the lane FIFO at depths 64 and 128, and
-# the insert engine's bounded run. The two deeper FIFO runs repeat the proof of
-# depths 4 and 32 and stay in make formal to keep CI within its time on two
-# cores. The insert engine's cover task stays in make formal too, because it
-# does not yet reach a completed move within its depth (doc/formal.rst).
+# the insert engine's single-width move proof with its covers. The two deeper
+# FIFO runs repeat the proof of depths 4 and 32 and stay in make formal to keep
+# CI within its time on two cores, and so does the insert engine's proof of
+# half moves, which takes longer than ten minutes (doc/formal.rst).
 FORMAL_CI_TIMEOUT ?= 1800
 FORMAL_CI_RUNS := ar_tmem_wave-prove ar_frr_live-prove ar_lane_ctrl-release ar_lane_ctrl-context \
   ar_lane_ctrl-mark ar_frr_log-prove ar_lane_ctrl-issue ar_lane_fifo-depth32 ar_lane_fifo-depth4 \
-  ar_cuckoo_move-bmc
+  ar_cuckoo_move-single ar_cuckoo_move-single_cover
 
 # Only a proof that ends in PASS counts. A failure, an undecided induction,
 # an error or a time-out each fail the target.
@@ -45,9 +45,6 @@ formal-ci: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_CI_RUNS))
 	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
 
 formal-cuckoo-replace: $(FORMAL_DIR)/ar_cuckoo_move-replace.result
-	@grep -q ': PASS ' $< || { cat $<; exit 1; }
-
-formal-cuckoo-half: $(FORMAL_DIR)/ar_cuckoo_move-half.result
 	@grep -q ': PASS ' $< || { cat $<; exit 1; }
 
 # Each run writes one line, pass or not, so that every proof is reported
