@@ -278,36 +278,47 @@ Make-before-break moves
 -----------------------
 
 ``ar_cuckoo_move_fv`` runs ``ar_cuckoo_insert`` at ``TABLE_SHIFT`` = 10, so
-each exact-match table has 16 slots. Three harness parameters shrink the run
-further. ``KEY_BITS`` = 4 leaves only the low 4 bits of a single-width key's
-160 compared bits free, ``KICK_MAX`` = 2 limits the kick-out bound to 2, and
-``WIDE_KEYS`` = 0 keeps double-width keys out. Sixteen keys are enough, because
-the slot indices are free anyway (see below), and a bound of 2 still allows a
-walk of two moves, the shortest one in which an ordinary write replaces the
-entry that the previous move copied. The harness keeps a shadow of two slots, both
-picked by the solver with free initial contents: the watched slot and the slot
-that its entry is copied to. The shadow follows the operation stream as the
-lanes perform it, in acceptance order, and a quad read returns each shadowed
-slot as it was when the read was accepted. Every other slot reads as a free
-entry, with at most four reads outstanding. The first copy of the watched
-entry is assumed to land in the second shadowed slot. This loses no trace,
-because a copy to any other slot is the same trace with the other pick, and it
-keeps the engine from being told that its own copy has gone.
+each exact-match table has 16 slots. ``KEY_BITS`` = 4 leaves only the low 4
+bits of a single-width key's 160 compared bits free, and ``WIDE_KEYS`` = 0
+keeps double-width keys out of the messages. The harness keeps a shadow of two
+slots, both picked by the solver with free initial contents: the watched slot
+and the slot that its entry is copied to. The shadow follows the operation
+stream as the lanes perform it, in acceptance order, and a quad read returns
+each shadowed slot as it was when the read was accepted. Every other slot
+reads as a free entry. The first copy of the watched entry is assumed to land
+in the second shadowed slot. This loses no trace, because a copy to any other
+slot is the same trace with the other pick, and it keeps the engine from being
+told that its own copy has gone.
 
-``op_ready``, the ECC flags of quad reads and the stash valid bits are free.
 The messages are inserts of free single-width keys and classes in one batch
 that never ends, so no commit, abort or landing takes place, and the stash
-entries read as zero. The entries that quad reads return are free, so a walk
-meets double-width halves as well, and the engine moves a half when its
-partner read names it back. The four slot indices of the hash unit are cut to free values in
-every cycle. The moves must be safe whatever slots the hashes name, and the
+entries read as zero. The ECC flags of quad reads and the stash valid bits are
+free. The entries that quad reads return are free too, so a walk meets
+double-width halves as well, and the engine moves a half when its partner read
+names it back. The four slot indices of the hash unit are cut to free values
+in every cycle. The moves must be safe whatever slots the hashes name, and the
 CRCs over 296-bit keys had held the run below 15 cycles after ten minutes.
+
+The proofs (``single`` and ``moves``) and their covers (``single_cover`` and
+``moves_cover``) run with idle lanes (``IDLE_LANES`` = 1) at a kick-out bound
+of 1 (``KICK_MAX`` = 1). Idle
+lanes take every operation at once and answer every quad read in the cycle
+after it was accepted. This is a legal environment, because a lane without key
+traffic and with nothing queued performs a quad read in its first free cycle
+(see Waits of an insert in the interface specification), and the engine may
+not count on a longer wait. With ``op_ready`` free and reads answered at any
+time, the cover run had not reached a completed move after 16 minutes, while
+with idle lanes it reaches all three covers in 426 s. At bound 1 every
+walk moves one entry, a single or a half with its partner's relink, which is
+the step that every longer path is made of.
 
 A publish is only listed by the engine. It reaches the lanes in the commit
 wave, and the update parser starts a commit only while the engine reports
 ``req.idle``, which needs the operation register to be empty. A publish may
 therefore be listed while the move that copies the old entry away still waits
-in that register, and ``f_move_one_owner`` accepts that case.
+in that register, and ``f_move_one_owner`` accepts that case. In a path of
+one move the old slot is overwritten only by that publish, so
+``f_move_one_owner`` is the make-before-break rule for it.
 
 .. list-table:: Insert engine properties
    :header-rows: 1
@@ -319,7 +330,9 @@ in that register, and ``f_move_one_owner`` accepts that case.
    * - ``f_move_before_break``
      - A write that replaces a valid entry in the watched slot is accepted only
        after the same entry was written to another slot that still holds it.
-     - ``a_move_chain``
+       The exception is the relink of a moved half's partner, which keeps the
+       key, class, half and result and changes only the link.
+     - ``a_move_before_break``, ``a_move_chain``
    * - ``f_move_one_owner``
      - A publish of another key into the watched slot is listed only after
        the slot's valid entry was written elsewhere, or while that write
@@ -337,21 +350,57 @@ in that register, and ``f_move_one_owner`` accepts that case.
      - Once the watched slot is listed, no move that takes its entry from it
        is loaded into the operation register.
      - ``a_move_source_unlocked``
-   * - ``c_move_publish``, ``c_move_complete``, ``c_move_replace``,
-       ``c_move_half``
-     - Covers: a publish is listed for the watched slot while it holds another
-       valid key, the watched slot has been listed and its entry accepted at
-       the other shadowed slot, in either order (a completed single-width
-       move), a move replaces a valid
-       entry in the watched slot, and the watched entry is a double-width half
-       and is copied. They show the depths at which the properties above stop
-       being vacuous.
+   * - ``c_move_publish``
+     - Cover: a publish is listed for the watched slot while it holds another
+       valid key.
      - None
+   * - ``c_move_complete``
+     - Cover: a completed single-width move. The watched slot has been listed
+       and its entry accepted at the other shadowed slot, in either order.
+     - None
+   * - ``c_move_half``
+     - Cover: a completed half move. The watched slot holds a double-width
+       half, which has been accepted at the other shadowed slot, its partner
+       has been relinked to that slot, and the watched slot has been listed.
+     - None
+   * - ``c_move_replace``
+     - Cover: a move replaces a valid entry in the watched slot, which needs
+       a walk of two moves.
+     - None
+
+``moves`` is bounded at 29, so it covers every trace of the first 29 cycles
+(steps 0 to 28). ``moves_cover`` reaches ``c_move_publish`` in step 19,
+``c_move_complete`` in step 20 and ``c_move_half`` in step 28, so the bounded
+proof includes the shortest completed single-width move and the shortest
+completed half move, and every other trace of that length. It says nothing
+about later messages or about walks of two moves or more, and at bound 1
+``f_move_before_break`` is checked only on partner relinks. ``single`` is the
+same proof bounded at 21, with ``single_cover`` for the first two covers. It
+still includes the shortest completed single-width move (step 20) and is short
+enough for CI.
+
+``bmc`` is the older bounded run with free lanes (free ``op_ready`` and quad
+read answers up to four deep) at kick-out bounds up to 2, bounded at 22. Its
+environment is wider, but the earlier cover run with free lanes reached only
+``c_move_publish`` (step 19) within that depth and no completed move.
+``replace`` covers ``c_move_replace`` with idle lanes at bound 2. It had not
+been reached in 25 steps when we stopped it, so ``f_move_before_break`` on a
+move that replaces the entry that the previous move copied is shown by the
+simulation twins only.
 
 The simulation twins check the engine's own view of the same rules in every
 test (each move writes the slot that the previous move emptied, and no move
 reads from or writes to a slot that has a pending or landing write), so they
 also cover commits, aborts and deletes, which the proof leaves out.
+``a_move_before_break`` is the twin of ``f_move_before_break``. The checker
+keeps what the lanes hold in every slot that the current message has read or
+written, and a write that replaces a valid entry must find the same entry
+already written to another slot that still holds it, unless it only relinks a
+partner half. We checked that it fires on a planted fault in a scratch copy of
+the tree: the move in ``S_MOVE`` was made to clear the entry's old slot
+instead of writing the entry to its new one. The cuckoo unit test then failed
+at seed 1, with ``a_move_before_break`` firing on the first such clear (at
+97,365 ns), beside the testbench's own check of the lanes.
 
 Walk phase
 ----------
@@ -461,47 +510,63 @@ machine of 8 cores, which took 9 min 8 s of wall clock.
      - 4
      - 61
      - Not run in ``formal-ci``
+   * - ``ar_cuckoo_move-single``
+     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound 1, idle lanes
+     - Bounded at 21
+     - 
+     - PASS, 417 s (326 s of CPU)
+   * - ``ar_cuckoo_move-single_cover``
+     - As ``-single``
+     - Cover to 21
+     - 
+     - PASS, 283 s (272 s of CPU). ``c_move_publish`` in step 19,
+       ``c_move_complete`` in step 20
+   * - ``ar_cuckoo_move-moves``
+     - As ``-single``
+     - Bounded at 29
+     - 
+     - Not run in ``formal-ci``. By hand: PASS, 1,660 s (1,428 s of
+       CPU)
+   * - ``ar_cuckoo_move-moves_cover``
+     - As ``-single``
+     - Cover to 29
+     - 
+     - Not run in ``formal-ci``. By hand: PASS, 426 s (384 s of CPU).
+       ``c_move_publish`` in step 19, ``c_move_complete`` in step 20,
+       ``c_move_half`` in step 28
    * - ``ar_cuckoo_move-bmc``
-     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound up to 2
+     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound up to 2, free lanes
      - Bounded at 22
      - 1090 at depth 20 and full size
-     - Not run in ``formal-ci``. By hand: PASS, 1,190 s (361 s of CPU) at a
-       load average near 35
-   * - ``ar_cuckoo_move-cover``
-     - As ``-bmc``
-     - Cover to 24
-     - Over 900 at full size, not finished
-     - Not run in ``formal-ci``. By hand: ``c_move_publish`` in step 19 after
-       213 s, ``c_move_complete`` not reached in step 19 (stopped after 16
-       min)
+     - Not run in ``formal-ci``, and not run again since the harness
+       changed. Before: PASS, 1,190 s (361 s of CPU) at a load average near
+       35
    * - ``ar_cuckoo_move-replace``
-     - As ``-bmc``
+     - As ``-single``, kick-out bound up to 2
      - Cover to 40
-     - 
-     - Own target. By hand, before half moves were merged: not reached in 25
-       steps (stopped after 26 min)
-   * - ``ar_cuckoo_move-half``
-     - As ``-bmc``
-     - Cover to 40
-     - 
-     - Own target. By hand: ``c_move_half`` in step 26 after 452 s, the run
-       stopped while it wrote the trace
+     - Free lanes, before half moves were merged: not reached in 25 steps
+       (stopped after 26 min)
+     - Own target. By hand: not reached in 25 steps (stopped in step 26
+       after 14 min)
 
 CI set
 ~~~~~~
 
 ``make formal-ci`` runs nine of the eleven k-inductions, longest first, then
-the insert engine's bounded run. The lane FIFO runs at depths 64 and 128,
-which repeat the proof of depths 4 and 32 on a larger FIFO, stay in ``make
-formal`` to keep CI within its time on two cores. It leaves out the insert engine's cover task,
-which does not reach a completed move within its depth and so does not pass,
-and the ``replace`` and ``half`` covers. In the earlier runs
-the eleven took 1,891 s together, and the longest took 489 s, so with four
-runs at a time the work is about 500 s per run slot, which leaves room within
-half an hour beside the tests on a machine that is not overloaded.
+the insert engine's ``single`` and ``single_cover`` tasks. The lane FIFO runs
+at depths 64 and 128, which repeat the proof of depths 4 and 32 on a larger
+FIFO, stay in ``make formal`` to keep CI within its time on two cores. So do
+the insert engine's ``moves`` and ``moves_cover`` tasks, which add the half
+moves and took 2,086 s together, and its older ``bmc`` task. In the earlier
+runs the eleven k-inductions took 1,891 s together, and the longest took 489 s, so
+with four runs at a time the work is about 500 s per run slot, which leaves
+room within half an hour beside the tests on a machine that is not
+overloaded.
 
-The set passed on this tree, and it is part of the test command that CI
-runs. A run under heavy load (a load average of 35 to 70 on 8 cores, two
+The set passed on the tree before the insert engine's tasks changed, and it
+is part of the test command that CI runs. The insert engine's new tasks were
+then run on their own, one at a time, on a machine with a load average of
+about 25 on 8 cores, and the other nine proofs were not run again. A run under heavy load (a load average of 35 to 70 on 8 cores, two
 proofs at a time) took 7,984 s and three proofs reached the limit of 3,600 s
 without an answer, so the limit of 1,800 s per proof assumes that the proofs
 get their own cores, as make's job slots give them. A proof that runs out of
@@ -535,23 +600,6 @@ wait. The same trace, one cycle on, failed ``f_move_locked_unmoved`` when the
 waiting move was accepted after the listing, so that property is now checked
 where a move is loaded, as its twin ``a_move_source_unlocked`` is.
 
-At the small sizes the bounded run passes at depth 22, which covers every
-trace of 21 cycles after reset. The cover task reached
-``c_move_publish`` in step 19, so the depth includes one insert whose walk
-moves one entry, up to the listing of its publish over the entry's old slot.
-``c_move_complete`` (the listing and the copy accepted by the lanes) had not
-been reached in step 19 after 13 minutes when we stopped the cover run, so
-the cover task has not ended in PASS and a completed move is not yet shown to
-lie within depth 22. It says nothing about
-longer walks or later messages. ``c_move_replace`` needs a walk of two moves,
-and the ``replace`` task, run on the engine before it moved double-width
-halves, had not reached it in 25 steps when we stopped it, so
-``f_move_before_break`` is still vacuous at depth 22. The listing that
-``f_move_one_owner`` and the two lock properties start from is reached. The
-``half`` task reached ``c_move_half`` in step 26, so a moved double-width half
-needs a bounded run of depth 27 or more, which has not been run. The run at
-depth 22 says nothing about half moves.
-
 What is left out
 ----------------
 
@@ -561,16 +609,20 @@ resolver's elaboration check and the FIB unit tests.
 
 The insert engine proof is bounded, runs at small sizes and covers
 single-width inserts within one open batch. Commits, aborts, deletes,
-repairs, double-width messages, the partner's link rewrite of a moved half and
-the landing locks are left to the simulation twins, the insert engine unit
-test and the cuckoo move models (``doc/cuckoo_model.rst``). Sixteen distinct
-keys and a kick-out bound of 2 are assumptions of the run (``a_key_small``,
-``a_kick_small``, ``a_wide_keys``), so it says nothing about walks of three
-moves or more. Two facts that the proof leans on are outside it: the update parser
-starts a commit only on ``req.idle``, and a lane performs the commit wave
-after the ordinary operations queued before it. Slots outside the two-slot
-shadow read as free values. That only adds behaviour, so a pass still covers
-every trace in which the lanes answer consistently.
+repairs, double-width messages and the landing locks are left to the
+simulation twins, the insert engine unit test and the cuckoo move models
+(``doc/cuckoo_model.rst``). Sixteen distinct keys and a kick-out bound of 1
+are assumptions of the ``single`` and ``moves`` tasks (``a_key_small``,
+``a_kick_small``, ``a_wide_keys``), so they say nothing about walks of two
+moves or more, and ``bmc`` allows bound 2 at a smaller depth. Idle lanes are
+a narrower environment than free ones. A lane that is slow to take an
+operation or to answer a read only delays the engine in the proof's terms,
+but such traces are checked only up to depth 22 by ``bmc`` and otherwise by
+the simulation twins. Two facts that the proof leans on are outside it: the
+update parser starts a commit only on ``req.idle``, and a lane performs the
+commit wave after the ordinary operations queued before it. Slots outside the
+two-slot shadow read as free values. That only adds behaviour, so a pass still
+covers every trace in which the lanes answer consistently.
 
 Reset is applied in the first cycle only. A reset in the middle of traffic is
 covered by the reset tests in simulation.
@@ -590,13 +642,15 @@ Running
 -------
 
 ``make formal`` runs every task of every ``formal/*.sby`` file except the
-insert engine's ``replace`` and ``half`` covers, each in its own folder under
-``build/formal``, and prints one line per run. The target fails unless every run ends in PASS, so a
-failed, undecided or timed-out proof (``FORMAL_TIMEOUT``, 3600 s by default)
-fails it. ``make formal-ci`` runs the CI set (see Runs) with a limit of 1,800 s per
-run (``FORMAL_CI_TIMEOUT``) and fails in the same way.
+insert engine's ``replace`` cover, each in its own folder under
+``build/formal``, and prints one line per run. The target fails unless every
+run ends in PASS, so a failed, undecided or timed-out proof
+(``FORMAL_TIMEOUT``, 3600 s by default) fails it. ``make formal-ci`` runs the
+CI set (see Runs) with a limit of 1,800 s per run (``FORMAL_CI_TIMEOUT``) and
+fails in the same way.
 
-The insert engine's ``replace`` and ``half`` covers have targets of their
-own, ``make formal-cuckoo-replace`` and ``make formal-cuckoo-half``, which are
-outside ``make formal`` and outside CI, and fail until they end in PASS. Until then ``c_move_replace`` has not been
-reached, so ``f_move_before_break`` has not been shown to be more than vacuous.
+The ``replace`` cover has a target of its own, ``make
+formal-cuckoo-replace``, which is outside ``make formal`` and outside CI, and
+fails until it ends in PASS. Until then ``c_move_replace`` has not been
+reached, so ``f_move_before_break`` has not been shown on a move that
+replaces the entry that the previous move copied.
