@@ -399,8 +399,9 @@ already written to another slot that still holds it, unless it only relinks a
 partner half. We checked that it fires on a planted fault in a scratch copy of
 the tree: the move in ``S_MOVE`` was made to clear the entry's old slot
 instead of writing the entry to its new one. The cuckoo unit test then failed
-at seed 1, with ``a_move_before_break`` firing on the first such clear (at
-97,365 ns), beside the testbench's own check of the lanes.
+at seed 1. ``a_move_before_break`` fired on the first such clear, which the
+testbench's own check of the lanes reported in cycle 9,733 as a lost key, and
+no other assertion of the checker fired.
 
 Walk phase
 ----------
