@@ -416,8 +416,10 @@ Bench::KeySource scene_source(ExactPlane& plane, std::shared_ptr<std::vector<Exa
 enum class Variant { kWalk, kAbort, kDelete, kShared, kDouble };
 
 // em_half_walk, em_half_abort, em_half_delete, em_half_shared: the walker's
-// insert at kick-out bound 1 must go to the stash and at bound 2 must move a
-// half of `high`, while both lanes look up every key of the scene. The
+// insert at kick-out bound 1 must go to the stash, and so must its first two
+// inserts at bound 2, while the walk pointer leads to `low`. The third at
+// bound 2 must move the half of `high` in table 2 and take its slot, while
+// both lanes look up every key of the scene. The
 // variants abort that batch, delete `high` in it, or add two doubles that
 // share a half with `high`. In em_half_double the walker is a double, which
 // needs two paths of at least two moves each: at bound 3 it must go to the
@@ -511,28 +513,47 @@ void test_half_walk(Bench& bench, Variant variant, bool one_move) {
     });
   }
 
-  // Below the cheapest placement the walker goes to the stash and nothing
-  // moves
-  std::string short_text = "at bound " + std::to_string(short_bound);
-  bench.then_do([&bench, plane, scene, short_bound]() {
-    bench.axi_write(kRegKickBound, static_cast<uint32_t>(short_bound));
-    plane->insert(scene->walker, 1);
-    plane->commit();
-  });
-  bench.wait_completions();
-  snapshot(bench, plane, scene, after);
-  bench.then_do([&bench, plane, scene, before, after, present, short_text]() {
-    check_snapshot(bench, *plane, *scene, *after, *present, "after the insert " + short_text);
-    if (after->lanes[0] != before->lanes[0]) bench.fail("an entry moved " + short_text);
-    if (after->stash_used != 1) {
-      bench.fail("STASH_USED " + std::to_string(after->stash_used) + " after the insert " +
-                 short_text + ", expected 1");
-    }
-    plane->remove(scene->walker.key);
-    plane->commit();
-  });
-  bench.wait_completions();
-  bench.wait_cycles(50);
+  // Inserts of the walker that must go to the stash with nothing moved
+  auto to_stash = [&bench, plane, scene, before, after, present](int at_bound,
+                                                                 const std::string& what) {
+    std::string text = what + " at bound " + std::to_string(at_bound);
+    bench.then_do([&bench, plane, scene, at_bound]() {
+      bench.axi_write(kRegKickBound, static_cast<uint32_t>(at_bound));
+      plane->insert(scene->walker, 1);
+      plane->commit();
+    });
+    bench.wait_completions();
+    snapshot(bench, plane, scene, after);
+    bench.then_do([&bench, plane, scene, before, after, present, text]() {
+      check_snapshot(bench, *plane, *scene, *after, *present, "after the insert " + text);
+      if (after->lanes[0] != before->lanes[0]) bench.fail("an entry moved " + text);
+      if (after->stash_used != 1) {
+        bench.fail("STASH_USED " + std::to_string(after->stash_used) + " after the insert " +
+                   text + ", expected 1");
+      }
+      plane->remove(scene->walker.key);
+      plane->commit();
+    });
+    bench.wait_completions();
+    bench.wait_cycles(50);
+  };
+
+  // Below the cheapest placement
+  to_stash(short_bound, "below the cheapest path");
+
+  // The walk pointer is at table 0 after reset and moves on by one table
+  // with each step that a walk goes on from. At bound 2 the first two walks
+  // go on from low's halves in tables 0 and 1, whose paths move three
+  // entries, and leave the pointer at table 2 for the walk under test.
+  // Keys are stopped meanwhile to keep the run short, because the bound 1
+  // insert already checked lookups around a walk that moves nothing.
+  if (!one_move && !wide) {
+    bench.then_do([&bench]() { bench.set_keys(false); });
+    to_stash(bound, "with the walk pointer at table 0");
+    to_stash(bound, "with the walk pointer at table 1");
+    bench.then_do([&bench]() { bench.set_keys(true); });
+    bench.wait_cycles(200);
+  }
 
   // Lookups of the entries that can move, from the insert to its record
   constexpr int kWalkMark = 10;
@@ -635,10 +656,11 @@ void test_half_walk(Bench& bench, Variant variant, bool one_move) {
     std::vector<Slot> walker_slots = holds.back();
     Slot x2{2, plane->index(walker.key, 2)};
     Slot x3{3, plane->index(walker.key, 3)};
-    if (variant != Variant::kAbort &&
-        (walker_slots.size() != 1 || (walker_slots[0] != x2 && walker_slots[0] != x3))) {
-      bench.fail("the walker is at " + slots_text(walker_slots) + ", expected " +
-                 slot_text(x2) + " or " + slot_text(x3));
+    std::string walker_want = one_move ? slot_text(x2) + " or " + slot_text(x3) : slot_text(x2);
+    bool walker_ok = walker_slots.size() == 1 &&
+                     (walker_slots[0] == x2 || (one_move && walker_slots[0] == x3));
+    if (variant != Variant::kAbort && !walker_ok) {
+      bench.fail("the walker is at " + slots_text(walker_slots) + ", expected " + walker_want);
     }
     for (int role : {Scene::kLow, Scene::kBlock, Scene::kBlockUnder0, Scene::kBlockUnder1}) {
       if (holds[role] != old_holds[role]) {
@@ -664,6 +686,11 @@ void test_half_walk(Bench& bench, Variant variant, bool one_move) {
       bench.fail("the double on the walker's slots is at " + slots_text(high) + ", was at " +
                  slots_text(old_high) + ": exactly one half must move, to " + slot_text(h0) +
                  " or " + slot_text(h1));
+    }
+
+    // With the pointer at table 2 the half that moves is the one in table 2
+    if (!one_move && std::count(high.begin(), high.end(), x3) != 1) {
+      bench.fail("the half of high in table 3 moved, expected the one in table 2");
     }
   });
   bench.wait_cycles(2000);

@@ -97,11 +97,6 @@ EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared em_hal
 EM_TESTS += $(EM_HALF_TESTS)
 $(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
-# These expect the walker's two-move path at bound 2, which the walk finds
-# only when it goes on from a half of `high`. With the walk pointer at table
-# 0 it goes on from `low`, whose paths move three entries, and the walker
-# goes to the stash as the specification allows (Insert placement).
-KNOWN_FAIL += top_em_half_walk top_em_half_abort top_em_half_delete top_em_half_shared
 
 # Inserts under 256-key bursts on one lane at a time
 EM_TESTS += em_insert_wait
