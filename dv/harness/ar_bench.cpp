@@ -351,8 +351,9 @@ void Bench::read_record() {
     int malformed = (lo >> 16) & 0xF;
     int status = (lo >> 20) & 0xF;
     int applied = (lo >> 24) & 0x1F;
-    int zero = lo >> 30;
+    int zero = lo >> 31;
     int damaged = (lo >> 29) & 1;
+    int alone = (lo >> 30) & 1;
     int inserts = high & 0xFF;
     int insert_fails = (high >> 8) & 0xFF;
     int deletes = (high >> 16) & 0xFF;
@@ -361,11 +362,12 @@ void Bench::read_record() {
     snprintf(text, sizeof text,
              "completion record: expected epoch %d malformed %d status %d applied %d "
              "unsupported %d, seen epoch %d malformed %d status %d applied %d zero %d "
-             "damaged %d inserts %d/%d deletes %d unsupported %d",
+             "damaged %d alone %d inserts %d/%d deletes %d unsupported %d",
              static_cast<int>(expected.epoch & 0xFFFF), expected.malformed, expected.status,
              expected.applied, expected.unsupported, epoch, malformed, status, applied, zero,
-             damaged, inserts, insert_fails, deletes, unsupported);
-    bool exact_zero = inserts == 0 && insert_fails == 0 && deletes == 0 && damaged == 0;
+             damaged, alone, inserts, insert_fails, deletes, unsupported);
+    bool exact_zero =
+        inserts == 0 && insert_fails == 0 && deletes == 0 && damaged == 0 && alone == 0;
     bool applied_ok = expected.exact ? applied >= expected.applied : applied == expected.applied;
     if (epoch != static_cast<int>(expected.epoch & 0xFFFF) || malformed != expected.malformed ||
         status != expected.status || !applied_ok || zero != 0 ||
@@ -378,6 +380,7 @@ void Bench::read_record() {
       counts.deleted = deletes;
       counts.writes = applied - expected.applied;
       counts.damaged = damaged != 0;
+      counts.alone = alone != 0;
       counts.aborted = status != 0;
       std::string complaint = expected.exact(counts);
       if (!complaint.empty()) fail(std::string(text) + ": " + complaint);

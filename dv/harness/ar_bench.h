@@ -53,6 +53,7 @@ struct ExactCounts {
   int deleted = 0;
   int writes = 0;
   bool damaged = false;  // bit 29, a slot with an uncorrectable error was met
+  bool alone = false;    // bit 30, a repair cleared a damaged slot or a half alone
   bool aborted = false;
 };
 

@@ -109,9 +109,11 @@ void ExactPlane::remove(const ExactKey& key) {
   bench_.queue_beats(message);
 }
 
-// `cleared` names the key that the harness found in the slot. The store
-// tells whether both lanes' copies are uncorrectable, which sets bit 29.
-void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
+// The store tells whether both lanes' copies are uncorrectable. Without an
+// outcome from the model, a clean half of a present key is taken to have its
+// partner in place, and a half of an absent key to have none.
+void ExactPlane::repair(int table, int index, const ExactKey* cleared,
+                        const RepairOutcome* outcome, bool merged) {
   std::vector<Beat> message;
   Beat header;
   header.data = msg_header(kMsgEmRepair, kTabExact, 0, static_cast<uint32_t>(index), 0, table);
@@ -126,13 +128,21 @@ void ExactPlane::repair(int table, int index, const ExactKey* cleared) {
     Site site{lane, kTabExact, (table << 14) | index, 0};
     damaged[lane] = bench_.store().severity(site, bench_.current_epoch()) == kUncorrectable;
   }
-  bool clean = !Model::em_uncorrectable(damaged[0], damaged[1]);
+  bool clean = merged || !Model::em_uncorrectable(damaged[0], damaged[1]);
+  bool alone = !clean;
+  if (outcome) {
+    alone = outcome->alone;
+    if (outcome->damaged) batch_.damage = 1;
+  } else if (clean && cleared && cleared->wide) {
+    alone = state(*cleared) != Model::kExactPresent;
+  }
   if (!clean) batch_.damage = 1;
+  if (alone) batch_.alone = 1;
   if (cleared) {
     touch(*cleared);
     bench_.model().em_repair(bench_.open_epoch(), *cleared, clean);
   }
-  batch_.writes_min += 1;
+  batch_.writes_min += merged ? 0 : 1;
   batch_.writes_max += clean ? 2 : 1;
   bench_.queue_beats(message);
 }
@@ -174,6 +184,9 @@ std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
   if ((batch.damage == 0 && counts.damaged) || (batch.damage == 1 && !counts.damaged)) {
     complaints.push_back(std::string("uncorrectable-slot flag ") +
                          (counts.damaged ? "set" : "clear"));
+  }
+  if ((batch.alone == 0 && counts.alone) || (batch.alone == 1 && !counts.alone)) {
+    complaints.push_back(std::string("repair-alone flag ") + (counts.alone ? "set" : "clear"));
   }
 
   bool decided = fresh_ok == fresh || counts.failed == 0 || fresh_ok == 0 || fresh <= 1;

@@ -56,10 +56,15 @@ class ExactPlane {
   void insert(const ExactItem& item, int expect = -1);
   void class_limit(int key_class, int limit, bool enable);
   void remove(const ExactKey& key);
-  void repair(int table, int index, const ExactKey* cleared = nullptr);
+  // `cleared` is the key the test found in the slot. `outcome` is the
+  // model's answer from the slot and its partner as the test read them, and
+  // `merged` tells that the open batch already writes the slot.
+  void repair(int table, int index, const ExactKey* cleared = nullptr,
+              const RepairOutcome* outcome = nullptr, bool merged = false);
   void commit(const CommitOptions& options = CommitOptions());
-  // Bit 29 of the open batch's record: 0 clear, 1 set, 2 either
+  // Bits 29 and 30 of the open batch's record: 0 clear, 1 set, 2 either
   void expect_damage(int damage) { batch_.damage = damage; }
+  void expect_alone(int alone) { batch_.alone = alone; }
   int writes_max() const { return batch_.writes_max; }
 
   // Keys and places
@@ -103,6 +108,7 @@ class ExactPlane {
     int writes_min = 0;  // beyond the new inserts', which the outcome decides
     int writes_max = 0;
     int damage = 0;
+    int alone = 0;
     std::vector<ExactKey> touched;
   };
 

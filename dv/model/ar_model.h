@@ -73,6 +73,24 @@ struct ExactEntry {
 
 using ExactSet = std::map<ExactKey, ExactEntry>;
 
+// A table 14 slot as a repair sees it. `uncorrectable` is set when both
+// lanes' copies are and the open batch does not write the slot.
+struct RepairSlot {
+  bool uncorrectable = false;
+  Word entry;
+};
+
+struct RepairOutcome {
+  bool partner_read = false;
+  int partner_table = 0;
+  int partner_index = 0;
+  bool partner_cleared = false;
+  bool counted = false;  // one off the class of the repaired entry
+  int key_class = 0;
+  bool damaged = false;  // record bit 29
+  bool alone = false;    // record bit 30
+};
+
 constexpr uint16_t kExactPoly[4] = {0x8005, 0x1021, 0x3D65, 0x8BB7};
 
 // The key a profile builds from a header (before the width is applied when
@@ -206,6 +224,11 @@ class Model {
   // and a clean read of a half left behind by such a repair lowers it.
   static bool em_uncorrectable(bool lane0, bool lane1) { return lane0 && lane1; }
   void em_repair(uint64_t epoch, const ExactKey& key, bool clean);
+  // What a repair of slot `index` of table `table` does, from the repaired
+  // slot and its partner as the batch view shows them
+  static RepairOutcome em_repair_outcome(int table, int index, const RepairSlot& slot,
+                                         const std::function<RepairSlot(int, int)>& partner,
+                                         int log2);
   int em_class_count(int key_class) const;  // as the engine counts, in the open batch
   std::string em_outcome(uint64_t insert, bool inserted);
   void em_outcome_unknown(uint64_t insert);

@@ -75,10 +75,69 @@ int Model::em_delete(uint64_t epoch, const ExactKey& key) {
   return before;
 }
 
+// A key that the open batch publishes in the repaired slot was never
+// counted, so its removal leaves the orphans as they are
 void Model::em_repair(uint64_t epoch, const ExactKey& key, bool clean) {
-  bool present = em_delete(epoch, key) == kExactPresent;
-  if (present && !clean) exact_orphans_[key.key_class]++;
-  if (!present && clean && exact_orphans_[key.key_class] > 0) exact_orphans_[key.key_class]--;
+  int before = em_delete(epoch, key);
+  if (before == kExactPresent && !clean) exact_orphans_[key.key_class]++;
+  if (before == kExactAbsent && clean && exact_orphans_[key.key_class] > 0) {
+    exact_orphans_[key.key_class]--;
+  }
+}
+
+RepairOutcome Model::em_repair_outcome(int table, int index, const RepairSlot& slot,
+                                       const std::function<RepairSlot(int, int)>& partner,
+                                       int log2) {
+  RepairOutcome outcome;
+  if (slot.uncorrectable) {
+    outcome.damaged = true;
+    outcome.alone = true;
+    return outcome;
+  }
+  const Word& entry = slot.entry;
+  bool valid = entry.get(160, 1) != 0;
+  outcome.counted = valid;
+  outcome.key_class = static_cast<int>(entry.get(161, 2));
+  if (!valid || !entry.get(163, 1)) return outcome;
+
+  // A double-width half: the partner is cleared only when it passes every
+  // check that a walk makes before it moves a half
+  int own_half = static_cast<int>(entry.get(164, 1));
+  int other_table = static_cast<int>(entry.get(165, 2));
+  int other_index = static_cast<int>(entry.get(167, 14)) & ((1 << log2) - 1);
+  bool pass = other_table != table;
+  if (pass) {
+    outcome.partner_read = true;
+    outcome.partner_table = other_table;
+    outcome.partner_index = other_index;
+    RepairSlot other = partner(other_table, other_index);
+    if (other.uncorrectable) {
+      outcome.damaged = true;
+      pass = false;
+    }
+    const Word& mate = other.entry;
+    pass = pass && mate.get(160, 1) && mate.get(163, 1) &&
+           static_cast<int>(mate.get(161, 2)) == outcome.key_class &&
+           static_cast<int>(mate.get(164, 1)) != own_half &&
+           static_cast<int>(mate.get(165, 2)) == table &&
+           static_cast<int>(mate.get(167, 14)) == index;
+    if (pass) {
+      const Word& top = own_half == 0 ? entry : mate;
+      const Word& low = own_half == 0 ? mate : entry;
+      ExactKey key;
+      key.wide = 1;
+      key.key_class = outcome.key_class;
+      for (int j = 0; j < kExactBytes; j++) {
+        int bit = 288 - 8 * j;
+        key.bytes[j] = static_cast<uint8_t>(bit >= 136 ? top.get(bit - 136, 8) : low.get(bit, 8));
+      }
+      pass = low.get(136, 24) == 0 && exact_index(key, table, log2) == index &&
+             exact_index(key, other_table, log2) == other_index;
+    }
+  }
+  outcome.partner_cleared = pass;
+  outcome.alone = !pass;
+  return outcome;
 }
 
 int Model::em_class_count(int key_class) const {
