@@ -704,6 +704,8 @@ void expect_slot(Bench& bench, std::shared_ptr<ExactPlane> plane, int table, int
   });
 }
 
+}  // namespace
+
 // The class count as the model has it: a limit one above it lets exactly one
 // more key of the class in
 void check_class_count(Bench& bench, std::shared_ptr<ExactPlane> plane,
@@ -726,6 +728,8 @@ void check_class_count(Bench& bench, std::shared_ptr<ExactPlane> plane,
   });
   bench.wait_completions();
 }
+
+namespace {
 
 struct DamageCase {
   std::array<bool, kLanes> lanes{};
@@ -1201,6 +1205,7 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em_fill_double") return test_em_fill(bench, 1), true;
   if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;
   if (run_exact_walk_test(bench, name)) return true;
+  if (run_exact_damage_test(bench, name)) return true;
   return false;
 }
 

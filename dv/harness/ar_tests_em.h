@@ -32,11 +32,15 @@ void fill_exact(Bench& bench, ExactPlane& plane, std::shared_ptr<ExactSetup> set
                 bool singles_only, int per_batch);
 std::vector<ExactItem> present_of(ExactPlane& plane, bool wide);
 std::vector<ExactItem> neighbours(ExactPlane& plane, const ExactKey& key, int depth);
+void check_class_count(Bench& bench, std::shared_ptr<ExactPlane> plane,
+                       std::shared_ptr<ExactSetup> setup, std::shared_ptr<ExactItem> of);
 void locate_all(Bench& bench, std::shared_ptr<ExactPlane> plane,
                 std::shared_ptr<std::vector<ExactItem>> items,
                 std::shared_ptr<std::vector<ExactPlace>> places);
 
 // Moves of double-width halves and inserts under key load
 bool run_exact_walk_test(Bench& bench, const std::string& name);
+// Damaged slots met by walks and repairs
+bool run_exact_damage_test(Bench& bench, const std::string& name);
 
 }  // namespace ar
