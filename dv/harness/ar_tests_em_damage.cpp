@@ -34,8 +34,8 @@ std::string slot_text(const Slot& slot) {
 // `items`, and a double's slots are listed half 0 first.
 class SlotPlan {
  public:
-  SlotPlan(Bench& bench, ExactPlane& plane, const ExactSetup& setup)
-      : bench_(bench), plane_(plane), setup_(setup) {}
+  SlotPlan(Bench& bench, ExactPlane& plane, std::shared_ptr<const ExactSetup> setup)
+      : bench_(bench), plane_(plane), setup_(std::move(setup)) {}
 
   Slot slot(const ExactItem& item, int table) const { return {table, plane_.index(item.key, table)}; }
   bool taken(const Slot& slot) const { return owner_.count(slot) || stale_.count(slot); }
@@ -46,6 +46,7 @@ class SlotPlan {
   const ExactItem& item(int id) const { return items_[id]; }
   Slot where(int id) const { return where_.at(id).front(); }
   const std::vector<Slot>& slots_of(int id) const { return where_.at(id); }
+  bool placed(int id) const { return where_.count(id) != 0; }
   bool wide(int id) const { return items_[id].key.wide != 0; }
 
   std::vector<Slot> place(const ExactItem& item) const {
@@ -96,7 +97,7 @@ class SlotPlan {
   ExactItem draw(int profile, const std::function<bool(const ExactItem&)>& want) {
     for (int tries = 0; tries < kSearchTries; tries++) {
       ExactItem item = plane_.make_item(profile, exact_result(bench_));
-      item.probe.vrf = setup_.vrfs[bench_.random(setup_.vrfs.size())];
+      item.probe.vrf = setup_->vrfs[bench_.random(setup_->vrfs.size())];
       if (!want(item)) continue;
       if (plane_.state(item.key) != Model::kExactAbsent || known(item.key)) continue;
       return item;
@@ -137,6 +138,17 @@ class SlotPlan {
   void flush() {
     if (queued_) plane_.commit();
     queued_ = 0;
+  }
+
+  // The planned key whose half 0 or single entry `entry` holds, or -1
+  int holder(const Word& entry) const {
+    for (size_t id = 0; id < items_.size(); id++) {
+      Word key = ExactPlane::key_word(items_[id].key);
+      bool same = true;
+      for (int bit = 0; bit < 160 && same; bit += 32) same = entry.get(bit, 32) == key.get(136 + bit, 32);
+      if (same) return static_cast<int>(id);
+    }
+    return -1;
   }
 
   std::vector<int> present() const {
@@ -186,7 +198,7 @@ class SlotPlan {
 
   Bench& bench_;
   ExactPlane& plane_;
-  const ExactSetup& setup_;
+  std::shared_ptr<const ExactSetup> setup_;
   std::vector<ExactItem> items_;
   std::map<Slot, int> owner_;
   std::map<int, std::vector<Slot>> where_;
@@ -208,55 +220,79 @@ void prefill(Bench& bench, ExactPlane& plane, std::shared_ptr<SlotPlan> plan) {
   bench.wait_completions();
 }
 
+Site site_of(int lane, const Slot& slot) {
+  return {lane, kTabExact, (slot.first << 14) | slot.second, 0};
+}
+
+void check_entry(Bench& bench, const SlotPlan& plan, const Slot& slot, int lane,
+                 const Word& entry, const std::string& when) {
+  Word want = plan.entry(slot);
+  bool valid = entry.get(160, 1) != 0;
+  std::string where = "slot " + slot_text(slot) + " in lane " + std::to_string(lane) + " " + when;
+  if (!want.get(160, 1)) {
+    if (valid) bench.fail(where + " holds an entry, expected none");
+    return;
+  }
+  bool half_one = want.get(163, 1) && want.get(164, 1);
+  bool same = true;
+  for (int bit = 0; bit < 181 && same; bit += 32) {
+    int width = std::min(32, 181 - bit);
+    same = entry.get(bit, width) == want.get(bit, width);
+  }
+  if (!half_one) same = same && entry.get(181, 18) == want.get(181, 18);
+  if (same) return;
+  char fields[200];
+  snprintf(fields, sizeof fields,
+           " (seen class %d wide %d half %d link %d:0x%02X result 0x%05X, expected %d %d %d "
+           "%d:0x%02X 0x%05X)",
+           static_cast<int>(entry.get(161, 2)), static_cast<int>(entry.get(163, 1)),
+           static_cast<int>(entry.get(164, 1)), static_cast<int>(entry.get(165, 2)),
+           static_cast<int>(entry.get(167, 14)), static_cast<unsigned>(entry.get(181, 18)),
+           static_cast<int>(want.get(161, 2)), static_cast<int>(want.get(163, 1)),
+           static_cast<int>(want.get(164, 1)), static_cast<int>(want.get(165, 2)),
+           static_cast<int>(want.get(167, 14)), static_cast<unsigned>(want.get(181, 18)));
+  int owner = plan.owner(slot);
+  std::string what = owner < 0 ? "a half left alone" : "key " + std::to_string(owner);
+  int seen = plan.holder(entry);
+  std::string found = seen < 0 ? "" : ", it holds key " + std::to_string(seen) +
+                                          (plan.placed(seen) ? " planned at " + slot_text(plan.where(seen))
+                                                             : " not planned");
+  bench.fail(where + " does not hold " +
+             (half_one ? "half 1 of " : want.get(163, 1) ? "half 0 of " : "") + what +
+             (valid ? fields : " (empty)") + found);
+}
+
 // Both lanes' copies of `slots` must hold what the plan says: the planned
-// single, or nothing. Slots in `skip` are left out in the lane named.
+// entry, or nothing. Slots in `skip` are left out in the lane named. Indirect
+// reads share IND_CTRL, so each starts when the one before has returned.
 void check_plan(Bench& bench, std::shared_ptr<ExactPlane> plane, std::shared_ptr<SlotPlan> plan,
                 std::shared_ptr<std::vector<Slot>> slots, std::shared_ptr<std::set<Site>> skip,
                 const std::string& when) {
-  auto checked = std::make_shared<int>(0);
+  auto done = std::make_shared<bool>(false);
   bench.then([&bench]() { return bench.axi_idle(); });
-  bench.then_do([&bench, plane, plan, slots, skip, when, checked]() {
-    *checked = 0;
-    for (int lane = 0; lane < kLanes; lane++) {
-      for (const Slot& slot : *slots) {
-        if (skip && skip->count({lane, kTabExact, (slot.first << 14) | slot.second, 0})) {
-          (*checked)++;
-          continue;
-        }
-        int id = plan->entry(slot).get(160, 1) ? std::max(plan->owner(slot), 0) : -1;
-        plane->read_entry(lane, slot.first, slot.second,
-                          [&bench, plan, slot, lane, id, when, checked](const Word& entry,
-                                                                        uint32_t) {
-                            (*checked)++;
-                            bool valid = entry.get(160, 1) != 0;
-                            std::string where = "slot " + slot_text(slot) + " in lane " +
-                                                std::to_string(lane) + " " + when;
-                            if (id < 0) {
-                              if (valid) bench.fail(where + " holds an entry, expected none");
-                              return;
-                            }
-                            Word want = plan->entry(slot);
-                            bool half_one = want.get(163, 1) && want.get(164, 1);
-                            bool same = true;
-                            for (int bit = 0; bit < 181 && same; bit += 32) {
-                              int width = std::min(32, 181 - bit);
-                              same = entry.get(bit, width) == want.get(bit, width);
-                            }
-                            if (!half_one) same = same && entry.get(181, 18) == want.get(181, 18);
-                            if (!same) {
-                              std::string what = plan->owner(slot) < 0 ? "a half left alone"
-                                                 : "key " + std::to_string(id);
-                              bench.fail(where + " does not hold " +
-                                         (half_one ? "half 1 of " : want.get(163, 1) ? "half 0 of " : "") +
-                                         what + (valid ? "" : " (empty)"));
-                            }
-                          });
+  bench.then_do([&bench, plane, plan, slots, skip, when, done]() {
+    *done = false;
+    auto step = std::make_shared<std::function<void(size_t)>>();
+    *step = [&bench, plane, plan, slots, skip, when, done, step](size_t next) {
+      if (next == slots->size() * kLanes) {
+        *done = true;
+        return;
       }
-    }
+      int lane = static_cast<int>(next / slots->size());
+      Slot slot = (*slots)[next % slots->size()];
+      if (skip && skip->count(site_of(lane, slot))) {
+        (*step)(next + 1);
+        return;
+      }
+      plane->read_entry(lane, slot.first, slot.second, [&bench, plan, slot, lane, when, step,
+                                                        next](const Word& entry, uint32_t) {
+        check_entry(bench, *plan, slot, lane, entry, when);
+        (*step)(next + 1);
+      });
+    };
+    (*step)(0);
   });
-  bench.then([&bench, slots, checked]() {
-    return bench.axi_idle() && *checked == static_cast<int>(slots->size()) * kLanes;
-  });
+  bench.then([done]() { return *done; });
 }
 
 void expect_stash_used(Bench& bench, int count, const std::string& when) {
@@ -279,8 +315,6 @@ Word two_bits() {
   mask.set(47, 1, 1);
   return mask;
 }
-
-Site site_of(int lane, const Slot& slot) { return {lane, kTabExact, (slot.first << 14) | slot.second, 0}; }
 
 // Keys of present scene keys on one lane, none on the other, in one burst
 // of back-to-back keys. A key that reads a slot damaged in that lane is left
@@ -552,7 +586,7 @@ void damaged_walk(Bench& bench, std::shared_ptr<ExactPlane> plane, std::shared_p
 void test_em_ecc_walk(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
-  auto plan = std::make_shared<SlotPlan>(bench, *plane, *setup);
+  auto plan = std::make_shared<SlotPlan>(bench, *plane, setup);
   auto burst = std::make_shared<Burst>();
   bench.set_min_results(400);
   bench.set_max_cycles(400000);
@@ -870,7 +904,7 @@ void close_repair_test(Bench& bench, std::shared_ptr<ExactPlane> plane,
 void test_em_repair_order(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
-  auto plan = std::make_shared<SlotPlan>(bench, *plane, *setup);
+  auto plan = std::make_shared<SlotPlan>(bench, *plane, setup);
   auto focus = std::make_shared<std::vector<ExactItem>>();
   open_repair_test(bench, plane, setup, plan, focus);
   repair_in_order(bench, plane, plan, focus, false);
@@ -884,7 +918,7 @@ void test_em_repair_order(Bench& bench) {
 void test_em_repair_moved(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
-  auto plan = std::make_shared<SlotPlan>(bench, *plane, *setup);
+  auto plan = std::make_shared<SlotPlan>(bench, *plane, setup);
   auto focus = std::make_shared<std::vector<ExactItem>>();
   open_repair_test(bench, plane, setup, plan, focus);
   repair_after_move(bench, plane, plan, focus, false, true);
@@ -897,7 +931,7 @@ void test_em_repair_moved(Bench& bench) {
 void test_em_repair_locked(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
-  auto plan = std::make_shared<SlotPlan>(bench, *plane, *setup);
+  auto plan = std::make_shared<SlotPlan>(bench, *plane, setup);
   auto focus = std::make_shared<std::vector<ExactItem>>();
   open_repair_test(bench, plane, setup, plan, focus);
   repair_after_move(bench, plane, plan, focus, true, true);
