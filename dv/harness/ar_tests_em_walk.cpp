@@ -132,14 +132,30 @@ class Occupancy {
     if (free.size() < need) return {};
     free.resize(need);
     taken_.insert(free.begin(), free.end());
+    if (!key.wide) singles_[free[0]] = key;
     return free;
   }
 
   bool taken(const Slot& slot) const { return taken_.count(slot) != 0; }
 
+  // The single placed in `slot`, while no walk can have moved it
+  const ExactKey* single_at(const Slot& slot) const {
+    auto found = singles_.find(slot);
+    return found == singles_.end() ? nullptr : &found->second;
+  }
+
+  // A walk leaves its slots taken by entries that are not known
+  void walked(const std::set<Slot>& slots) {
+    for (const Slot& slot : slots) {
+      taken_.insert(slot);
+      singles_.erase(slot);
+    }
+  }
+
  private:
   const ExactPlane& plane_;
   std::set<Slot> taken_;
+  std::map<Slot, ExactKey> singles_;
 };
 
 // The walker's four slots hold the halves of two doubles: `low` in tables 0
@@ -715,9 +731,12 @@ Bench::KeySource stream_source(ExactPlane& plane, std::shared_ptr<Stream> stream
   };
 }
 
-// Bound on the record of a batch whose messages move no entry (Waits of an
-// insert): max(c + 24m, e) + 100
+// Bound on the record of a batch (Waits of an insert): max(d, e) +
+// 2(m + 8s + v) + 100 with d = c + 24m + 42s + v, which is max(c + 24m, e) +
+// 100 when nothing walks (s = v = 0)
 constexpr int kMessageCycles = 24;
+constexpr int kStepCycles = 42;
+constexpr int kStepReads = 8;
 constexpr int kRecordCycles = 100;
 constexpr int kBurstKeys = 256;
 constexpr int kBurstGap = 110;  // after 256 keys, for 0.7 keys per cycle
@@ -751,18 +770,85 @@ void poll_record(Bench& bench, std::shared_ptr<RecordPoll> poll) {
   });
 }
 
+// One batch of `inserts` new keys, sent early in a 256-key burst on `lane`
+// (none for -1). With `walking` each key's slots hold singles and its first
+// walk step finds a free slot, so every insert takes one step and moves one
+// entry. The record must be pushed by the bound.
+struct WaitRound {
+  int lane = -1;
+  int inserts = 1;
+  bool walking = false;
+  int mark = 0;
+};
+
+void wait_round(Bench& bench, std::shared_ptr<ExactPlane> plane, std::shared_ptr<Stream> stream,
+                std::function<ExactItem(std::set<Slot>*)> new_key,
+                std::shared_ptr<std::array<int64_t, 2 * (kLanes + 1)>> worst, WaitRound round) {
+  auto poll = std::make_shared<RecordPoll>();
+  bench.then_do([&bench]() { bench.axi_write(kRegIrqStatus, 1); });
+  bench.then([&bench]() { return bench.axi_idle(); });
+  if (round.lane >= 0) {
+    bench.then_do([stream, round]() {
+      stream->lane = round.lane;
+      stream->left = kBurstKeys;
+    });
+    bench.wait_cycles(4 + static_cast<int>(bench.random(40)));
+  }
+  bench.then_do([&bench, plane, new_key, round]() {
+    std::set<Slot> used;
+    for (int i = 0; i < round.inserts; i++) {
+      plane->insert(new_key(round.walking ? &used : nullptr), 1);
+      if (i == 0) bench.mark_last(round.mark + 500);
+    }
+    plane->commit();
+    bench.mark_last(round.mark);
+  });
+  poll_record(bench, poll);
+  bench.then([stream]() { return stream->left == 0; });
+  bench.wait_cycles(100);
+  bench.then_do([&bench, stream, poll, worst, round]() {
+    int64_t first = static_cast<int64_t>(bench.mark_cycle(round.mark + 500));
+    int64_t commit = static_cast<int64_t>(bench.mark_cycle(round.mark));
+    int64_t busy = round.lane < 0 ? 0 : static_cast<int64_t>(stream->last_accepted[round.lane]);
+    int64_t messages = round.inserts;
+    int64_t steps = round.walking ? round.inserts : 0;
+    int64_t moves = steps;
+    int64_t late = commit + kMessageCycles * messages + kStepCycles * steps + moves;
+    int64_t catch_up = round.walking ? 2 * (messages + kStepReads * steps + moves) : 0;
+    int64_t bound = std::max(late, busy) + catch_up + kRecordCycles;
+    int64_t cleared = static_cast<int64_t>(poll->clear_issued);
+    int64_t seen = static_cast<int64_t>(poll->set_seen);
+    int64_t& top = (*worst)[(round.walking ? kLanes + 1 : 0) + round.lane + 1];
+    top = std::max(top, seen - bound);
+    char text[320];
+    snprintf(text, sizeof text,
+             "batch of %d %sinserts under %s: first insert taken at %lld, commit at %lld, "
+             "burst's last key %lld, record pushed after %lld and by %lld, bound %lld",
+             round.inserts, round.walking ? "walking " : "",
+             round.lane < 0 ? "no key load" : round.lane ? "a burst on lane 1" : "a burst on lane 0",
+             static_cast<long long>(first), static_cast<long long>(commit),
+             static_cast<long long>(busy), static_cast<long long>(cleared),
+             static_cast<long long>(seen), static_cast<long long>(bound));
+    bench.log(text);
+    if (cleared >= bound) bench.fail("a completion record was pushed after its bound");
+  });
+  bench.wait_completions();
+  bench.wait_cycles(kBurstGap);
+}
+
 // em_insert_wait: batches of 1, 4 and 8 new keys at half fill, each key
 // with a free slot so that nothing moves, sent early in a burst of 256
 // exact-match keys at one key per cycle on lane 0, then on lane 1, with
-// the other lane idle. Each completion record must be pushed by the bound
-// that the spec gives, with the burst's last key as `e`. The same batches
-// with no key load come first.
+// the other lane idle. Then batches of one and two inserts that each walk
+// one step and move one entry, the same way. Each completion record must
+// be pushed by the bound that the spec gives, with the burst's last key as
+// `e`. The same batches with no key load come first.
 void test_insert_wait(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
   auto stream = std::make_shared<Stream>();
   auto occupancy = std::make_shared<Occupancy>(*plane);
-  auto worst = std::make_shared<std::array<int64_t, kLanes + 1>>();
+  auto worst = std::make_shared<std::array<int64_t, 2 * (kLanes + 1)>>();
   worst->fill(INT64_MIN);
   bench.set_min_results(3000);
   bench.set_max_cycles(2000000);
@@ -781,6 +867,38 @@ void test_insert_wait(Bench& bench) {
       if (!occupancy->place(item.key).empty()) return item;
     }
     throw std::runtime_error("test: no new key with a free slot");
+  };
+
+  // A new single whose four slots hold known singles, one of whose other
+  // slots is free, and whose slots and those of the singles keep off `used`
+  auto walking_key = [&bench, plane, setup, occupancy](std::set<Slot>& used) {
+    for (int tries = 0; tries < 100000; tries++) {
+      ExactItem item = new_item(bench, *plane, *setup, kSingleProfile);
+      std::set<Slot> reads;
+      bool known = true;
+      bool free_end = false;
+      for (int table = 0; table < 4 && known; table++) {
+        Slot slot{table, plane->index(item.key, table)};
+        const ExactKey* single = occupancy->single_at(slot);
+        known = single != nullptr;
+        for (int other = 0; known && other < 4; other++) {
+          Slot next{other, plane->index(*single, other)};
+          reads.insert(next);
+          free_end = free_end || !occupancy->taken(next);
+        }
+      }
+      if (!known || !free_end) continue;
+      bool apart = true;
+      for (const Slot& slot : reads) apart = apart && !used.count(slot);
+      if (!apart) continue;
+      used.insert(reads.begin(), reads.end());
+      occupancy->walked(reads);
+      return item;
+    }
+    throw std::runtime_error("test: no new key that walks one step");
+  };
+  auto new_key = [free_key, walking_key](std::set<Slot>* used) {
+    return used ? walking_key(*used) : free_key();
   };
 
   // Half fill, with no walk
@@ -805,65 +923,36 @@ void test_insert_wait(Bench& bench) {
   });
   bench.wait_cycles(200);
 
-  int mark = 1000;
+  WaitRound round;
+  round.mark = 1000;
   for (int lane = -1; lane < kLanes; lane++) {
-    for (int round = 0; round < kWaitRounds; round++) {
+    for (int repeat = 0; repeat < kWaitRounds; repeat++) {
       for (int inserts : {1, 4, 8}) {
-        mark++;
-        auto poll = std::make_shared<RecordPoll>();
-        bench.then_do([&bench]() { bench.axi_write(kRegIrqStatus, 1); });
-        bench.then([&bench]() { return bench.axi_idle(); });
-        if (lane >= 0) {
-          bench.then_do([stream, lane]() {
-            stream->lane = lane;
-            stream->left = kBurstKeys;
-          });
-          bench.wait_cycles(4 + static_cast<int>(bench.random(40)));
-        }
-        bench.then_do([&bench, plane, free_key, inserts, mark]() {
-          for (int i = 0; i < inserts; i++) {
-            plane->insert(free_key(), 1);
-            if (i == 0) bench.mark_last(mark + 500);
-          }
-          plane->commit();
-          bench.mark_last(mark);
-        });
-        poll_record(bench, poll);
-        bench.then([stream]() { return stream->left == 0; });
-        bench.wait_cycles(100);
-        bench.then_do([&bench, stream, poll, worst, lane, inserts, mark]() {
-          int64_t first = static_cast<int64_t>(bench.mark_cycle(mark + 500));
-          int64_t commit = static_cast<int64_t>(bench.mark_cycle(mark));
-          int64_t busy = lane < 0 ? 0 : static_cast<int64_t>(stream->last_accepted[lane]);
-          int64_t bound = std::max(commit + kMessageCycles * inserts, busy) + kRecordCycles;
-          int64_t cleared = static_cast<int64_t>(poll->clear_issued);
-          int64_t seen = static_cast<int64_t>(poll->set_seen);
-          int64_t& top = (*worst)[lane + 1];
-          top = std::max(top, seen - bound);
-          char text[300];
-          snprintf(text, sizeof text,
-                   "batch of %d inserts under %s: first insert taken at %lld, commit at %lld, "
-                   "burst's last key %lld, record pushed after %lld and by %lld, bound %lld",
-                   inserts, lane < 0 ? "no key load" : lane ? "a burst on lane 1" : "a burst on lane 0",
-                   static_cast<long long>(first), static_cast<long long>(commit),
-                   static_cast<long long>(busy),
-                   static_cast<long long>(cleared), static_cast<long long>(seen),
-                   static_cast<long long>(bound));
-          bench.log(text);
-          if (cleared >= bound) bench.fail("a completion record was pushed after its bound");
-        });
-        bench.wait_completions();
-        bench.wait_cycles(kBurstGap);
+        round.lane = lane;
+        round.inserts = inserts;
+        round.mark++;
+        wait_round(bench, plane, stream, new_key, worst, round);
       }
     }
   }
+  for (int lane = -1; lane < kLanes; lane++) {
+    for (int inserts : {1, 2}) {
+      round.lane = lane;
+      round.inserts = inserts;
+      round.walking = true;
+      round.mark++;
+      wait_round(bench, plane, stream, new_key, worst, round);
+    }
+  }
   bench.then_do([&bench, worst]() {
-    char text[240];
+    char text[400];
     snprintf(text, sizeof text,
              "insert batches at half fill, record seen minus bound at worst: %lld cycles with no "
-             "key load, %lld under 256-key bursts on lane 0, %lld on lane 1",
+             "key load, %lld under 256-key bursts on lane 0, %lld on lane 1. Walking inserts: "
+             "%lld, %lld and %lld",
              static_cast<long long>((*worst)[0]), static_cast<long long>((*worst)[1]),
-             static_cast<long long>((*worst)[2]));
+             static_cast<long long>((*worst)[2]), static_cast<long long>((*worst)[3]),
+             static_cast<long long>((*worst)[4]), static_cast<long long>((*worst)[5]));
     bench.log(text);
   });
   close_exact(bench, plane);
