@@ -190,6 +190,46 @@ Top-level tests
        damaged in both lanes and repaired alone. A single key is then
        published in that slot, and the clean repair of the table 2 half,
        which follows its link, must leave it in place
+   * - ``top_em_repair_order``
+     - The same in both orders. With the table 0 half first, a single takes
+       its slot. With the table 2 half first, a double takes that slot as
+       its half 1, so its link names table 1 and not the repaired half. The
+       second repair must clear its own slot alone with bit 30, and the
+       class counts are checked at the end
+   * - ``top_em_repair_moved``
+     - A walk at kick-out bound 1 moves a pair's table 2 half to table 3 and
+       publishes a single in the vacated slot. A repair in the same batch
+       names either the pair's table 0 half, which follows the rewritten
+       link and clears both halves, or the vacated slot, which clears the
+       pending single alone
+   * - ``top_em_repair_locked``
+     - The same two repairs in the next batch, queued behind the walk's
+       commit while its publish still locks the old partner slot
+   * - ``top_em_ecc_walk``
+     - Walks under a 256-key burst on lane 1, with lane 0 idle so that it
+       answers every quad read first. A slot read by the first quad read of
+       a walk step is damaged in lane 0 alone, and slots read later in the
+       same step are damaged in lane 1 alone: the free end of a one-move
+       path, and the entry and free end of a two-move path. The walk must
+       use and move those slots, bit 29 must stay clear, and the slot
+       damaged in lane 0 is then repaired
+   * - ``top_em_insert_wait``
+     - Batches of 1, 4 and 8 inserts that move nothing at half fill, then
+       batches of one and two inserts whose slots hold singles and whose
+       first walk step finds a free slot (one step and one move each). Each
+       batch goes in early in a 256-key burst on lane 0 or lane 1, or with no
+       key load, and its completion record must come within the bound of the
+       interface specification (Waits of an insert) for its counts of
+       messages, walk steps and moves
+   * - ``top_em_half_walk``, ``top_em_half_abort``, ``top_em_half_delete``,
+       ``top_em_half_shared``
+     - A single whose cheapest path moves a single and then a double-width
+       half. At kick-out bound 1 it goes to the stash, and so do its first
+       two inserts at bound 2, while the walk pointer leads to the other
+       double on its slots. The third insert at bound 2 must move the half in
+       table 2, with every moving key looked up in both lanes. The variants
+       abort that batch, delete the moved double in it, or add two doubles
+       that share a half with it
    * - ``top_reset_busy``
      - Reset three times while the insert engine walks at 85 to 90% fill,
        then the tables rebuilt from zero
