@@ -944,6 +944,19 @@ void test_insert_wait(Bench& bench) {
       wait_round(bench, plane, stream, new_key, worst, round);
     }
   }
+  // Every walker's four slots were taken, so none may sit in the stash
+  auto stash_used = std::make_shared<int>(-1);
+  bench.then_do([&bench, stash_used]() {
+    bench.axi_read(kRegStashUsed, [stash_used](uint32_t value) {
+      *stash_used = static_cast<int>(value & 0x7F);
+    });
+  });
+  bench.then([stash_used]() { return *stash_used >= 0; });
+  bench.then_do([&bench, stash_used]() {
+    if (*stash_used != 0) {
+      bench.fail("STASH_USED " + std::to_string(*stash_used) + " after the walking inserts, expected 0");
+    }
+  });
   bench.then_do([&bench, worst]() {
     char text[400];
     snprintf(text, sizeof text,
