@@ -1112,8 +1112,8 @@ cleared in the same commit only when every one of these holds:
   ``{h0, h1[135:0]}`` has ``index[t]`` equal to ``i`` and ``index[u]`` equal
   to ``j`` (see Hashes).
 
-These are the checks that a walk makes before it moves a half, so a pair
-that a lookup can hit always passes them. When any check fails, only the
+The last two are the checks of a pair that a walk makes before it moves a
+half, so a pair that a lookup can hit always passes them. When any check fails, only the
 repaired slot is cleared and the partner slot keeps what it holds. A repaired
 slot whose read is uncorrectable, and which the open batch does not write, is
 cleared alone as well, because its link cannot be trusted, and no partner
@@ -1132,6 +1132,8 @@ slot are damaged, so its repair clears that slot alone and sets bits 29 and
 30. Single-width key ``X`` is then published at index 0x0040 of table 0. A
 later repair of table 2 at index 0x0123 reads a link to table 0 index 0x0040,
 finds ``X`` there (``wide`` 0) and clears only its own slot, so ``X`` stays.
+The same holds when the insert of ``X`` and the second repair are in one
+batch, where the batch view shows the pending publish of ``X``.
 
 A pending publish or clear of an earlier batch whose commit has not
 completed (a walk's publish, for example) locks its slot, but it does not
