@@ -352,8 +352,8 @@ void Bench::read_record() {
     int status = (lo >> 20) & 0xF;
     int applied = (lo >> 24) & 0x1F;
     int zero = lo >> 31;
-    int alone = (lo >> 30) & 1;
     int damaged = (lo >> 29) & 1;
+    int alone = (lo >> 30) & 1;
     int inserts = high & 0xFF;
     int insert_fails = (high >> 8) & 0xFF;
     int deletes = (high >> 16) & 0xFF;
