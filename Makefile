@@ -291,6 +291,10 @@ PNR_PIN_TRACKS ?= 1
 ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
 ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 
+# A liveness map of 1,024 bits, because the proof of the full map's netlist
+# takes most of an hour
+ar_live_map_PNR_PARAMETERS ?= TABLE_SHIFT=2
+
 # The exact-match engine, the key builder and the stash get a larger core
 # for their pins (21,602, 20,716 and 20,758)
 ar_em_engine_PNR_UTILIZATION ?= 18

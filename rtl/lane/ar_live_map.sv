@@ -6,7 +6,9 @@
 // next cycle.
 module ar_live_map
   import ar_pkg::*;
-(
+#(
+    parameter int unsigned TABLE_SHIFT = 0
+) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic                                                    init_done,
@@ -21,6 +23,12 @@ module ar_live_map
 
   localparam int unsigned WORD_W = 32;
 
+  // A reduced map keeps the low index bits, so indexes that differ only above
+  // them share one bit. Only the unit layout takes it smaller.
+  localparam int unsigned MAP_W = LIVE_W - TABLE_SHIFT;
+  localparam int unsigned MAP_BITS = 1 << MAP_W;
+  localparam int unsigned WORD_INDEX_W = MAP_W - $clog2(WORD_W);
+
   logic                  ready_q;
   logic                  accept;
   logic                  event_valid;
@@ -28,7 +36,7 @@ module ar_live_map
   logic                  event_state;
   logic [FO_STAMP_W-1:0] event_stamp;
   logic [FO_STAMP_W-1:0] cycle_count;
-  logic [  NUM_LIVE-1:0] live_bits;
+  logic [  MAP_BITS-1:0] live_bits;
   logic                  changed;
   logic                  bit_before;
   logic                  change_q;
@@ -51,8 +59,8 @@ module ar_live_map
   // The bit as left by every earlier event
   // We compare here rather than after the register, because the 4,096:1
   // read in front of the log's write enables left that cycle late.
-  assign bit_before = (event_valid && event_index == live_index) ? event_state :
-      live_bits[live_index];
+  assign bit_before = (event_valid && event_index[MAP_W-1:0] == live_index[MAP_W-1:0]) ?
+      event_state : live_bits[live_index[MAP_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -70,7 +78,7 @@ module ar_live_map
     if (!rst_n) begin
       live_bits <= '0;
     end else if (event_valid) begin
-      live_bits[event_index] <= event_state;
+      live_bits[event_index[MAP_W-1:0]] <= event_state;
     end
   end
 
@@ -78,7 +86,7 @@ module ar_live_map
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int read = 0; read < LIVE_READS; read++) begin
-        read_up[lane][read] = live_bits[read_index[lane][read]];
+        read_up[lane][read] = live_bits[read_index[lane][read][MAP_W-1:0]];
       end
     end
   end
@@ -100,6 +108,6 @@ module ar_live_map
   );
 
   // Map word read by the register block
-  assign fo.live_word = live_bits[fo.live_word_index*WORD_W+:WORD_W];
+  assign fo.live_word = live_bits[fo.live_word_index[WORD_INDEX_W-1:0]*WORD_W+:WORD_W];
 
 endmodule
