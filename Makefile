@@ -295,6 +295,11 @@ ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
 # takes most of an hour
 ar_live_map_PNR_PARAMETERS ?= TABLE_SHIFT=2
 
+# Operation queues of 4 entries, which stay below the RAM macro threshold.
+# The router could not reach the pins of the 128-deep queues' macros where
+# the macro placer set them facing another macro.
+ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=4
+
 # The exact-match engine, the key builder and the stash get a larger core
 # for their pins (21,602, 20,716 and 20,758)
 ar_em_engine_PNR_UTILIZATION ?= 18

@@ -9,8 +9,9 @@ module ar_update_engine
   import ar_pkg::*;
   import ar_upd_pkg::*;
 #(
-    parameter int unsigned TABLE_SHIFT = 0,
-    parameter bit          EM_ENABLE   = 1'b1
+    parameter int unsigned TABLE_SHIFT    = 0,
+    parameter bit          EM_ENABLE      = 1'b1,
+    parameter int unsigned OP_QUEUE_DEPTH = QUEUE_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -312,7 +313,7 @@ module ar_update_engine
     assign queue_push_op[lane] = shared_push ? shared_op : em_push ? em_op : read_op;
 
     ar_op_queue #(
-        .DEPTH(QUEUE_DEPTH)
+        .DEPTH(OP_QUEUE_DEPTH)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
