@@ -123,30 +123,42 @@ along the die edge.
 Table depths
 ------------
 
-A unit's parameters are set by ``UNIT_PNR_PARAMETERS``. Four units have a
-table depth (``TABLE_SHIFT``, which divides every table by 2 to that power,
-down to 16 rows). The others have no table of their own and are laid out as
-they are built into the chip.
+A unit's parameters are set by ``UNIT_PNR_PARAMETERS``. Most units with a
+table take ``TABLE_SHIFT``, which divides every table by 2 to that power,
+down to 16 rows. In the liveness map it divides the bitmap, and the map then
+keeps the low bits of each index. The update engine has a depth of its own
+for its two operation queues (``OP_QUEUE_DEPTH``, 128 in the chip). Units
+that are not listed have no table of their own, or are laid out at full
+size, as they are built into the chip.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 18 56
+   :widths: 22 26 52
 
    * - Unit
-     - ``TABLE_SHIFT``
+     - Layout depth
      - Why
    * - ``ar_acl_count``
-     - 3
+     - ``TABLE_SHIFT=3``
      - 1,024 counters in 8 ``fakeregfile_128x64`` instead of 8,192 in 64.
        See "RAM macro pins" below.
    * - ``ar_table_mem``
-     - 6
+     - ``TABLE_SHIFT=6``
      - The RAM wrappers build every array of 4,096 bits or less from
        flip-flops, so a smaller depth gives more cells, not fewer. At 6 the
        unit is 476,035 cells with 691 macros, against 505,648 at full size
        and 565,737 at 10 on earlier RTL.
-   * - ``ar_em_engine``, ``ar_update_engine``, ``ar_cuckoo_insert``
-     - 0 (full size)
+   * - ``ar_live_map``
+     - ``TABLE_SHIFT=2``
+     - A map of 1,024 bits instead of 4,096, because the proof of the full
+       map's synthesized netlist took 51 minutes
+   * - ``ar_update_engine``
+     - ``OP_QUEUE_DEPTH=4``
+     - Each queue holds 4 operations in flip-flops instead of 128 in nine
+       ``fakeregfile_128x64``. See "RAM macro pins" below. The commit
+       buffer keeps its twelve ``fakeregfile_32x46``.
+   * - ``ar_em_engine``, ``ar_cuckoo_insert``
+     - full size
      - These units shrink little with the tables, and each fits the flow at
        full size
 
@@ -164,13 +176,14 @@ timing exception.
      - Value
    * - Clock ``clk``
      - 2,352 ps (425 MHz)
-   * - Virtual clock ``clk_port``
-     - 2,352 ps, aligned with the arrival of ``clk`` at the registers
    * - Inputs, ``rst_n`` included
-     - 470 ps maximum delay (a fifth of the period), 20 ps minimum, on
-       ``clk_port``
+     - 470 ps maximum delay (a fifth of the period), 20 ps minimum, from
+       the arrival of ``clk`` at the reference register
    * - Outputs
-     - 470 ps maximum delay, 20 ps minimum, on ``clk_port``
+     - 470 ps maximum delay, 20 ps minimum, from the same arrival
+   * - Reference register
+     - the clock pin of the unit's first edge-triggered register, as
+       ``all_registers`` lists them (``-reference_pin``)
 
 The delays are the same as in ``syn/ar_top.sdc``, but two rules differ, and
 on purpose.
@@ -180,15 +193,23 @@ unbuffered net until placement. The layout builds its buffer tree like that
 of any other input, so here it gets the same minimum and maximum delay as the
 data ports, and every port of the unit is timed both ways.
 
-The port delays are given on a virtual clock. A port of a unit faces a
-register of the neighbouring unit, not the clock pin of the chip, so its
-delays count from the clock as it arrives at the registers. The flow keeps
-the source latency of ``clk_port`` equal to that arrival at every step after
-the floorplan, with separate early and late values, and the neighbour is
-taken to have a tree like this one. With the delays on ``clk`` itself, a
-20 ps input met a clock that reached the registers of the LPM pipeline
-149 ps late (at the slow corner), and 2,521 endpoints needed hold delay
-cells, more than the hold repair may insert.
+The port delays count from a register's clock, not from the clock pin. A
+port of a unit faces a register of the neighbouring unit, and we take that
+neighbour to have a tree like this one. So the delays are given with
+``-reference_pin`` on the clock pin of one register of the unit, and the
+timer adds the arrival of ``clk`` at that pin, before the tree an ideal 0 and
+after it the propagated arrival at the corner being timed. A hold check at
+the fast corner therefore sees the fast tree on both sides of the port, and
+a setup check at the slow corner the slow tree.
+
+Two earlier forms failed. With the delays on ``clk`` itself, a 20 ps input
+met a clock that reached the registers of the LPM pipeline 149 ps late (at
+the slow corner), and 2,521 endpoints needed hold delay cells, more than the
+hold repair may insert. A virtual clock whose source latency followed the
+tree had one latency for both corners, taken from the slow one (304 ps in
+the stash). At the fast corner an output register was clocked at 168 ps
+against a capture at 304 ps, and the 17,000 outputs of ``ar_em_stash``
+missed hold by up to 58.5 ps, more than the hold repair could pad.
 
 Unused inputs
 -------------
@@ -270,15 +291,41 @@ macros back to back in pairs with their pins facing open channels.
      - 10
      - 1,682, at six macros, some of them with 10 um of free channel in
        front of their pins
+   * - ``ar_update_engine``
+     - queues of 4 (12)
+     - 2
+     - 0
 
 The rows on this tree used the same config with only the halo changed, and
 ``make pnr-UNIT UNIT_PNR_HALO='10 10'`` repeats them.
 
 So the halo alone is not the cure. It cleared the counter macros and the
 lane controller, each at its own value, but neither value clears the update
-engine, and the channel width in front of the pins does not explain its
-violations. The default stays at 2 um, with 10 um for ``ar_acl_count``, and
-the update engine is still open (see "Units that fail").
+engine. The default stays at 2 um, with 10 um for ``ar_acl_count``.
+
+To find what the router could not reach in the update engine, we ran it once
+more at full size and 2 um on this tree and read the router's report after
+its third pass, which still had 3,184 violations. 2,715 of them lay within
+3 um of the eighteen ``fakeregfile_128x64`` of the two operation queues,
+nearly all at their pin columns, and 39 at the twelve ``fakeregfile_32x46``
+of the commit buffer. Most were spacing faults on M4 between a signal wire
+at a pin and the macro's own supply stripes. In a ``fakeregfile_128x64``
+those stripes start 48 nm in from the macro edge, against 96 nm in a
+``fakeregfile_32x46``, so a wire or via landing that reaches only 5 nm past
+the pin is already too close. The macro placer had set the nine macros of
+each queue close together, flipped (``MX`` or ``R180``), and with many pin
+columns facing the pins or the back of another macro 2 to 6 um away. The
+first macros of the two queues, for example, faced each other pin to pin
+across 4 um. The queue macros with a pin column facing open space had few
+faults or none. The pin layer, the pin positions on the M4 tracks and the
+core edge were not at fault.
+
+We therefore lay the update engine out with queues of 4 operations
+(``OP_QUEUE_DEPTH=4``). Such a queue holds 2,248 bits (4 operations of 562
+bits), which the RAM wrapper builds from flip-flops, so only the commit
+buffer's macros are left, and the router then cleared every violation.
+Wider channels or a placement of the queue macros by hand, with every pin
+column facing open space, would keep the full queues but were not tried.
 
 We also tried a routing blockage on M4 over each macro from one spacing
 behind its pin column, to keep the stubs out of the strip. The router then
@@ -423,8 +470,9 @@ the routed netlist is proved equal to its RTL. The exception is
 50 % it stopped at global routing with 93 % of the die asking for more tracks
 than detailed routing can fill. Its layout passes, with only 36 ps of setup
 slack at the slow corner, but its routed netlist was not proved before these
-results were written, so ``make pnr-ar_live_map`` is not yet known to pass.
-The proof of its synthesized netlist took 51 minutes (``doc/gate.rst``).
+results were written. The proof of its synthesized netlist took 51 minutes
+(Equivalence and netlist simulation, "Results"), so the map is now laid out at 1,024 bits (see "Port
+delays at each corner" below).
 
 Release tree
 ~~~~~~~~~~~~
@@ -432,9 +480,10 @@ Release tree
 ``make -k pnr`` was run again on the release tree, whose RTL carries the
 timing repairs, the half moves of the insert engine and the quad answer
 merge. The settings are those above. The units whose RTL did not change came
-out with the same figures. ``ar_update_engine`` and ``ar_table_mem`` had not
-reached a verdict when these figures were taken, and the proof of
-``ar_live_map`` had not finished.
+out with the same figures. These runs used the virtual clock of the earlier
+constraints. ``ar_em_stash``, ``ar_update_engine`` and ``ar_live_map`` are
+given under "Port delays at each corner" below, and ``ar_table_mem`` had
+not reached a verdict when these figures were taken.
 
 .. list-table::
    :header-rows: 1
@@ -512,44 +561,63 @@ reached a verdict when these figures were taken, and the proof of
      - 19.5
      - 0
      - proved
-   * - ``ar_live_map``
-     - 154,141 (0)
-     - 35.7
-     - 19.4
-     - 0
-     - not finished
+
+Port delays at each corner
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These three units were laid out with the constraints of "Constraints" above,
+on the tree of commit 7c0d930, and each passes ``make pnr-UNIT``. The
+other units have not been laid out again with these constraints, so their
+figures above still rest on the virtual clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 14 10 10 6 14 10
+
+   * - Unit
+     - Layout depth
+     - Cells (macros)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Flow (s)
    * - ``ar_em_stash``
-     - 129,715 (0)
-     - 1195.6
-     - -58.5
+     - full
+     - 88,081 (0)
+     - 1293.6
+     - 18.4
      - 0
-     - not run, hold missed
+     - proved (60 s)
+     - 658
+   * - ``ar_update_engine``
+     - ``OP_QUEUE_DEPTH=4``
+     - 206,090 (12)
+     - 390.1
+     - 19.2
+     - 0
+     - proved (692 s)
+     - 1354
+   * - ``ar_live_map``
+     - ``TABLE_SHIFT=2``
+     - 42,764 (0)
+     - 492.8
+     - 21.2
+     - 0
+     - proved (86 s)
+     - 858
 
-Units that fail
-~~~~~~~~~~~~~~~
-
-``ar_em_stash`` (full size, 20,758 pins) is routed with no violation and
-meets setup at the slow corner by 1,196 ps, but misses hold at the fast
-corner by 58.5 ps, with a total of -593,867 ps over its outputs
-(``make pnr-ar_em_stash``). The worst path runs from an entry register
-(``entry_q[63][276]``) straight to the output ``stash.entry[276]``. The
-fault is in the constraints, not the RTL. The virtual clock ``clk_port``
-carries one late source latency for both corners, 304 ps, which is about
-the arrival of ``clk`` at the registers at the slow corner. A hold check at
-an output takes that late value on the capturing side, while the launching
-register is clocked at 168 ps at the fast corner. The hold repair then tried
-to pad more than 17,000 outputs and stopped at its buffer limit (18,560
-cells). A source latency for each corner would remove the fault, and it
-needs a timing mode for each corner in the flow. Other units meet the same
-check because they have far fewer outputs to pad.
-
-``ar_update_engine`` (full size, 129,533 synthesized cells, eighteen
-``fakeregfile_128x64`` and twelve ``fakeregfile_32x46``) leaves 883 router
-violations at 2 um (``make pnr-ar_update_engine``), nearly all on M4 at the
-pin columns of the operation queues' macros. Extraction then refuses the
-layout (``RCX-0577``), so the flow stops before its final report and the
-unit has no sign-off figures and no routed netlist to prove. At 10 um it
-left 1,682. Its insert engine, which holds most of its logic, passes alone.
+The stash missed hold by 58.5 ps at the fast corner under the virtual clock,
+on paths from an entry register straight to its output, such as
+``entry_q[63][276]`` to ``stash.entry[276]``. Its outputs were checked
+against a capture clock at the slow corner's arrival (304 ps) while their
+registers were clocked at 168 ps, and the hold repair stopped at its limit
+of 18,560 cells. With the delays counted from the reference register
+(``entry_q[0][0]``), the capture side of each output follows the tree at
+the corner being timed, so a hold check at the fast corner compares fast
+arrivals with fast arrivals. No hold fault was left after the clock tree, the
+repair after routing added 142 hold buffers, and the unit came out at
+88,081 cells instead of 129,715.
 
 Units not run
 ~~~~~~~~~~~~~
