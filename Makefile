@@ -289,7 +289,11 @@ PNR_PIN_TRACKS ?= 1
 # into flip-flops, so a smaller depth does not make it smaller, and 6 is
 # taken as a middle depth with fewer macros than full size.
 ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
-ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
+
+# 64 counters, which stay below the RAM macro threshold. At TABLE_SHIFT=3,
+# under the present port constraints, the router left hundreds of violations
+# at the pins of the counter macros.
+ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=7
 
 # A liveness map of 1,024 bits, because the proof of the full map's netlist
 # takes most of an hour
@@ -308,10 +312,6 @@ ar_em_stash_PNR_UTILIZATION ?= 25
 
 # The liveness map is congested at 50 %
 ar_live_map_PNR_UTILIZATION ?= 30
-
-# The counter macros leave router violations at their pins with a 2 um halo
-# and none with 10 um
-ar_acl_count_PNR_HALO ?= 10 10
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base

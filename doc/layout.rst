@@ -91,7 +91,7 @@ utilization and the pin spacing.
      - the platform's LEF of each macro in the netlist
      -
    * - ``MACRO_PLACE_HALO``
-     - 2 um each way, 10 um for ``ar_acl_count``
+     - 2 um each way
      - ``UNIT_PNR_HALO`` for one unit. See "RAM macro pins" below.
    * - ``CORE_UTILIZATION``
      - 50 %, and less for two units below
@@ -139,9 +139,9 @@ size, as they are built into the chip.
      - Layout depth
      - Why
    * - ``ar_acl_count``
-     - ``TABLE_SHIFT=3``
-     - 1,024 counters in 8 ``fakeregfile_128x64`` instead of 8,192 in 64.
-       See "RAM macro pins" below.
+     - ``TABLE_SHIFT=7``
+     - 64 counters in flip-flops instead of 8,192 in 64
+       ``fakeregfile_128x64``. See "RAM macro pins" below.
    * - ``ar_table_mem``
      - ``TABLE_SHIFT=6``
      - The RAM wrappers build every array of 4,096 bits or less from
@@ -296,12 +296,14 @@ macros back to back in pairs with their pins facing open channels.
      - 2
      - 0
 
-The rows on this tree used the same config with only the halo changed, and
-``make pnr-UNIT UNIT_PNR_HALO='10 10'`` repeats them.
+The rows on this tree used the same config with only the halo or the depth
+changed, and ``make pnr-UNIT UNIT_PNR_HALO='10 10'`` repeats the halo rows.
+The last row was laid out with the present constraints, and the others with
+the virtual clock.
 
 So the halo alone is not the cure. It cleared the counter macros and the
 lane controller, each at its own value, but neither value clears the update
-engine. The default stays at 2 um, with 10 um for ``ar_acl_count``.
+engine. The default stays at 2 um.
 
 To find what the router could not reach in the update engine, we ran it once
 more at full size and 2 um on this tree and read the router's report after
@@ -335,7 +337,21 @@ placement, and the blockage was dropped.
 
 At full size the 64 counter macros of ``ar_acl_count`` fill half the die
 and share wide address and data buses, and neither halo left their pins
-enough room. We therefore lay the counters out at ``TABLE_SHIFT`` 3.
+enough room. At ``TABLE_SHIFT=3`` (8 macros) a 10 um halo cleared them under
+the virtual clock, but with the present constraints the macro placer
+arranged them differently. Three macros then had their pin columns against
+the core edge, with only the 2 um margin and the port pins in front, and
+434 violations were left there. A 10 um core margin
+(``CORE_MARGIN``) made it worse, 1,720 at three macros whose pins faced that
+free margin or the back of another macro 10 um away. We therefore lay the
+counters out at ``TABLE_SHIFT=7``, where the RAM wrapper builds them from
+flip-flops.
+
+The lane controller is now the only unit laid out with ``fakeregfile_128x64``
+macros, and it routed clean with the present constraints at 2 um. How
+reliably the router reaches these macros' pins is still open, and the
+full-size queues and counters will need a placement of their macros that
+keeps every pin column clear.
 
 Results
 -------
@@ -565,10 +581,11 @@ not reached a verdict when these figures were taken.
 Port delays at each corner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These three units were laid out with the constraints of "Constraints" above,
-on the tree of commit 7c0d930, and each passes ``make pnr-UNIT``. The
-other units have not been laid out again with these constraints, so their
-figures above still rest on the virtual clock.
+The units below were laid out with the constraints of "Constraints" above,
+on the RTL of commit 7c0d930, and each passes ``make pnr-UNIT``. The first
+three are the ones that had failed. The others were laid out again to see
+that the new constraints keep them passing. Units that are not listed still
+have only the figures above, taken with the virtual clock.
 
 .. list-table::
    :header-rows: 1
@@ -606,6 +623,68 @@ figures above still rest on the virtual clock.
      - 0
      - proved (86 s)
      - 858
+   * - ``ar_acl_count``
+     - ``TABLE_SHIFT=7``
+     - 16,514 (0)
+     - 1071.1
+     - 27.8
+     - 0
+     - proved (14 s)
+     - 137
+   * - ``ar_frr_selector``
+     - full
+     - 2,213 (0)
+     - 315.8
+     - 10.6
+     - 0
+     - proved (7 s)
+     - 162
+   * - ``ar_result_builder``
+     - full
+     - 2,690 (0)
+     - 1012.4
+     - 15.0
+     - 0
+     - proved (12 s)
+     - 130
+   * - ``ar_fib_resolver``
+     - full
+     - 5,142 (0)
+     - 255.9
+     - 13.5
+     - 0
+     - proved (13 s)
+     - 84
+   * - ``ar_csr``
+     - full
+     - 19,701 (0)
+     - 952.0
+     - 13.3
+     - 0
+     - proved (19 s)
+     - 143
+   * - ``ar_lane_ctrl``
+     - full
+     - 20,548 (11)
+     - 512.6
+     - 24.4
+     - 0
+     - proved (25 s)
+     - 240
+   * - ``ar_lpm_pipe``
+     - full
+     - 29,587 (0)
+     - 162.5
+     - 10.4
+     - 0
+     - proved (21 s)
+     - 155
+
+The other units kept passing. Most came out smaller, because fewer hold
+delay cells were needed at their inputs, and the LPM pipeline lost setup
+slack (162.5 ps against 367.7 ps) now that its inputs arrive behind the slow
+tree. ``ar_acl_count`` passes only at its new depth, as told in "RAM macro
+pins".
 
 The stash missed hold by 58.5 ps at the fast corner under the virtual clock,
 on paths from an entry register straight to its output, such as
