@@ -680,11 +680,10 @@ have only the figures above, taken with the virtual clock.
      - proved (21 s)
      - 155
 
-The other units kept passing. Most came out smaller, because fewer hold
-delay cells were needed at their inputs, and the LPM pipeline lost setup
-slack (162.5 ps against 367.7 ps) now that its inputs arrive behind the slow
-tree. ``ar_acl_count`` passes only at its new depth, as told in "RAM macro
-pins".
+The other units kept passing, most of them with fewer cells than before.
+The LPM pipeline kept less setup slack (162.5 ps against 367.7 ps), and we
+have not looked into why. ``ar_acl_count`` passes only at its new depth, as
+told in "RAM macro pins".
 
 The stash missed hold by 58.5 ps at the fast corner under the virtual clock,
 on paths from an entry register straight to its output, such as
