@@ -679,6 +679,14 @@ have only the figures above, taken with the virtual clock.
      - 0
      - proved (21 s)
      - 155
+   * - ``ar_key_builder``
+     - full
+     - 61,673 (0)
+     - 1100.1
+     - 10.7
+     - 0
+     - proved (62 s)
+     - 623
 
 The other units kept passing, most of them with fewer cells than before.
 The LPM pipeline kept less setup slack (162.5 ps against 367.7 ps), and we
