@@ -688,6 +688,42 @@ have only the figures above, taken with the virtual clock.
      - proved (62 s)
      - 623
 
+The repair intake of the insert engine and the queue of the quad answer
+merge were merged afterwards (commit 3e93681). Among the units that are
+laid out, that RTL changes only ``ar_cuckoo_insert`` and ``ar_update_engine``,
+which contains it, so these two were laid out again on it. The quad answer
+merge (``ar_emq_merge``) sits in ``ar_top`` outside every unit of
+``PNR_UNITS`` and has no layout of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 14 10 10 6 14 10
+
+   * - Unit
+     - Layout depth
+     - Cells (macros)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Flow (s)
+   * - ``ar_cuckoo_insert``
+     - full
+     - 168,164 (0)
+     - 520.6
+     - 14.9
+     - 0
+     - proved (263 s)
+     - 722
+   * - ``ar_update_engine``
+     - ``OP_QUEUE_DEPTH=4``
+     - 206,788 (12)
+     - 412.6
+     - 14.7
+     - 0
+     - proved (267 s)
+     - 1146
+
 The other units kept passing, most of them with fewer cells than before.
 The LPM pipeline kept less setup slack (162.5 ps against 367.7 ps), and we
 have not looked into why. ``ar_acl_count`` passes only at its new depth, as
