@@ -318,7 +318,7 @@ PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
 PNR_DIR := $(BUILD)/pnr
 PNR_UNITS ?= ar_frr_selector ar_result_builder ar_fib_resolver ar_acl_count ar_lane_ctrl ar_csr \
   ar_lpm_pipe ar_key_builder ar_em_engine ar_acl_pipe ar_em_stash ar_live_map ar_cuckoo_insert \
-  ar_update_engine ar_table_mem
+  ar_emq_merge ar_update_engine ar_table_mem
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
