@@ -10,16 +10,19 @@ EQ_BUDGET_S ?= 3600
 gate_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
   --stages $(9) $(addprefix -G ,$(10))
 
-# The top for the netlist simulation, at the lowest effort to keep the run
-# short
-GATE_SYNTH_EFFORT ?= 0
+# The top for the netlist simulation, at the effort of synth
 # $(call gate_top_synth_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,NETLIST,STAT)
-gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
-  --effort $(GATE_SYNTH_EFFORT)
+gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8))
+
+# Modules kept as black boxes in a netlist and in its reference. A box that
+# takes parameters is written once per set of values, under a name made from
+# them, so the two sides name each instance alike.
+# $(call parameterized_boxes,MODULES)
+parameterized_boxes = $(if $(strip $(1)),$(addprefix --blackbox ,$(1)) --boxes-by-parameters)
 
 # Proof that a synthesized or routed netlist equals its RTL module.
 #
-# $(call equivalence_check,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS)
+# $(call equivalence_check,TOP,NETLIST,WORK_DIR,FILE_LIST,LIBS,BLACKBOXES,PARAMETERS,STAGES_DIR,DROPPED_CELLS,MODULE_BOXES)
 #   TOP            module name, the same in the RTL and in the netlist
 #   NETLIST        the netlist of TOP (synthesized, or routed without power pins)
 #   WORK_DIR       a folder for this check alone; it is emptied first
@@ -30,6 +33,8 @@ gate_top_synth_command = $(call synth_command,$(1),$(2),$(3),$(4),$(5),$(6),$(7)
 #   STAGES_DIR     the --stages folder of the synthesis run behind the netlist, or
 #                  empty. Only a guide, nothing in it is believed.
 #   DROPPED_CELLS  cells without logic that layout adds (tap, fill, decap), or empty
+#   MODULE_BOXES   RTL modules that the netlist keeps as black boxes (see
+#                  parameterized_boxes), compared at their pins, or empty
 #
 # The RTL reference and the netlist are copied below WORK_DIR because the
 # checker refuses inputs in its working folder and paths through a link. The
@@ -45,7 +50,7 @@ work=$$(realpath $(3)) && start=$$(date +%s) && \
 $(if $(strip $(8)),cp -r $(8) $$work/in/stages &&) \
 status=0 && \
 { $(SYNTH) ref --top $(1) $(addprefix --lib ,$(5)) $(addprefix --blackbox ,$(6)) \
-    $(addprefix -G ,$(7)) \
+    $(addprefix -G ,$(7)) $(call parameterized_boxes,$(10)) \
     --findings $$work/in/findings.txt -o $$work/in/reference.v -f $(4) \
     > $$work/reference.log 2>&1 || status=reference; } && \
 { [ $$status != 0 ] || $(GATE_RESTORE_PORTS) --top $(1) --reference $$work/in/reference.v \
