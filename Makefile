@@ -281,15 +281,54 @@ PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
 PNR_DIR := $(BUILD)/pnr
 PNR_UNITS ?= ar_frr_selector ar_result_builder ar_fib_resolver ar_acl_count ar_lane_ctrl ar_csr \
   ar_lpm_pipe ar_key_builder ar_em_engine ar_acl_pipe ar_em_stash ar_live_map ar_cuckoo_insert \
-  ar_update_engine ar_table_mem
+  ar_update_engine $(PNR_TMEM_PARTS)
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
-# Table depths. The table memory turns every array of 4,096 bits or less
-# into flip-flops, so a smaller depth does not make it smaller, and 6 is
-# taken as a middle depth with fewer macros than full size.
-ar_table_mem_PNR_PARAMETERS ?= TABLE_SHIFT=6
+# Table depths
 ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
+
+# The table memory is laid out part by part at TABLE_SHIFT 10, with each
+# part's parameters as ar_table_mem gives them at that depth. A part whose
+# module is used with two sets of parameters gets a name of its own and
+# names its module in UNIT_PNR_TOP. The glue left in ar_table_mem is proved
+# by pnr-ar_tmem_glue with every part as a black box.
+PNR_TMEM_SHIFT := 10
+PNR_TMEM_PARTS := ar_tmem_report ar_tmem_quad ar_tmem_dispatch ar_tmem_wave ar_tmem_em \
+  ar_tmem_rule ar_tmem_bind ar_tmem_column ar_tmem_root ar_tmem_fib ar_tmem_scrub ar_tmem_read \
+  ar_tmem_cfg
+ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=39
+ar_tmem_quad_PNR_PARAMETERS ?= DEPTH_LOG2=4
+ar_tmem_dispatch_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
+ar_tmem_scrub_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
+ar_tmem_fib_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
+ar_tmem_em_PNR_TOP := ar_tmem_copies
+ar_tmem_em_PNR_PARAMETERS ?= COPIES=4 DEPTH_LOG2=4 DATA_W=199 SHARED_FREE=1 COPY_LSB=14
+ar_tmem_rule_PNR_TOP := ar_tmem_copies
+ar_tmem_rule_PNR_PARAMETERS ?= COPIES=4 DEPTH_LOG2=4 DATA_W=371
+ar_tmem_bind_PNR_TOP := ar_tmem_table
+ar_tmem_bind_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=5
+ar_tmem_root_PNR_TOP := ar_tmem_table
+ar_tmem_root_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=512
+ar_tmem_column_PNR_PARAMETERS ?= ROWS=4
+pnr_top = $(or $($(1)_PNR_TOP),$(1))
+
+# Pins set the die of four parts, because they read or drive every bit of
+# their ports: the read-back path and the scrubber take the read data of
+# every RAM of the lane (29,439 and 29,117 pins), the configuration registers
+# drive the whole configuration interface (35,741), and the FIB tables have
+# 8,693 pins.
+ar_tmem_read_PNR_UTILIZATION ?= 1.3
+ar_tmem_scrub_PNR_UTILIZATION ?= 1.4
+ar_tmem_cfg_PNR_UTILIZATION ?= 5
+ar_tmem_fib_PNR_UTILIZATION ?= 25
+
+PNR_TMEM_BOXES := ar_tmem_column ar_tmem_table ar_tmem_copies ar_tmem_fib ar_tmem_cfg ar_tmem_wave \
+  ar_tmem_dispatch ar_tmem_quad ar_tmem_read ar_tmem_scrub ar_tmem_report
+ar_tmem_glue_PNR_TOP := ar_table_mem
+ar_tmem_glue_PNR_PARAMETERS := TABLE_SHIFT=$(PNR_TMEM_SHIFT)
+ar_tmem_glue_PNR_BOXES := $(PNR_TMEM_BOXES)
+PNR_PROOFS := ar_tmem_glue
 
 # The exact-match engine, the key builder and the stash get a larger core
 # for their pins (21,602, 20,716 and 20,758)
@@ -312,8 +351,13 @@ pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
 # One unit at a time, because each run takes the cores it is given
 .NOTPARALLEL: pnr
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass)
-	@cat $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/signoff.txt $(PNR_DIR)/$(unit)/equivalence/result)
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass) \
+  $(foreach proof,$(PNR_PROOFS),$(PNR_DIR)/$(proof)/equivalence.pass)
+	@cat $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/signoff.txt $(PNR_DIR)/$(unit)/equivalence/result) \
+	  $(foreach proof,$(PNR_PROOFS),$(PNR_DIR)/$(proof)/equivalence/result)
+
+pnr-ar_tmem_glue: $(PNR_DIR)/ar_tmem_glue/equivalence.pass
+	@cat $(PNR_DIR)/ar_tmem_glue/equivalence/result
 
 pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
 	@cat $(call pnr_reports,$*)/signoff.txt $(PNR_DIR)/$*/equivalence/result
@@ -321,7 +365,8 @@ pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
 $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
 	$(need_flow_home)
 	@rm -rf $(@D)/stages && mkdir -p $(@D)
-	$(call pnr_synth_command,$*,$($*_PNR_PARAMETERS),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat,$(@D)/stages) > $(@D)/synth.log 2>&1 \
+	$(call pnr_synth_command,$(call pnr_top,$*),$($*_PNR_PARAMETERS),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat,$(@D)/stages) \
+	  $(call parameterized_boxes,$($*_PNR_BOXES)) > $(@D)/synth.log 2>&1 \
 	  || { tail -n 20 $(@D)/synth.log; echo "pnr: synthesis of $* failed, see $(@D)/synth.log"; exit 1; }
 	@mv $@.tmp $@
 
@@ -335,7 +380,7 @@ $(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HO
 	@cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 	@start=$$(date +%s); \
 	macros="$$({ grep -owE '$(RAM_MACRO_PATTERN)' $< || true; } | sort -u | tr '\n' ' ')"; \
-	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* \
+	$(call pnr_flow_command,$(PNR_CONFIG),$(call pnr_work,$*),$(call pnr_results,$*),PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) \
 	  PNR_NETLIST=$(abspath $<) PNR_MACROS="$$macros" \
 	  PNR_UTILIZATION=$(or $($*_PNR_UTILIZATION),$(PNR_UTILIZATION)) \
 	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS)) \
@@ -353,7 +398,13 @@ $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/flow.done
 # The routed netlist against the unit's RTL, with the hints of its synthesis
 $(PNR_DIR)/%/equivalence.pass: $(PNR_DIR)/%/signoff.pass
 	@rm -f $@
-	$(call equivalence_check,$*,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),$(PNR_DIR)/$*/stages,)
+	$(call equivalence_check,$(call pnr_top,$*),$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$($*_PNR_PARAMETERS),$(PNR_DIR)/$*/stages,)
+	@touch $@
+
+# The glue of the table memory, with every part a black box
+$(PNR_DIR)/ar_tmem_glue/equivalence.pass: $(PNR_DIR)/ar_tmem_glue/netlist.v
+	@rm -f $@
+	$(call equivalence_check,$(ar_tmem_glue_PNR_TOP),$<,$(@D)/equivalence,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),$(ar_tmem_glue_PNR_PARAMETERS),$(@D)/stages,,$(PNR_TMEM_BOXES))
 	@touch $@
 
 # Mutants: one-line RTL faults, each run against its catching test at one

@@ -1,9 +1,10 @@
-# One unit at a time. PNR_UNIT, PNR_NETLIST, PNR_MACROS, PNR_UTILIZATION and
-# PNR_PIN_TRACKS come from the pnr section of the Makefile.
+# One unit at a time. PNR_UNIT, PNR_TOP, PNR_NETLIST, PNR_MACROS,
+# PNR_UTILIZATION and PNR_PIN_TRACKS come from the pnr section of the Makefile.
 PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+PNR_TOP ?= $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_HOME)/ar_unit.sdc

@@ -2,7 +2,7 @@
 
 # Figures are written to signoff.txt, one "name value" line each, then the
 # verdict. A figure that cannot be measured is written as "none" and fails.
-set unit $::env(DESIGN_NAME)
+set unit $::env(DESIGN_NICKNAME)
 set figures [dict create]
 set failures {}
 
