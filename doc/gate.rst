@@ -43,9 +43,8 @@ Netlist simulation
 
 ``make gate-sim`` synthesizes the whole of ``ar_top`` flat at the top tests'
 reduced size (``GATE_TABLE_SHIFT``, 4 by default, as in ``dv/top/tb.f``) and
-runs ``top_smoke`` on it in the simulator. The netlist is built at the lowest
-synthesis effort, because the normal build of the whole top ran out of memory
-on the shared machine. The top-level testbench, ``dv/top/tb_top.sv``, is used
+runs ``top_smoke`` on it in the simulator. The netlist is built at the same
+synthesis effort as ``make synth``. The top-level testbench, ``dv/top/tb_top.sv``, is used
 as it is, with the netlist in place of the RTL. The testbench sets
 ``TABLE_SHIFT`` on ``ar_top``, so the parameter is written back into the
 netlist's module header, where it has no effect, and the reset check stops the
@@ -206,6 +205,9 @@ own. The check of ``ar_table_mem`` ended at its time budget without relating
 the registers of the two designs. The checker suggests naming the reset
 (``rst_n`` low) in the job, because without it the netlist may start in a
 state that the RTL cannot reach. That was not tried in the time available.
+The layout proves the table memory by parts instead, each part on its own
+and the glue around them with every part as a black box (``doc/layout.rst``),
+so ``equiv-units`` still has no proof of the whole unit in one piece.
 
 The first proof of ``ar_live_map`` was stopped by hand after 26 minutes,
 when the machine ran out of memory. The unit was then run alone with
@@ -218,8 +220,9 @@ stages of the unit's own layout synthesis as hints. Those results are in
 ``doc/layout.rst``. ``make equiv-netlist EQUIV_TOP=<unit>
 EQUIV_NETLIST=<netlist>`` checks one netlist by hand.
 
-The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
-``TABLE_SHIFT`` 4:
+The netlist simulation, from ``make JOBS=2 gate-sim`` on the tree of commit
+134360a (RTL as on ``main`` at 998eca5), on the whole top at ``TABLE_SHIFT``
+4 and at the effort of ``make synth``:
 
 .. list-table::
    :header-rows: 1
@@ -228,13 +231,19 @@ The netlist simulation, from ``make JOBS=2 gate-sim``, on the whole top at
    * - Item
      - Result
    * - Netlist
-     - 1,684,512 cells, 320,389 of them registers, in 13 minutes of synthesis
-       at the lowest effort
+     - 1,643,649 cells, 328,692 of them registers, in 45 minutes of
+       synthesis on 2 threads of the shared machine. The process held
+       4.7 GB when it was looked at halfway.
    * - Reset from x
      - passed: control outputs known for 256 cycles after reset
    * - ``top_smoke``
      - passed (harness seed from simulator seed 1): 3,050 results checked
-       against the model over 18,852 cycles, in 1,358 s of simulation
+       against the model over 18,852 cycles, in 1,422 s of simulation
+
+An earlier netlist of this target was built at the lowest effort (1,684,512
+cells) and passed the same test. Two builds at the normal effort had been
+killed for memory at that time, while the machine was shared with other large
+runs. This one had enough memory left.
 
 Not run
 -------
