@@ -10,6 +10,10 @@ router finds no design-rule violation, neither setup slack at the slow corner
 nor hold slack at the fast corner is negative at 2,352 ps (425 MHz), and the
 routed netlist is proved equal to the unit's RTL.
 
+The table memory is the exception. It is laid out by its parts, and the
+little logic that ``ar_table_mem`` adds around them is proved on its own (see
+"Table memory" below).
+
 ``make pnr`` runs every unit of ``PNR_UNITS`` one after the other and fails
 when a unit misses any of these checks. ``make pnr-UNIT`` runs one unit, for
 example ``make pnr-ar_csr``. Everything lands in ``build/pnr/UNIT``. Which
@@ -140,15 +144,136 @@ they are built into the chip.
      - 1,024 counters in 8 ``fakeregfile_128x64`` instead of 8,192 in 64.
        See "RAM macro pins" below.
    * - ``ar_table_mem``
-     - 6
-     - The RAM wrappers build every array of 4,096 bits or less from
-       flip-flops, so a smaller depth gives more cells, not fewer. At 6 the
-       unit is 476,035 cells with 691 macros, against 505,648 at full size
-       and 565,737 at 10 on earlier RTL.
+     - 10
+     - Laid out by parts, see "Table memory" below
    * - ``ar_em_engine``, ``ar_update_engine``, ``ar_cuckoo_insert``
      - 0 (full size)
      - These units shrink little with the tables, and each fits the flow at
        full size
+
+Table memory
+------------
+
+``ar_table_mem`` does not fit the flow in one piece. At ``TABLE_SHIFT`` 6 it
+is 476,035 cells with 691 macros, and a deeper reduction barely shrinks it,
+because the RAM wrappers build every array of 4,096 bits or less from
+flip-flops, and the configuration registers and the two root tables do not
+scale with ``TABLE_SHIFT`` at all. At 10 the whole unit is still 583,127
+cells and 124,921 registers by the estimate of synthesis. Its proof at full
+size had no answer within the hour (``doc/gate.rst``).
+
+We therefore lay it out by parts. Every module that ``ar_table_mem``
+instantiates is a part, synthesized with itself as top, laid out from the
+same config and SDC and proved against its own RTL like any unit. Each part
+gets the parameters that ``ar_table_mem`` hands it at ``TABLE_SHIFT`` 10, the
+layout depth of the table memory (``PNR_TMEM_SHIFT`` in the Makefile). A
+module that ``ar_table_mem`` uses with two sets of parameters becomes two
+parts with names of their own, and ``UNIT_PNR_TOP`` names the module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 17 29 9 25
+
+   * - Part
+     - Module
+     - Parameters
+     - Copies
+     - Contents at this depth
+   * - ``ar_tmem_column``
+     - ``ar_tmem_column``
+     - ``ROWS`` 4
+     - 8
+     - Four banks of 16 words, 13 ``fakeram_32x46`` each, and the LPM and
+       ACL read ports
+   * - ``ar_tmem_root``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 12, ``DATA_W`` 512
+     - 2
+     - IPv4 or IPv6 root table, 30 ``fakeram7_2048x39``, full size
+   * - ``ar_tmem_bind``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 12, ``DATA_W`` 5
+     - 1
+     - VRF binding table, 16 ``fakeram_512x8``, full size
+   * - ``ar_tmem_em``
+     - ``ar_tmem_copies``
+     - ``COPIES`` 4, ``DEPTH_LOG2`` 4, ``DATA_W`` 199, ``SHARED_FREE`` 1,
+       ``COPY_LSB`` 14
+     - 1
+     - The four exact-match tables, in flip-flops
+   * - ``ar_tmem_rule``
+     - ``ar_tmem_copies``
+     - ``COPIES`` 4, ``DEPTH_LOG2`` 4, ``DATA_W`` 371
+     - 1
+     - The four ACL rule copies, 10 ``fakeram_32x46`` each
+   * - ``ar_tmem_fib``
+     - ``ar_tmem_fib``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Path, group, member, pair and adjacency tables, in flip-flops
+   * - ``ar_tmem_cfg``
+     - ``ar_tmem_cfg``
+     -
+     - 1
+     - Configuration registers, full size
+   * - ``ar_tmem_wave``
+     - ``ar_tmem_wave``
+     -
+     - 1
+     - Commit wave buffer
+   * - ``ar_tmem_dispatch``
+     - ``ar_tmem_dispatch``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Operation dispatcher
+   * - ``ar_tmem_quad``
+     - ``ar_tmem_quad``
+     - ``DEPTH_LOG2`` 4
+     - 1
+     - Exact-match quad read
+   * - ``ar_tmem_read``
+     - ``ar_tmem_read``
+     -
+     - 1
+     - Read operations and their correction
+   * - ``ar_tmem_scrub``
+     - ``ar_tmem_scrub``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Scrubber
+   * - ``ar_tmem_report``
+     - ``ar_tmem_report``
+     - ``NUM_SOURCES`` 39
+     - 1
+     - Error report
+
+At this depth every search column has 16 rows, so one layout of
+``ar_tmem_column`` stands for all eight, and the two root tables share one
+layout too. The parts hold every macro of the unit: 8 x 52 in the columns,
+2 x 30 in the root tables, 16 in the binding table and 40 in the rule copies,
+532 in all.
+
+What is left in ``ar_table_mem`` itself is the initialization counter, the
+clear enable of each RAM and a few gates that steer addresses and read
+enables, 178 cells with 17 registers. ``make pnr-ar_tmem_glue`` synthesizes
+``ar_table_mem`` at ``TABLE_SHIFT`` 10 with every part kept as a black box
+and proves that netlist equal to the RTL, with the 21 part instances compared
+at their pins. This proof also ties the parts together: the synthesis names
+each black box by its parameter values, and these are exactly the values of
+the table above. ``make pnr`` runs the glue proof after the layouts.
+
+Note that the glue is proved but not laid out. Placing it would need an
+abstract view of every part, which the flow does not build here. A path from
+one part to another, through the glue, is therefore not timed by the layout.
+Each part meets its own port budgets, and the whole path is timed by
+``make synth`` on the whole block, as the paths between units are.
+
+Three parts are as large as their pins make them. The read-back path and the
+scrubber take the read data of every RAM of the lane (29,439 and 29,117
+pins), and the configuration registers drive the whole configuration
+interface (35,741 pins). None of these bits can be dropped as unread, so the
+three get a utilization low enough for their pins (``UNIT_PNR_UTILIZATION``),
+and the die of the fib part is enlarged for its 8,693 pins in the same way.
 
 Constraints
 -----------
@@ -525,6 +650,148 @@ reached a verdict when these figures were taken, and the proof of
      - 0
      - not run, hold missed
 
+Table memory parts
+~~~~~~~~~~~~~~~~~~
+
+Every figure below comes from ``make pnr-PART`` on the tree of commit
+1d6e134, whose RTL is that of ``main`` at 998eca5, with ``PNR_CORES=2`` on
+the shared machine under heavy load. Each part is at the layout depth of the
+table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 13 13 12 12 8 18 10
+
+   * - Part
+     - Cells (macros)
+     - Die (um)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Flow (s)
+   * - ``ar_tmem_column``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_root``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_bind``
+     - 1,429 (16)
+     - 80.33 x 80.33
+     - 50.6
+     - 796.8
+     - 11.6
+     - 0
+     - proved (3 s)
+     - 181
+   * - ``ar_tmem_em``
+     - 78,189 (0)
+     - 142.97 x 142.97
+     - 55.5
+     - 447.6
+     - 12.3
+     - 0
+     - proved (122 s)
+     - 864
+   * - ``ar_tmem_rule``
+     - 32,769 (40)
+     - 108.89 x 108.89
+     - 59.7
+     - 447.9
+     - 12.2
+     - 0
+     - proved (28 s)
+     - 453
+   * - ``ar_tmem_fib``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_cfg``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_wave``
+     - 46,808 (0)
+     - 112.65 x 112.65
+     - 55.8
+     - 987.2
+     - 15.9
+     - 0
+     - proved (61 s)
+     - 485
+   * - ``ar_tmem_dispatch``
+     - 8,462 (0)
+     - 44.29 x 44.29
+     - 64.5
+     - 938.4
+     - 10.7
+     - 0
+     - proved (22 s)
+     - 274
+   * - ``ar_tmem_quad``
+     - 8,457 (0)
+     - 46.40 x 46.40
+     - 58.8
+     - 743.7
+     - 18.7
+     - 0
+     - proved (43 s)
+     - 511
+   * - ``ar_tmem_read``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_scrub``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ar_tmem_report``
+     - 2,018 (0)
+     - 19.17 x 19.17
+     - 88.8
+     - 977.3
+     - 30.9
+     - 0
+     - proved (21 s)
+     - 489
+
+``make pnr-ar_tmem_glue`` proved the glue of ``ar_table_mem``, 178 cells with
+17 registers and 21 part instances as black boxes, equal to its RTL in 67 s.
+
 Units that fail
 ~~~~~~~~~~~~~~~
 
@@ -553,13 +820,6 @@ left 1,682. Its insert engine, which holds most of its logic, passes alone.
 
 Units not run
 ~~~~~~~~~~~~~
-
-``ar_table_mem`` at ``TABLE_SHIFT`` 6 (476,035 synthesized cells, 99,379 of
-them registers, and 691 macros, from ``make build/pnr/ar_table_mem/netlist.v``)
-was not laid out, because the shared machine had no time left for it after
-the other units. Its equivalence proof at full size had no answer within the
-hour (``doc/gate.rst``), and no proof at the reduced depth or by submodules
-was run, so the table memory has no proof of its netlist.
 
 ``ar_em_engine`` was not laid out again on this tree for lack of time. Its
 last layout, on the RTL before the second round of timing repairs, passed
