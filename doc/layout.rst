@@ -672,23 +672,23 @@ table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
      - Equivalence
      - Flow (s)
    * - ``ar_tmem_column``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 42,014 (52)
+     - 122.36 x 122.36
+     - 60.7
+     - 227.1
+     - 8.7
+     - 0
+     - proved (24 s)
+     - 257
    * - ``ar_tmem_root``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 28,114 (30)
+     - 456.94 x 456.94
+     - 51.0
+     - 245.3
+     - 10.7
+     - 0
+     - proved (11 s)
+     - 246
    * - ``ar_tmem_bind``
      - 1,429 (16)
      - 80.33 x 80.33
