@@ -98,7 +98,7 @@ utilization and the pin spacing.
      - 2 um each way, 10 um for ``ar_acl_count``
      - ``UNIT_PNR_HALO`` for one unit. See "RAM macro pins" below.
    * - ``CORE_UTILIZATION``
-     - 50 %, and less for two units below
+     - 50 %, and less for the units and parts named below
      - ``PNR_UTILIZATION``, or ``UNIT_PNR_UTILIZATION`` for one unit
    * - ``PLACE_PINS_ARGS``, ``IO_PLACER_H``, ``IO_PLACER_V``
      - one pin per track, on M4 and M6 along the sides, M5 and M7 along the
@@ -122,7 +122,8 @@ Three units get a larger core for their pins. The exact-match engine (18 %)
 reads the whole stash and has 21,602 pins, the key builder (22 %) reads the
 profile table and has 20,716, and the stash (25 %) has 20,758. At 50 % the
 stash stopped at pin placement (``PPL-0024``), because they did not fit
-along the die edge.
+along the die edge. Four parts of the table memory get the same treatment
+(see "Table memory").
 
 Table depths
 ------------
@@ -258,9 +259,11 @@ clear enable of each RAM and a few gates that steer addresses and read
 enables, 178 cells with 17 registers. ``make pnr-ar_tmem_glue`` synthesizes
 ``ar_table_mem`` at ``TABLE_SHIFT`` 10 with every part kept as a black box
 and proves that netlist equal to the RTL, with the 21 part instances compared
-at their pins. This proof also ties the parts together: the synthesis names
-each black box by its parameter values, and these are exactly the values of
-the table above. ``make pnr`` runs the glue proof after the layouts.
+at their pins. The log of that synthesis lists each black box with its
+parameter values, and we checked by hand that they are the values in the
+table above. A change of the parameters in ``ar_table_mem`` must therefore be
+carried into the Makefile by hand. ``make pnr`` runs the glue proof after the
+layouts.
 
 Note that the glue is proved but not laid out. Placing it would need an
 abstract view of every part, which the flow does not build here. A path from
@@ -268,12 +271,15 @@ one part to another, through the glue, is therefore not timed by the layout.
 Each part meets its own port budgets, and the whole path is timed by
 ``make synth`` on the whole block, as the paths between units are.
 
-Three parts are as large as their pins make them. The read-back path and the
+Some parts are as large as their pins make them. The read-back path and the
 scrubber take the read data of every RAM of the lane (29,439 and 29,117
 pins), and the configuration registers drive the whole configuration
-interface (35,741 pins). None of these bits can be dropped as unread, so the
-three get a utilization low enough for their pins (``UNIT_PNR_UTILIZATION``),
-and the die of the fib part is enlarged for its 8,693 pins in the same way.
+interface (35,741 pins). None of these bits can be dropped as unread, so
+these parts get a utilization low enough for their pins
+(``UNIT_PNR_UTILIZATION``): 1.3 % for ``ar_tmem_read``, 1.4 % for
+``ar_tmem_scrub`` and 5 % for ``ar_tmem_cfg``. The FIB tables (8,693 pins)
+get 25 %. At 50 % ``ar_tmem_read`` stopped at pin placement and asked for a
+die perimeter of 1,884 um.
 
 Constraints
 -----------
