@@ -10,16 +10,12 @@ pnr_synth_command = $(call synth_command,$(1),$(3),$(4),$(5),$(6),$(7),$(8),$(9)
 
 # The stock flow from the netlist to a finished layout. The netlist and SDC
 # are copied in as the synthesis results beforehand, and -o keeps make from
-# running the flow's own synthesis over them. The virtual clock of the port
-# delays follows the arrival of the clock at the registers from the floorplan
-# on. The router's flow variable PNR_ALIGN_VIRTUAL_CLOCKS=1 did not reach it
-# under the stock scripts, so a hook sets it.
+# running the flow's own synthesis over them.
 # $(call pnr_flow_command,CONFIG,WORK_DIR,RESULTS_DIR,VARIABLES)
 pnr_flow_command = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
   OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES) \
-  POST_FLOORPLAN_TCL=$(abspath tools/pnr_port_clock.tcl) \
   -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc $(4) finish
 
 # Files of the commands above, on which a layout depends
-PNR_FLOW_FILES := tools/pnr.mk tools/pnr_port_clock.tcl
+PNR_FLOW_FILES := tools/pnr.mk
