@@ -723,14 +723,14 @@ table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
      - proved (28 s)
      - 453
    * - ``ar_tmem_fib``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 55,263 (0)
+     - 165.98 x 165.98
+     - 27.3
+     - 676.2
+     - 14.7
+     - 0
+     - proved (38 s)
+     - 274
    * - ``ar_tmem_cfg``
      - not run
      -
@@ -768,23 +768,23 @@ table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
      - proved (43 s)
      - 511
    * - ``ar_tmem_read``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 71,776 (0)
+     - 507.41 x 507.41
+     - 2.7
+     - 547.5
+     - 30.4
+     - 0
+     - proved (48 s)
+     - 463
    * - ``ar_tmem_scrub``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 69,416 (0)
+     - 503.49 x 503.49
+     - 2.8
+     - 207.4
+     - 17.8
+     - 0
+     - proved (154 s)
+     - 585
    * - ``ar_tmem_report``
      - 2,018 (0)
      - 19.17 x 19.17
