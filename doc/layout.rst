@@ -159,9 +159,10 @@ Table memory
 is 476,035 cells with 691 macros, and a deeper reduction barely shrinks it,
 because the RAM wrappers build every array of 4,096 bits or less from
 flip-flops, and the configuration registers and the two root tables do not
-scale with ``TABLE_SHIFT`` at all. At 10 the whole unit is still 583,127
-cells and 124,921 registers by the estimate of synthesis. Its proof at full
-size had no answer within the hour (``doc/gate.rst``).
+scale with ``TABLE_SHIFT`` at all. The configuration registers alone are
+126,154 cells with 35,437 registers at any depth
+(``make build/pnr/ar_tmem_cfg/netlist.v``). The proof of the whole unit at
+full size had no answer within the hour (``doc/gate.rst``).
 
 We therefore lay it out by parts. Every module that ``ar_table_mem``
 instantiates is a part, synthesized with itself as top, laid out from the
@@ -659,10 +660,13 @@ reached a verdict when these figures were taken, and the proof of
 Table memory parts
 ~~~~~~~~~~~~~~~~~~
 
-Every figure below comes from ``make pnr-PART`` on the tree of commit
-1d6e134, whose RTL is that of ``main`` at 998eca5, with ``PNR_CORES=2`` on
-the shared machine under heavy load. Each part is at the layout depth of the
-table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
+Every figure below comes from ``make pnr-PART``, with ``PNR_CORES=2`` on the
+shared machine under heavy load, and the RTL of ``main`` at 998eca5. Each
+part is at the layout depth of the table memory, ``TABLE_SHIFT`` 10. The
+columns are those of the tables above. ``ar_tmem_cfg`` ran last, on the tree
+of commit ef78faa, whose constraints give the port delays from the clock at
+a register of the unit at each corner. Every other part ran on the tree of
+commit 1d6e134, with the port delays on the aligned virtual clock.
 
 .. list-table::
    :header-rows: 1
@@ -732,14 +736,14 @@ table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
      - proved (38 s)
      - 274
    * - ``ar_tmem_cfg``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 186,964 (0)
+     - 615.88 x 615.88
+     - 6.4
+     - 342.9
+     - 17.7
+     - 0
+     - not finished
+     - 960
    * - ``ar_tmem_wave``
      - 46,808 (0)
      - 112.65 x 112.65
@@ -795,8 +799,33 @@ table memory, ``TABLE_SHIFT`` 10. The columns are those of the tables above.
      - proved (21 s)
      - 489
 
+Every part but ``ar_tmem_cfg`` passes: every net is routed, the router
+leaves no violation, setup at the slow corner and hold at the fast corner
+are met, and the routed netlist is proved equal to the part's RTL at its
+parameters. ``ar_tmem_cfg`` meets all of these but the proof, which had not
+ended when these figures were written. The cells include the buffers that
+the flow puts on every port, which is why the small report part ends at
+89 % and the read-back and scrub parts well above the utilization they were
+given.
+
 ``make pnr-ar_tmem_glue`` proved the glue of ``ar_table_mem``, 178 cells with
 17 registers and 21 part instances as black boxes, equal to its RTL in 67 s.
+Once the proof of ``ar_tmem_cfg`` passes, the parts and the glue together
+prove the whole of ``ar_table_mem`` at ``TABLE_SHIFT`` 10, and all of it but
+the glue is laid out. The synthesized cells of the parts, each counted once
+per instance, and the glue add up to 571,657.
+
+``ar_tmem_cfg`` drives the whole configuration interface straight from its
+registers. We expected its outputs to meet the hold fault that the stash
+outputs meet at the fast corner under one source latency for both corners
+(see "Units that fail"), so it was laid out only under the constraints with
+port delays at each corner. The hold repair after the clock tree found no
+violation there, and the part met hold at the fast corner by 17.7 ps. It was
+not run under the older constraints, and the other parts were not run again
+under the newer ones. The proof of its routed netlist (126,154 cells and
+35,437 registers after synthesis) was still searching after 5 minutes of its
+hour when these figures were written, so ``make pnr-ar_tmem_cfg`` is not yet
+known to pass.
 
 Units that fail
 ~~~~~~~~~~~~~~~
