@@ -823,7 +823,7 @@ port delays at each corner. The hold repair after the clock tree found no
 violation there, and the part met hold at the fast corner by 17.7 ps. It was
 not run under the older constraints, and the other parts were not run again
 under the newer ones. The proof of its routed netlist (126,154 cells and
-35,437 registers after synthesis) was still searching after 5 minutes of its
+35,437 registers after synthesis) was still searching after 22 minutes of its
 hour when these figures were written, so ``make pnr-ar_tmem_cfg`` is not yet
 known to pass.
 
