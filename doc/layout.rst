@@ -742,7 +742,7 @@ commit 1d6e134, with the port delays on the aligned virtual clock.
      - 342.9
      - 17.7
      - 0
-     - not finished
+     - no answer (exit 2), fails
      - 960
    * - ``ar_tmem_wave``
      - 46,808 (0)
@@ -802,15 +802,15 @@ commit 1d6e134, with the port delays on the aligned virtual clock.
 Every part but ``ar_tmem_cfg`` passes: every net is routed, the router
 leaves no violation, setup at the slow corner and hold at the fast corner
 are met, and the routed netlist is proved equal to the part's RTL at its
-parameters. ``ar_tmem_cfg`` meets all of these but the proof, which had not
-ended when these figures were written. The cells include the buffers that
+parameters. ``ar_tmem_cfg`` meets all of these but the proof, which ended
+without an answer. The cells include the buffers that
 the flow puts on every port, which is why the small report part ends at
 89 % and the read-back and scrub parts well above the utilization they were
 given.
 
 ``make pnr-ar_tmem_glue`` proved the glue of ``ar_table_mem``, 178 cells with
 17 registers and 21 part instances as black boxes, equal to its RTL in 67 s.
-Once the proof of ``ar_tmem_cfg`` passes, the parts and the glue together
+Once a proof of ``ar_tmem_cfg`` passes, the parts and the glue together
 prove the whole of ``ar_table_mem`` at ``TABLE_SHIFT`` 10, and all of it but
 the glue is laid out. The synthesized cells of the parts, each counted once
 per instance, and the glue add up to 571,657.
@@ -823,9 +823,11 @@ port delays at each corner. The hold repair after the clock tree found no
 violation there, and the part met hold at the fast corner by 17.7 ps. It was
 not run under the older constraints, and the other parts were not run again
 under the newer ones. The proof of its routed netlist (126,154 cells and
-35,437 registers after synthesis) was still searching after 22 minutes of its
-hour when these figures were written, so ``make pnr-ar_tmem_cfg`` is not yet
-known to pass.
+35,437 registers after synthesis) ended after 1,498 s without an answer
+(exit 2), having found no relation between the registers of the two
+designs, so ``make pnr-ar_tmem_cfg`` fails. The checker suggests naming the
+reset (``rst_n`` low) in the job, as it did for the whole unit, and that was
+not tried in the time available.
 
 Units that fail
 ~~~~~~~~~~~~~~~
