@@ -10,6 +10,10 @@ router finds no design-rule violation, neither setup slack at the slow corner
 nor hold slack at the fast corner is negative at 2,352 ps (425 MHz), and the
 routed netlist is proved equal to the unit's RTL.
 
+The table memory is the exception. It is laid out by its parts, and the
+little logic that ``ar_table_mem`` adds around them is proved on its own (see
+"Table memory" below).
+
 ``make pnr`` runs every unit of ``PNR_UNITS`` one after the other and fails
 when a unit misses any of these checks. ``make pnr-UNIT`` runs one unit, for
 example ``make pnr-ar_csr``. Everything lands in ``build/pnr/UNIT``. Which
@@ -94,7 +98,7 @@ utilization and the pin spacing.
      - 2 um each way
      - ``UNIT_PNR_HALO`` for one unit. See "RAM macro pins" below.
    * - ``CORE_UTILIZATION``
-     - 50 %, and less for two units below
+     - 50 %, and less for the units and parts named below
      - ``PNR_UTILIZATION``, or ``UNIT_PNR_UTILIZATION`` for one unit
    * - ``PLACE_PINS_ARGS``, ``IO_PLACER_H``, ``IO_PLACER_V``
      - one pin per track, on M4 and M6 along the sides, M5 and M7 along the
@@ -118,7 +122,8 @@ Three units get a larger core for their pins. The exact-match engine (18 %)
 reads the whole stash and has 21,602 pins, the key builder (22 %) reads the
 profile table and has 20,716, and the stash (25 %) has 20,758. At 50 % the
 stash stopped at pin placement (``PPL-0024``), because they did not fit
-along the die edge.
+along the die edge. Four parts of the table memory get the same treatment
+(see "Table memory").
 
 Table depths
 ------------
@@ -143,11 +148,8 @@ size, as they are built into the chip.
      - 64 counters in flip-flops instead of 8,192 in 64
        ``fakeregfile_128x64``. See "RAM macro pins" below.
    * - ``ar_table_mem``
-     - ``TABLE_SHIFT=6``
-     - The RAM wrappers build every array of 4,096 bits or less from
-       flip-flops, so a smaller depth gives more cells, not fewer. At 6 the
-       unit is 476,035 cells with 691 macros, against 505,648 at full size
-       and 565,737 at 10 on earlier RTL.
+     - 10
+     - Laid out by parts, see "Table memory" below
    * - ``ar_live_map``
      - ``TABLE_SHIFT=2``
      - A map of 1,024 bits instead of 4,096, because the proof of the full
@@ -161,6 +163,136 @@ size, as they are built into the chip.
      - full size
      - These units shrink little with the tables, and each fits the flow at
        full size
+
+Table memory
+------------
+
+``ar_table_mem`` does not fit the flow in one piece. At ``TABLE_SHIFT`` 6 it
+is 476,035 cells with 691 macros, and a deeper reduction barely shrinks it,
+because the RAM wrappers build every array of 4,096 bits or less from
+flip-flops, and the configuration registers and the two root tables do not
+scale with ``TABLE_SHIFT`` at all. The configuration registers alone are
+126,154 cells with 35,437 registers at any depth
+(``make build/pnr/ar_tmem_cfg/netlist.v``). The proof of the whole unit at
+full size had no answer within the hour (``doc/gate.rst``).
+
+We therefore lay it out by parts. Every module that ``ar_table_mem``
+instantiates is a part, synthesized with itself as top, laid out from the
+same config and SDC and proved against its own RTL like any unit. Each part
+gets the parameters that ``ar_table_mem`` hands it at ``TABLE_SHIFT`` 10, the
+layout depth of the table memory (``PNR_TMEM_SHIFT`` in the Makefile). A
+module that ``ar_table_mem`` uses with two sets of parameters becomes two
+parts with names of their own, and ``UNIT_PNR_TOP`` names the module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 17 29 9 25
+
+   * - Part
+     - Module
+     - Parameters
+     - Copies
+     - Contents at this depth
+   * - ``ar_tmem_column``
+     - ``ar_tmem_column``
+     - ``ROWS`` 4
+     - 8
+     - Four banks of 16 words, 13 ``fakeram_32x46`` each, and the LPM and
+       ACL read ports
+   * - ``ar_tmem_root``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 12, ``DATA_W`` 512
+     - 2
+     - IPv4 or IPv6 root table, 30 ``fakeram7_2048x39``, full size
+   * - ``ar_tmem_bind``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 12, ``DATA_W`` 5
+     - 1
+     - VRF binding table, 16 ``fakeram_512x8``, full size
+   * - ``ar_tmem_em``
+     - ``ar_tmem_copies``
+     - ``COPIES`` 4, ``DEPTH_LOG2`` 4, ``DATA_W`` 199, ``SHARED_FREE`` 1,
+       ``COPY_LSB`` 14
+     - 1
+     - The four exact-match tables, in flip-flops
+   * - ``ar_tmem_rule``
+     - ``ar_tmem_copies``
+     - ``COPIES`` 4, ``DEPTH_LOG2`` 4, ``DATA_W`` 371
+     - 1
+     - The four ACL rule copies, 10 ``fakeram_32x46`` each
+   * - ``ar_tmem_fib``
+     - ``ar_tmem_fib``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Path, group, member, pair and adjacency tables, in flip-flops
+   * - ``ar_tmem_cfg``
+     - ``ar_tmem_cfg``
+     -
+     - 1
+     - Configuration registers, full size
+   * - ``ar_tmem_wave``
+     - ``ar_tmem_wave``
+     -
+     - 1
+     - Commit wave buffer
+   * - ``ar_tmem_dispatch``
+     - ``ar_tmem_dispatch``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Operation dispatcher
+   * - ``ar_tmem_quad``
+     - ``ar_tmem_quad``
+     - ``DEPTH_LOG2`` 4
+     - 1
+     - Exact-match quad read
+   * - ``ar_tmem_read``
+     - ``ar_tmem_read``
+     -
+     - 1
+     - Read operations and their correction
+   * - ``ar_tmem_scrub``
+     - ``ar_tmem_scrub``
+     - ``TABLE_SHIFT`` 10
+     - 1
+     - Scrubber
+   * - ``ar_tmem_report``
+     - ``ar_tmem_report``
+     - ``NUM_SOURCES`` 39
+     - 1
+     - Error report
+
+At this depth every search column has 16 rows, so one layout of
+``ar_tmem_column`` stands for all eight, and the two root tables share one
+layout too. The parts hold every macro of the unit: 8 x 52 in the columns,
+2 x 30 in the root tables, 16 in the binding table and 40 in the rule copies,
+532 in all.
+
+What is left in ``ar_table_mem`` itself is the initialization counter, the
+clear enable of each RAM and a few gates that steer addresses and read
+enables, 178 cells with 17 registers. ``make pnr-ar_tmem_glue`` synthesizes
+``ar_table_mem`` at ``TABLE_SHIFT`` 10 with every part kept as a black box
+and proves that netlist equal to the RTL, with the 21 part instances compared
+at their pins. The log of that synthesis lists each black box with its
+parameter values, and we checked by hand that they are the values in the
+table above. A change of the parameters in ``ar_table_mem`` must therefore be
+carried into the Makefile by hand. ``make pnr`` runs the glue proof after the
+layouts.
+
+Note that the glue is proved but not laid out. Placing it would need an
+abstract view of every part, which the flow does not build here. A path from
+one part to another, through the glue, is therefore not timed by the layout.
+Each part meets its own port budgets, and the whole path is timed by
+``make synth`` on the whole block, as the paths between units are.
+
+Some parts are as large as their pins make them. The read-back path and the
+scrubber take the read data of every RAM of the lane (29,439 and 29,117
+pins), and the configuration registers drive the whole configuration
+interface (35,741 pins). None of these bits can be dropped as unread, so
+these parts get a utilization low enough for their pins
+(``UNIT_PNR_UTILIZATION``): 1.3 % for ``ar_tmem_read``, 1.4 % for
+``ar_tmem_scrub`` and 5 % for ``ar_tmem_cfg``. The FIB tables (8,693 pins)
+get 25 %. At 50 % ``ar_tmem_read`` stopped at pin placement and asked for a
+die perimeter of 1,884 um.
 
 Constraints
 -----------
@@ -695,6 +827,181 @@ which contains it, so these two were laid out again on it. The quad answer
 merge (``ar_emq_merge``) sits in ``ar_top`` outside every unit of
 ``PNR_UNITS`` and has no layout of its own.
 
+Table memory parts
+~~~~~~~~~~~~~~~~~~
+
+Every figure below comes from ``make pnr-PART``, with ``PNR_CORES=2`` on the
+shared machine under heavy load, and the RTL of ``main`` at 998eca5. Each
+part is at the layout depth of the table memory, ``TABLE_SHIFT`` 10. The
+columns are those of the tables above. ``ar_tmem_cfg`` ran last, on the tree
+of commit ef78faa, whose constraints give the port delays from the clock at
+a register of the unit at each corner. Every other part ran on the tree of
+commit 1d6e134, with the port delays on the aligned virtual clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 13 13 12 12 8 18 10
+
+   * - Part
+     - Cells (macros)
+     - Die (um)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Flow (s)
+   * - ``ar_tmem_column``
+     - 42,014 (52)
+     - 122.36 x 122.36
+     - 60.7
+     - 227.1
+     - 8.7
+     - 0
+     - proved (24 s)
+     - 257
+   * - ``ar_tmem_root``
+     - 28,114 (30)
+     - 456.94 x 456.94
+     - 51.0
+     - 245.3
+     - 10.7
+     - 0
+     - proved (11 s)
+     - 246
+   * - ``ar_tmem_bind``
+     - 1,429 (16)
+     - 80.33 x 80.33
+     - 50.6
+     - 796.8
+     - 11.6
+     - 0
+     - proved (3 s)
+     - 181
+   * - ``ar_tmem_em``
+     - 78,189 (0)
+     - 142.97 x 142.97
+     - 55.5
+     - 447.6
+     - 12.3
+     - 0
+     - proved (122 s)
+     - 864
+   * - ``ar_tmem_rule``
+     - 32,769 (40)
+     - 108.89 x 108.89
+     - 59.7
+     - 447.9
+     - 12.2
+     - 0
+     - proved (28 s)
+     - 453
+   * - ``ar_tmem_fib``
+     - 55,263 (0)
+     - 165.98 x 165.98
+     - 27.3
+     - 676.2
+     - 14.7
+     - 0
+     - proved (38 s)
+     - 274
+   * - ``ar_tmem_cfg``
+     - 186,964 (0)
+     - 615.88 x 615.88
+     - 6.4
+     - 342.9
+     - 17.7
+     - 0
+     - no answer (exit 2), fails
+     - 960
+   * - ``ar_tmem_wave``
+     - 46,808 (0)
+     - 112.65 x 112.65
+     - 55.8
+     - 987.2
+     - 15.9
+     - 0
+     - proved (61 s)
+     - 485
+   * - ``ar_tmem_dispatch``
+     - 8,462 (0)
+     - 44.29 x 44.29
+     - 64.5
+     - 938.4
+     - 10.7
+     - 0
+     - proved (22 s)
+     - 274
+   * - ``ar_tmem_quad``
+     - 8,457 (0)
+     - 46.40 x 46.40
+     - 58.8
+     - 743.7
+     - 18.7
+     - 0
+     - proved (43 s)
+     - 511
+   * - ``ar_tmem_read``
+     - 71,776 (0)
+     - 507.41 x 507.41
+     - 2.7
+     - 547.5
+     - 30.4
+     - 0
+     - proved (48 s)
+     - 463
+   * - ``ar_tmem_scrub``
+     - 69,416 (0)
+     - 503.49 x 503.49
+     - 2.8
+     - 207.4
+     - 17.8
+     - 0
+     - proved (154 s)
+     - 585
+   * - ``ar_tmem_report``
+     - 2,018 (0)
+     - 19.17 x 19.17
+     - 88.8
+     - 977.3
+     - 30.9
+     - 0
+     - proved (21 s)
+     - 489
+
+Every part but ``ar_tmem_cfg`` passes: every net is routed, the router
+leaves no violation, setup at the slow corner and hold at the fast corner
+are met, and the routed netlist is proved equal to the part's RTL at its
+parameters. ``ar_tmem_cfg`` meets all of these but the proof, which ended
+without an answer. The cells include the buffers that
+the flow puts on every port, which is why the small report part ends at
+89 % and the read-back and scrub parts well above the utilization they were
+given.
+
+``make pnr-ar_tmem_glue`` proved the glue of ``ar_table_mem``, 178 cells with
+17 registers and 21 part instances as black boxes, equal to its RTL in 67 s.
+Once a proof of ``ar_tmem_cfg`` passes, the parts and the glue together
+prove the whole of ``ar_table_mem`` at ``TABLE_SHIFT`` 10, and all of it but
+the glue is laid out. The synthesized cells of the parts, each counted once
+per instance, and the glue add up to 571,657.
+
+``ar_tmem_cfg`` drives the whole configuration interface straight from its
+registers. We expected its outputs to meet the hold fault that the stash
+outputs meet at the fast corner under one source latency for both corners
+(see "Units that fail"), so it was laid out only under the constraints with
+port delays at each corner. The hold repair after the clock tree found no
+violation there, and the part met hold at the fast corner by 17.7 ps. It was
+not run under the older constraints, and the other parts were not run again
+under the newer ones. The proof of its routed netlist (126,154 cells and
+35,437 registers after synthesis) ended after 1,498 s without an answer
+(exit 2), having found no relation between the registers of the two
+designs, so ``make pnr-ar_tmem_cfg`` fails. The checker suggests naming the
+reset (``rst_n`` low) in the job, as it did for the whole unit, and that was
+not tried in the time available.
+
+Units that fail
+~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
    :widths: 18 18 14 10 10 6 14 10
@@ -743,13 +1050,6 @@ repair after routing added 142 hold buffers, and the unit came out at
 
 Units not run
 ~~~~~~~~~~~~~
-
-``ar_table_mem`` at ``TABLE_SHIFT`` 6 (476,035 synthesized cells, 99,379 of
-them registers, and 691 macros, from ``make build/pnr/ar_table_mem/netlist.v``)
-was not laid out, because the shared machine had no time left for it after
-the other units. Its equivalence proof at full size had no answer within the
-hour (``doc/gate.rst``), and no proof at the reduced depth or by submodules
-was run, so the table memory has no proof of its netlist.
 
 ``ar_em_engine`` was not laid out again on this tree for lack of time. Its
 last layout, on the RTL before the second round of timing repairs, passed
