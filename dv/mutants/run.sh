@@ -3,8 +3,8 @@
 # Applies one fault from mutants.tsv to a copy of the tree under
 # build/mutants/ID and runs its catching test there at one seed. Outcomes: killed,
 # survived, equivalent, no-build, line-gone, timeout, error. Only killed counts
-# as a kill. A survivor with a proof in proofs/ID.eqy is equivalent when the
-# proof passes.
+# as a kill. A survivor with a proof in proofs/ID.eqy or proofs/ID.sby is
+# equivalent when the proof passes.
 set -euo pipefail
 
 id=$1
@@ -121,6 +121,26 @@ elif [[ -f $here/proofs/$id.eqy ]]; then
     report equivalent "$test passed $passed run(s), proved equivalent by $id.eqy"
   else
     report survived "$test passed $passed run(s), equivalence not proved, see $proof/eqy.log"
+  fi
+elif [[ -f $here/proofs/$id.sby ]]; then
+  # A survivor with a miter proof: the original sources are gold, and the
+  # mutated unit's folder is gate, with each of its modules renamed gate_NAME
+  # so that both engines can be read together
+  proof=$copy/proof
+  mkdir -p "$proof"
+  find "$root/rtl" -name '*.sv' -exec cp {} "$proof/" \;
+  unit=$(dirname "$file")
+  modules=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$copy/$unit"/*.sv | paste -sd'|')
+  for source in "$copy/$unit"/*.sv; do
+    sed -E "s/\<($modules)\>/gate_\1/g" "$source" > "$proof/gate_$(basename "$source")"
+  done
+  cp "$here/proofs/$id".* "$here/proofs/${id}"_*.sv "$proof/"
+  if (cd "$proof" && "$root/dv/mutants/proofs/pairs.sh" "$id" > sby.log 2>&1 &&
+    timeout "$MUTANT_TIMEOUT" sby -f "$id.sby" >> sby.log 2>&1) &&
+    grep -q 'DONE (PASS' "$proof/sby.log"; then
+    report equivalent "$test passed $passed run(s), proved equivalent by $id.sby"
+  else
+    report survived "$test passed $passed run(s), equivalence not proved, see $proof/sby.log"
   fi
 else
   report survived "$test passed $passed run(s)"
