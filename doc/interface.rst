@@ -967,10 +967,10 @@ at every moment, possibly in two slots with the same result for a while.
      - Every copy of the key is removed from the tables and from the stash.
        A delete of an absent key changes nothing and is not counted.
    * - Repair
-     - Slot ``addr`` of table ``aux[1:0]`` is cleared in both lanes. When it
-       holds a half of a double-width key, the partner slot that its link
-       names is cleared too, but only after the checks of Repairs (below).
-       The index is the low bits of ``addr`` that the table's depth needs.
+     - Slot ``addr`` of table ``aux[1:0]`` is written in both lanes. A
+       readable, consistent entry is written back unchanged, and anything
+       else is cleared (see Repairs below). The index is the low bits of
+       ``addr`` that the table's depth needs.
 
 A key is present when a table slot or a stash entry holds it with the same
 key class and width. Bits 135:0 of a single-width key are ignored, as in the
@@ -1060,7 +1060,7 @@ never moved and are not free, and a half whose partner's slot is either is
 not moved. A read is uncorrectable in a table when both lanes' copies of the
 slot are (see Waits of an insert). An uncorrectable slot met by any
 exact-match message, a partner's slot read by a walk included, sets bit 29 of
-the batch's completion record, and software clears it with a repair message.
+the batch's completion record, and software heals it with a repair message.
 
 An insert of a new key fails when the stash has no free entry or the key's
 class has reached its limit. A rewrite of a key held in the stash needs a
@@ -1080,30 +1080,63 @@ exact-match messages that follow it in the stream, and a commit does not
 change it. An insert of a new key fails while ``enable`` is set and the
 class holds ``limit`` keys or more. The class counts include the keys added
 and removed by earlier messages of the batch, and a batch that is aborted
-leaves them as they were before it. A repair subtracts one from the class of
-the valid entry that the batch view shows in its slot, unless the slot read
-uncorrectable and the open batch does not write it. A partner that a repair
-clears subtracts nothing more.
+leaves them as they were before it. A repair that clears a valid half,
+which it does only when the half fails the checks of Repairs, subtracts one
+from that half's class. A repair that keeps its entry, or that clears a slot
+whose read is uncorrectable and which the open batch does not write, changes
+no count.
 A write of table 26 inside a commit is malformed with code 8.
 
 Repairs
 ^^^^^^^
 
-A repair names one slot, table ``t`` at index ``i``, and clears it. Its
-quad read reads index ``i`` in all four tables. The contents of the repaired
-slot are taken from the batch view (see Commit writes and locks), so a slot
-that an earlier message of the open batch writes is judged by that write, and
-any other slot by its read. When that entry is a valid double-width half, its
-``partner_table`` ``u`` and the low bits of its ``partner_index`` ``j`` name
-the partner slot, and the engine reads it with a second quad read (index
-``j`` in table ``u``, index ``i`` in the other tables). The partner slot is
-cleared in the same commit only when every one of these holds:
+A repair names one slot, table ``t`` at index ``i``, and writes it in both
+lanes with fresh check bits. Its purpose is to heal a damaged copy, so it
+never removes an entry that can still be read and is consistent. Its quad
+read reads index ``i`` in all four tables. The contents of the slot are taken
+from the batch view (see Commit writes and locks), so a slot that an earlier
+message of the open batch writes is judged by that write, and any other slot
+by its read. The repair then writes the slot as follows.
+
+.. list-table:: What a repair writes
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Named slot, in the batch view
+     - Write to the named slot
+     - Record bits
+   * - Read uncorrectable, and not written by the open batch
+     - Cleared, no partner read
+     - 29 and 30
+   * - Not valid
+     - Written empty
+     - None
+   * - Valid single-width entry
+     - Written back unchanged
+     - None
+   * - Valid double-width half, partner passes every check below
+     - Written back unchanged
+     - None
+   * - Valid double-width half, partner read uncorrectable and not written
+       by the open batch
+     - Written back unchanged
+     - 29
+   * - Valid double-width half, any other check fails
+     - Cleared
+     - 30
+
+A repair never writes the partner slot, and a repair that writes its entry
+back changes no class count and leaves its key present. For a valid
+double-width half, its ``partner_table`` ``u`` and the low bits of its
+``partner_index`` ``j`` name the partner slot, and the engine reads it with a
+second quad read (index ``j`` in table ``u``, index ``i`` in the other
+tables). The half is kept when every one of these holds:
 
 * ``u`` differs from ``t``.
 * The partner's read of table ``u`` is not uncorrectable, or the open batch
   writes the partner slot.
 * The partner entry, taken from the batch view, has ``valid`` 1, ``wide`` 1,
-  the repaired half's ``key_class``, the other ``half`` value,
+  the named half's ``key_class``, the other ``half`` value,
   ``partner_table`` equal to ``t`` and ``partner_index`` equal to ``i``
   (all 14 bits, so the upper bits must be zero at reduced depth).
 * The two halves form one key that sits in both slots. With ``h0`` the
@@ -1113,43 +1146,56 @@ cleared in the same commit only when every one of these holds:
   to ``j`` (see Hashes).
 
 The last two are the checks of a pair that a walk makes before it moves a
-half, so a pair that a lookup can hit always passes them. When any check fails, only the
-repaired slot is cleared and the partner slot keeps what it holds. A repaired
-slot whose read is uncorrectable, and which the open batch does not write, is
-cleared alone as well, because its link cannot be trusted, and no partner
-read is made.
+half, so a pair that a lookup can hit always passes them. A half that fails
+one of them is an orphan, which never hits, and the repair clears it. When
+the partner's read is uncorrectable, the pair cannot be judged, so the named
+half is kept and software repairs the partner slot first. A named slot whose
+read is uncorrectable, and which the open batch does not write, is cleared
+alone because its contents and its link cannot be trusted.
 
 Bit 30 of the completion record is set when a repair of the batch cleared
 its slot alone although the slot read uncorrectable or held a valid
 double-width half. A half may then be left in the tables without a partner.
 It never hits, and software finds it with indirect reads of table 14 and
-clears it with a repair of its own. A repair of a single-width entry or an
-empty slot that reads clean leaves bit 30 clear.
+clears it with a repair of its own. A repair that keeps its entry and one of
+an empty slot leave bit 30 clear. Software that must know whether a slot
+still holds a key reads it with an indirect read of table 14.
 
-For example, double-width key ``B`` has half 0 in table 0 at index 0x0040
-and half 1 in table 2 at index 0x0123. Both lanes' copies of the table 0
-slot are damaged, so its repair clears that slot alone and sets bits 29 and
-30. Single-width key ``X`` is then published at index 0x0040 of table 0. A
-later repair of table 2 at index 0x0123 reads a link to table 0 index 0x0040,
-finds ``X`` there (``wide`` 0) and clears only its own slot, so ``X`` stays.
-The same holds when the insert of ``X`` and the second repair are in one
-batch, where the batch view shows the pending publish of ``X``.
+For example, lane 0's copy of table 1 at index 7 holds single-width key
+``A`` and has a double-bit error, which ``ECC_LOG`` records. An insert of
+``K`` in a later batch walks, moves ``A`` to table 2 at index 9 and publishes
+``K`` at table 1 index 7, both writes in both lanes with fresh check bits.
+When software then repairs table 1 at index 7, the read is clean and shows
+``K``, so the repair writes ``K`` back and ``K`` stays present with its
+count unchanged. Had the insert not come first, the repair would have found
+``A`` in lane 1's clean copy and written it back to both lanes, which heals
+lane 0's copy.
+
+Double-width key ``B`` has half 0 in table 0 at index 0x0040 and half 1 in
+table 2 at index 0x0123. Both lanes' copies of the table 0 slot are damaged,
+so a repair of table 2 at index 0x0123 finds its partner uncorrectable,
+keeps its half and sets bit 29. A repair of table 0 at index 0x0040 then
+clears that slot alone and sets bits 29 and 30, without changing a count.
+The half in table 2 is now an orphan. A second repair of table 2 at index
+0x0123 finds its partner slot empty, clears the half, sets bit 30 and
+subtracts one from ``B``'s class. When single-width key ``X`` has been
+published at table 0 index 0x0040 in between, the second repair finds ``X``
+there (``wide`` 0) and likewise clears only its own slot, so ``X`` stays.
+The same holds when the insert of ``X`` and the repair are in one batch,
+where the batch view shows the pending publish of ``X``.
 
 A pending publish or clear of an earlier batch whose commit has not
 completed (a walk's publish, for example) locks its slot, but it does not
 hold a repair back. Its wave is ahead of the repair's quad reads in every
 lane's queue (see Ordering), so whichever lane answers shows the slot as that
-commit leaves it. A partner slot that the open batch writes is judged by the
-batch view, as above. For example, when an insert earlier in the batch has
-moved ``B``'s table 2 half to table 3 and will publish a new single-width key
-at table 2 index 0x0123, a repair of table 2 at index 0x0123 sees that single
-and clears it alone (the new key is then absent at the commit), while a
-repair of table 0 at index 0x0040 follows the rewritten link to table 3 and
-clears both halves of ``B``.
-
-When the partner's read is uncorrectable in both lanes, the partner is not
-cleared, and the read sets bit 29 as well as bit 30. Software repairs that
-slot with a repair message of its own, which then clears it alone.
+commit leaves it, and a repair that writes that entry back writes what the
+commit left. A slot that the open batch writes is judged by the batch view,
+as above. For example, when an insert earlier in the batch has moved ``B``'s
+table 2 half to table 3 and will publish a new single-width key at table 2
+index 0x0123, a repair of table 2 at index 0x0123 sees that single and keeps
+it, and a repair of table 0 at index 0x0040 follows the rewritten link to
+table 3 and keeps its half. In both cases the repair's write to the slot
+merges with the pending write of the batch and carries the same word.
 
 Commit writes and locks
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1171,7 +1217,7 @@ message carries.
    * - Delete
      - One per copy or half cleared, and one per stash entry cleared
    * - Repair
-     - One or two
+     - One (the named slot, written back or cleared)
 
 Writes to one slot merge, so a slot is written at most once per commit. A new
 key may take a slot whose clear is pending in the same batch, and its publish
@@ -1357,9 +1403,8 @@ lane 0's copy of that slot. An insert or a delete of ``K`` whose home read is
 answered first by lane 0 waits for lane 1's answer and finds ``K`` there, as
 it would with no error. A slot damaged in one lane is thus treated by its
 clean contents. A move, a clear or a repair of it writes both lanes' copies
-with fresh check bits, which repairs the damaged one, and a repair of it
-clears the partner of a double-width half and lowers the class count as for
-a clean slot. Such a read waits for the slower lane, so a damaged copy can
+with fresh check bits, which heals the damaged one, and a repair of it keeps
+its entry as for a clean slot. Such a read waits for the slower lane, so a damaged copy can
 make an insert wait for the end of a key burst in the other lane.
 
 The reads of a walk step are issued back to back, so while the engine waits
@@ -1375,7 +1420,9 @@ batch met a slot whose copies are uncorrectable in both lanes. A slot damaged
 in one lane alone leaves bit 29 clear. Both lanes count and log the errors
 that their own copies of a quad read find, including a copy whose answer was
 dropped, so such damage is seen in the error counters and in ``ECC_LOG``, and
-software can clear the slot with a repair message.
+software can heal the slot with a repair message. The repair keeps a
+readable entry, so it is safe to send even when later inserts have moved
+keys into or out of the logged slot.
 
 When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
