@@ -1,7 +1,9 @@
 // Assertions of the exact-match insert engine
 module ar_cuckoo_insert_chk
   import ar_pkg::*;
-(
+#(
+    parameter int unsigned INDEX_W = EM_LOG2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,12 +53,18 @@ module ar_cuckoo_insert_chk
     input logic [EM_ENTRY_W-1:0] list_write_data,
     input logic [EM_TABLE_W-1:0] repair_table,
     input logic [   EM_LOG2-1:0] repair_index,
-    // only the side fields are checked
-    /* verilator lint_off UNUSEDSIGNAL */
     input em_entry_t             repair_entry,
+    input logic                  repair_clean,
+    input logic                  partner_round,
+    input logic                  partner_clean,
     input em_entry_t             partner_entry
-    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  logic [EM_HALF_W-1:0] pair_high;
+  logic [EM_HALF_W-1:0] pair_low;
+  logic [NUM_EM_TABLES-1:0][INDEX_W-1:0] pair_hash;
+  logic pair_consistent;
+  logic repair_readable;
 
   localparam int unsigned SHADOW_DEPTH = 64;
   localparam int unsigned SEQ_W = 8;
@@ -287,25 +295,57 @@ module ar_cuckoo_insert_chk
   a_reset_end_found :
   assert property (disable iff (1'b0) !rst_n |=> !end_found);
 
-  // A repair only clears, and it clears a slot other than its own only when
-  // that slot's half names the repaired half back
-  a_repair_clears :
-  assert property (list_write && repairing |-> !list_write_stash && list_write_data == '0);
+  // Repair judgement, redone here from the entries the engine read
+  assign pair_high = repair_entry.side.half ? partner_entry.key : repair_entry.key;
+  assign pair_low = repair_entry.side.half ? repair_entry.key : partner_entry.key;
 
-  a_repair_partner_named_back :
-  assert property (list_write && repairing &&
-                   !(list_write_table == repair_table && list_write_index == repair_index) |->
-                   repair_entry.side.valid && repair_entry.side.wide &&
-                   list_write_table == repair_entry.side.partner_table &&
-                   partner_entry.side.valid && partner_entry.side.wide &&
-                   partner_entry.side.half != repair_entry.side.half &&
-                   partner_entry.side.key_class == repair_entry.side.key_class &&
-                   partner_entry.side.partner_table == repair_table &&
-                   partner_entry.side.partner_index == repair_index);
+  ar_cuckoo_hash #(
+      .INDEX_W(INDEX_W)
+  ) u_pair_hash (
+      .key  ({pair_high, pair_low[EM_SINGLE_LSB-1:0]}),
+      .index(pair_hash)
+  );
+
+  assign pair_consistent = partner_round && partner_clean &&
+      repair_entry.side.partner_table != repair_table &&
+      partner_entry.side.valid && partner_entry.side.wide &&
+      partner_entry.side.half != repair_entry.side.half &&
+      partner_entry.side.key_class == repair_entry.side.key_class &&
+      partner_entry.side.partner_table == repair_table &&
+      partner_entry.side.partner_index == repair_index &&
+      pair_low[EM_HALF_W-1:EM_SINGLE_LSB] == '0 &&
+      pair_hash[repair_table] == repair_index[INDEX_W-1:0] &&
+      pair_hash[repair_entry.side.partner_table] ==
+      repair_entry.side.partner_index[INDEX_W-1:0];
+
+  assign repair_readable = repair_clean && repair_entry.side.valid &&
+      (!repair_entry.side.wide || pair_consistent);
+
+  // A repair writes its own slot alone and never a stash entry
+  a_repair_own_slot :
+  assert property (list_write && repairing |->
+                   !list_write_stash && list_write_table == repair_table &&
+                   list_write_index == repair_index);
+
+  // A clean, valid entry that passes the pair check is written back unchanged
+  a_repair_keeps_readable :
+  assert property (list_write && repairing && repair_readable |->
+                   list_write_data == repair_entry);
+
+  // Whatever is written is either the entry read or an empty slot
+  a_repair_back_or_empty :
+  assert property (list_write && repairing |->
+                   list_write_data == repair_entry || list_write_data == '0);
+
+  // A damaged named slot is cleared, because its contents cannot be trusted
+  a_repair_clears_damaged :
+  assert property (list_write && repairing && !repair_clean |-> list_write_data == '0);
 
 endmodule
 
-bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
+bind ar_cuckoo_insert ar_cuckoo_insert_chk #(
+    .INDEX_W(INDEX_W)
+) u_cuckoo_insert_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .op_valid         (op_valid),
@@ -346,5 +386,8 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk u_cuckoo_insert_chk (
     .repair_table     (req_table_q),
     .repair_index     (u_intake.msg_index),
     .repair_entry     (repair_entry),
+    .repair_clean     (repair_clean),
+    .partner_round    (u_intake.partner_round),
+    .partner_clean    (u_intake.partner_clean_q),
     .partner_entry    (u_intake.partner_entry_q)
 );

@@ -133,12 +133,10 @@ module ar_cuckoo_insert
   // Repair
   logic partner_wanted;
   logic partner_round;
-  // The key bits of the repaired entry are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   em_entry_t repair_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic repair_clean;
   logic repair_partner;
+  logic repair_unjudged;
 
   // Walk
   logic walking;
@@ -278,6 +276,7 @@ module ar_cuckoo_insert
       .repair_entry      (repair_entry),
       .repair_clean      (repair_clean),
       .repair_partner    (repair_partner),
+      .repair_unjudged   (repair_unjudged),
       .stash             (stash),
       .stashing          (state_q == S_STASH),
       .list_stash        (list_stash),
@@ -621,12 +620,10 @@ module ar_cuckoo_insert
       .reserved_valid    (reserved_valid_q),
       .reserved_table    (reserved_table),
       .reserved_abort    (second_q),
-      .repair_valid      (repair_entry.side.valid),
-      .repair_wide       (repair_entry.side.wide),
-      .repair_class      (repair_entry.side.key_class),
-      .repair_link_table (repair_entry.side.partner_table),
+      .repair_entry      (repair_entry),
       .repair_clean      (repair_clean),
       .repair_partner    (repair_partner),
+      .repair_unjudged   (repair_unjudged),
       .stash_match       (stash_match),
       .stash_match_index (stash_match_index),
       .stash_match_listed(stash_match_listed),

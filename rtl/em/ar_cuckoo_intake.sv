@@ -68,6 +68,7 @@ module ar_cuckoo_intake
     output em_entry_t repair_entry,
     output logic      repair_clean,
     output logic      repair_partner,
+    output logic      repair_unjudged,
 
     // stash view
            ar_stash_if.insert                     stash,
@@ -218,14 +219,19 @@ module ar_cuckoo_intake
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      partner_round  <= 1'b0;
-      repair_partner <= 1'b0;
+      partner_round   <= 1'b0;
+      repair_partner  <= 1'b0;
+      repair_unjudged <= 1'b0;
     end else if (hashing) begin
-      partner_round  <= 1'b0;
-      repair_partner <= 1'b0;
+      partner_round   <= 1'b0;
+      repair_partner  <= 1'b0;
+      repair_unjudged <= 1'b0;
     end else begin
       if (partner_load) partner_round <= 1'b1;
-      if (pair_check) repair_partner <= pair_good;
+      if (pair_check) begin
+        repair_partner  <= pair_good;
+        repair_unjudged <= !partner_clean_q;
+      end
     end
   end
 

@@ -43,13 +43,11 @@ module ar_cuckoo_plan
     input logic [EM_TABLE_W-1:0] reserved_table,
     input logic                  reserved_abort,
 
-    // repaired slot in the batch view, and whether its partner passed the check
-    input logic                  repair_valid,
-    input logic                  repair_wide,
-    input logic [EM_CLASS_W-1:0] repair_class,
-    input logic [EM_TABLE_W-1:0] repair_link_table,
-    input logic                  repair_clean,
-    input logic                  repair_partner,
+    // repaired slot in the batch view, and what its partner read showed
+    input em_entry_t repair_entry,
+    input logic      repair_clean,
+    input logic      repair_partner,
+    input logic      repair_unjudged,
 
     // stash
     input logic                     stash_match,
@@ -83,6 +81,8 @@ module ar_cuckoo_plan
   logic      [   PLAN_STASH-1:0]                    plan_stash_valid_q;
   logic      [   PLAN_STASH-1:0][STASH_INDEX_W-1:0] plan_stash_index_q;
   logic      [   PLAN_STASH-1:0]                    plan_stash_bit_q;
+  logic                                             repair_keep;
+  logic                                             repair_orphan;
 
   // Entries for a new key
   function automatic em_entry_t new_half(
@@ -105,6 +105,12 @@ module ar_cuckoo_plan
     with_result = entry;
     with_result.side.result = result;
   endfunction
+
+  // Repair outcome. A half whose partner read is uncorrectable cannot be
+  // judged, so it is kept until software has repaired the partner.
+  assign repair_keep = repair_clean && repair_entry.side.valid &&
+      (!repair_entry.side.wide || repair_partner || repair_unjudged);
+  assign repair_orphan = repair_clean && repair_entry.side.valid && !repair_keep;
 
   // Planned list writes
   always_ff @(posedge clk) begin
@@ -183,8 +189,7 @@ module ar_cuckoo_plan
             EMR_REPAIR: begin
               for (int unsigned t = 0; t < NUM_EM_TABLES; t++) plan_entry_q[t] <= '0;
               plan_valid_q[msg_table] <= 1'b1;
-              // The partner's slot is already in home
-              if (repair_partner) plan_valid_q[repair_link_table] <= 1'b1;
+              if (repair_keep) plan_entry_q[msg_table] <= repair_entry;
             end
             default: ;
           endcase
@@ -286,9 +291,9 @@ module ar_cuckoo_plan
             class_sub = outcome_delete;
           end
           EMR_REPAIR: begin
-            class_sub = repair_clean && repair_valid;
-            class_sub_class = repair_class;
-            repair_alone = !repair_clean || (repair_valid && repair_wide && !repair_partner);
+            class_sub = repair_orphan;
+            class_sub_class = repair_entry.side.key_class;
+            repair_alone = !repair_clean || repair_orphan;
           end
           default: ;
         endcase
