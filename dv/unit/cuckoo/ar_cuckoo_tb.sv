@@ -109,6 +109,10 @@ module ar_cuckoo_tb;
   int unsigned landed_count;
   int unsigned land_wait;
   bit dbe_flag[NUM_EM_TABLES][TB_DEPTH];
+  // Check bits damaged in one lane's copy alone. The merge then passes on the
+  // other lane's copy, and a write to the slot in that lane heals it.
+  bit lane_dbe[NUM_LANES][NUM_EM_TABLES][TB_DEPTH];
+  int unsigned lane_dbe_reads;
 
   for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
     assign stash.entry[index] = stash_data[index];
@@ -301,8 +305,12 @@ module ar_cuckoo_tb;
   function automatic void apply_wave(int unsigned lane, int unsigned number);
     for (int unsigned part = 0; part < batch_part_count[number]; part++) begin
       part_rec_t rec = batch_parts[number][part];
-      if (rec.stash) stash_valid[lane][rec.index[STASH_INDEX_W-1:0]] = rec.data.key[0];
-      else mem[lane][rec.table_sel][rec.index] = rec.data;
+      if (rec.stash) begin
+        stash_valid[lane][rec.index[STASH_INDEX_W-1:0]] = rec.data.key[0];
+      end else begin
+        mem[lane][rec.table_sel][rec.index] = rec.data;
+        lane_dbe[lane][rec.table_sel][rec.index] = 1'b0;
+      end
     end
     lane_applied[lane]++;
     for (int unsigned id = 0; id < pool_size; id++) check_key(lane, id);
@@ -332,6 +340,10 @@ module ar_cuckoo_tb;
         check(index < TB_DEPTH, "quad read index past the table");
         ret.entry[t] = mem[lane][t][index%TB_DEPTH];
         ret.dbe[t]   = dbe_flag[t][index%TB_DEPTH];
+        if (lane_dbe[lane][t][index%TB_DEPTH] && !ret.dbe[t]) begin
+          ret.entry[t] = mem[NUM_LANES-1-lane][t][index%TB_DEPTH];
+          lane_dbe_reads++;
+        end
         // An uncorrectable read returns garbage
         if (ret.dbe[t]) ret.entry[t] = em_entry_t'(random.key());
       end
@@ -378,6 +390,7 @@ module ar_cuckoo_tb;
         end
       end
       mem[lane][t][index%TB_DEPTH] = data;
+      lane_dbe[lane][t][index%TB_DEPTH] = 1'b0;
       foreach (touched[k]) begin
         bit hit;
         bit in_stash;
@@ -1976,6 +1989,61 @@ module ar_cuckoo_tb;
 
   // Directed cases of repairs
 
+  // Class counts of the engine against the model. Preloaded keys never went
+  // through the engine, so only changes from the marked point are compared.
+  int class_offset[NUM_EM_CLASSES];
+
+  function automatic void mark_classes();
+    for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
+      class_offset[c] = int'(batch_class[c]) - int'(dut.u_intake.u_counts.class_live_q[c]);
+    end
+  endfunction
+
+  function automatic void check_classes(string phase);
+    for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
+      int engine = int'(dut.u_intake.u_counts.class_live_q[c]);
+      check(int'(batch_class[c]) - engine == class_offset[c], $sformatf(
+            "%s: class %0d counts %0d keys, expected %0d", phase, c, engine,
+            int'(batch_class[c]) - class_offset[c]));
+    end
+  endfunction
+
+  // A new double-width key inserted through the engine into free slots, so
+  // that the engine counts it. It takes the two lowest tables, 0 and 1.
+  task automatic inserted_double(output int unsigned b);
+    bit free;
+    bit ok;
+    do begin
+      b = new_key(1'b1, 0);
+      free = 1'b1;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) free &= slot_free(t, pool_slot[b][t]);
+    end while (!free);
+    insert(b, new_result(), ok);
+    check(ok, "insert of a double-width key into free slots failed");
+    commit(0, 1'b0);
+    settle("double-width key inserted");
+    check(mem[0][0][pool_slot[b][0]].side.wide && mem[0][1][pool_slot[b][1]].side.wide,
+          "the double-width key is not in tables 0 and 1");
+  endtask
+
+  // Both lanes hold the same word in a slot, and neither copy is damaged
+  function automatic void check_healed(int unsigned table_id, int unsigned row, string phase);
+    check(mem[0][table_id][row] == mem[1][table_id][row] && !lane_dbe[0][table_id][row] &&
+          !lane_dbe[1][table_id][row], $sformatf(
+          "%s: table %0d slot %0d differs between the lanes or is still damaged", phase, table_id,
+          row));
+  endfunction
+
+  // The table that holds single K, or NUM_EM_TABLES
+  function automatic int unsigned table_of(int unsigned k);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      em_entry_t entry = mem[0][t][pool_slot[k][t]];
+      if (entry.side.valid && !entry.side.wide && entry.key == pool_key[k][KEY_W-1-:EM_HALF_W])
+        return t;
+    end
+    return NUM_EM_TABLES;
+  endfunction
+
   // One repair message. The caller sets the key model, and `alone` says
   // whether the repair clears its slot without a partner it may have had.
   task automatic repair(int unsigned table_id, int unsigned row, bit alone);
@@ -2067,35 +2135,34 @@ module ar_cuckoo_tb;
   endtask
 
   // A walk moves a half of D and relinks the other, then a repair in the
-  // same batch names D's unmoved half, which leads to the moved one, so both
-  // are cleared. Then a walk moves a half again, and a repair names the slot
-  // that the half left. The batch shows X's publish there, a single, so that
-  // slot alone is cleared and X is gone.
+  // same batch names D's unmoved half. Its link leads to the moved half,
+  // which names it back, so the pair is kept. Then a walk moves a half again,
+  // and a repair names the slot that the half left. The batch shows X's
+  // publish there, a single, which the repair keeps as well.
   task automatic case_repair_moved();
     int unsigned d;
     int unsigned x;
     bit ok;
 
     half_in_path(d, x);
+    mark_classes();
     insert(x, new_result(), ok);
     check(ok, "insert next to a double-width key failed");
-    batch_present[d] = 1'b0;
-    last_touch[d] = int'(batch);
-    batch_class[pool_class[d]]--;
     repair(1, pool_slot[d][1], 1'b0);
     commit(0, 1'b0);
     settle("repair of a half whose partner moved");
-    check(done_present[x] && !done_present[d], "key X or D after the repair");
+    check(done_present[x] && done_present[d], "key X or D after the repair");
+    check_classes("repair of a half whose partner moved");
 
     half_in_path(d, x);
+    mark_classes();
     insert(x, new_result(), ok);
     check(ok, "insert next to a double-width key failed");
-    batch_present[x] = 1'b0;
-    batch_class[pool_class[x]]--;
     repair(0, pool_slot[d][0], 1'b0);
     commit(0, 1'b0);
     settle("repair of the slot a half left");
-    check(!done_present[x] && done_present[d], "key X or D after the repair");
+    check(done_present[x] && done_present[d], "key X or D after the repair");
+    check_classes("repair of the slot a half left");
   endtask
 
   // B's table 0 half is repaired unread and single S takes its slot. X's
@@ -2157,6 +2224,117 @@ module ar_cuckoo_tb;
           "keys X, S or B after the repair");
   endtask
 
+  // Lane 0's copies of K's four slots are damaged. K walks, moves an
+  // occupant out of one of them and is published there with fresh check bits.
+  // A repair of that slot in the next batch must keep K, and repairs of the
+  // other three keep their occupants and heal lane 0's copies.
+  task automatic case_repair_keep();
+    int unsigned k;
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned moves_start;
+    int unsigned reads_start;
+    int unsigned k_table;
+    bit ok;
+
+    crowded_key(k, occupant);
+    mark_classes();
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) lane_dbe[0][t][pool_slot[k][t]] = 1'b1;
+    moves_start = moves_total;
+    reads_start = lane_dbe_reads;
+    insert(k, new_result(), ok);
+    check(ok && moves_total != moves_start, "K did not walk");
+    commit(0, 1'b0);
+    settle("walk out of damaged slots");
+    check(lane_dbe_reads != reads_start, "no read met a copy damaged in one lane");
+    k_table = table_of(k);
+    check(k_table < NUM_EM_TABLES, "K is not in one of its slots");
+    if (k_table == NUM_EM_TABLES) return;
+    check_healed(k_table, pool_slot[k][k_table], "publish of K");
+
+    repair(k_table, pool_slot[k][k_table], 1'b0);
+    commit(0, 1'b0);
+    settle("repair of the slot K took");
+    check(done_present[k], "the repair removed K");
+    check_classes("repair of the slot K took");
+
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      if (t != k_table) repair(t, pool_slot[k][t], 1'b0);
+    end
+    commit(0, 1'b0);
+    settle("repairs of singles damaged in lane 0");
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      check(done_present[occupant[t]], $sformatf("a repair removed the occupant of table %0d", t));
+      check_healed(t, pool_slot[k][t], "repairs of singles damaged in lane 0");
+    end
+    check_classes("repairs of singles damaged in lane 0");
+  endtask
+
+  // Repairs of both halves of a clean pair keep the pair, and a repair of a
+  // half damaged in lane 1 alone keeps it and heals that copy
+  task automatic case_repair_pair();
+    int unsigned b;
+    int unsigned row0;
+    int unsigned row1;
+
+    inserted_double(b);
+    row0 = pool_slot[b][0];
+    row1 = pool_slot[b][1];
+    mark_classes();
+    repair(0, row0, 1'b0);
+    repair(1, row1, 1'b0);
+    commit(0, 1'b0);
+    settle("repairs of a clean pair");
+    check(done_present[b], "a repair removed a clean pair");
+    check_classes("repairs of a clean pair");
+
+    lane_dbe[1][1][row1] = 1'b1;
+    repair(1, row1, 1'b0);
+    commit(0, 1'b0);
+    settle("repair of a half damaged in lane 1");
+    check(done_present[b], "a repair removed a pair damaged in one lane");
+    check_healed(1, row1, "repair of a half damaged in lane 1");
+    check_healed(0, row0, "repair of a half damaged in lane 1");
+    check_classes("repair of a half damaged in lane 1");
+  endtask
+
+  // Both lanes' copies of B's table 0 half are damaged. A repair of the table
+  // 1 half cannot judge the pair and keeps its half, the repair of table 0
+  // clears that slot alone, and a second repair of table 1 then finds an
+  // orphan and clears it, taking B off its class count.
+  task automatic case_repair_orphan();
+    int unsigned b;
+    int unsigned row0;
+    int unsigned row1;
+    em_entry_t kept;
+
+    inserted_double(b);
+    row0 = pool_slot[b][0];
+    row1 = pool_slot[b][1];
+    kept = mem[0][1][row1];
+    mark_classes();
+    dbe_flag[0][row0] = 1'b1;
+    repair(1, row1, 1'b0);
+    commit(0, 1'b0);
+    wait_landed();
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      check(mem[lane][1][row1] == kept, $sformatf(
+            "lane %0d: the half whose partner reads uncorrectable was not kept", lane));
+    end
+    check_classes("repair beside an uncorrectable partner");
+
+    dbe_flag[0][row0] = 1'b0;
+    repair_unread(b, 0);
+    check_classes("repair of the uncorrectable half");
+    check(mem[0][1][row1] == kept, "the repair of table 0 touched its partner");
+
+    batch_class[pool_class[b]]--;
+    repair(1, row1, 1'b1);
+    commit(0, 1'b0);
+    settle("repair of an orphan half");
+    check(!done_present[b], "key B after the orphan's repair");
+    check_classes("repair of an orphan half");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -2200,8 +2378,12 @@ module ar_cuckoo_tb;
       end
     end
     for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      for (int unsigned index = 0; index < TB_DEPTH; index++) dbe_flag[t][index] = 1'b0;
+      for (int unsigned index = 0; index < TB_DEPTH; index++) begin
+        dbe_flag[t][index] = 1'b0;
+        for (int unsigned lane = 0; lane < NUM_LANES; lane++) lane_dbe[lane][t][index] = 1'b0;
+      end
     end
+    lane_dbe_reads = 0;
     for (int unsigned index = 0; index < STASH_DEPTH; index++) stash_data[index] = '0;
     for (int unsigned c = 0; c < NUM_EM_CLASSES; c++) begin
       limit_model[c] = '0;
@@ -2235,6 +2417,9 @@ module ar_cuckoo_tb;
         "repair_reverse": case_repair_order(2);
         "repair_moved": case_repair_moved();
         "repair_locked": case_repair_locked();
+        "repair_keep": case_repair_keep();
+        "repair_pair": case_repair_pair();
+        "repair_orphan": case_repair_orphan();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,

@@ -29,6 +29,7 @@ CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
 CUCKOO_CASES += half_abort half_view wide_walks
 CUCKOO_CASES += lock_landing rewrite_many stash_overflow
 CUCKOO_CASES += repair_order repair_reverse repair_moved repair_locked
+CUCKOO_CASES += repair_keep repair_pair repair_orphan
 TESTS += $(addprefix cuckoo_,$(CUCKOO_CASES))
 $(foreach case,$(CUCKOO_CASES), \
   $(eval cuckoo_$(case)_FILES := $(cuckoo_FILES)) \
