@@ -495,11 +495,17 @@ the batch bookkeeping with the pending list, the landing locks and the commit
 parts (``ar_cuckoo_batch``). The list, the locks and the path share one slot
 match (``ar_cuckoo_slot_query``).
 
-A repair of a clean half makes a second quad read of the slot that the
-half's link names, with that index in the partner's table. The intake then
-hashes the key that the two halves join into, through the same hash unit,
-and the partner slot is listed for clearing only when it names the repaired
-slot back and both halves sit at that key's slots. Single-width entries and
+A repair lists one write, to the slot it names. When the batch view
+shows a clean, valid entry there, we write that entry back unchanged, so the
+commit heals a copy damaged in one lane and never drops a key that a lookup
+could still find. A damaged slot and an empty one are written empty. For a
+clean half we first make a second quad read of the slot that its link names,
+with that index in the partner's table. The intake then hashes the key that
+the two halves join into, through the same hash unit, and the half is kept
+when the partner names it back and both halves sit at that key's slots. When
+the partner read is uncorrectable the pair cannot be judged, and the half is
+kept as well (``repair_unjudged``). Any other failed check marks an orphan,
+which the plan clears and takes off its class count. Single-width entries and
 halves of double-width entries move alike, each half with its partner's link
 rewritten, and a double-width key takes up to two walks, one for each half
 that has no free slot. At the top level the parser still

@@ -1157,8 +1157,11 @@ Bit 30 of the completion record is set when a repair of the batch cleared
 its slot alone although the slot read uncorrectable or held a valid
 double-width half. A half may then be left in the tables without a partner.
 It never hits, and software finds it with indirect reads of table 14 and
-clears it with a repair of its own. A repair that keeps its entry and one of
-an empty slot leave bit 30 clear. Software that must know whether a slot
+clears it with a repair of its own. Until then its key still counts against
+its class, also when the key is inserted again, and the repair of the orphan
+takes that count off. A second repair of the same slot in the batch finds it
+empty in the batch view and changes no count. A repair that keeps its entry
+and one of an empty slot leave bit 30 clear. Software that must know whether a slot
 still holds a key reads it with an indirect read of table 14.
 
 For example, lane 0's copy of table 1 at index 7 holds single-width key
@@ -1235,7 +1238,12 @@ result.
 
 A slot with a pending in-place write is locked from the message that queued
 the write until the completion record of its commit is pushed. A locked slot
-is never moved and never chosen as a free slot.
+is never moved and never chosen as a free slot. The record's place in the
+completion FIFO is taken when the commit message is accepted, so the record
+is pushed as soon as the commit has taken effect in both lanes, whether or not
+software has read the records before it. Draining the FIFO therefore never releases a
+lock or a stash entry. It only lets the next commit header in, and a pop
+delays a push by one cycle.
 
 Presence, rewrites and deletes use the batch view. It is the tables' data as
 the quad read returns it (see Waits of an insert), with the pending in-place
