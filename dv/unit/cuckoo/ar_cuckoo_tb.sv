@@ -2267,6 +2267,31 @@ module ar_cuckoo_tb;
       check_healed(t, pool_slot[k][t], "repairs of singles damaged in lane 0");
     end
     check_classes("repairs of singles damaged in lane 0");
+
+    // In one batch: Y is published, then its slot is repaired, and an empty
+    // slot is repaired before Z takes it. Both keys stay.
+    begin
+      int unsigned y = new_key(1'b0, 0);
+      int unsigned z = new_key(1'b0, 0);
+      int unsigned y_table;
+      int unsigned z_table;
+      insert(y, new_result(), ok);
+      check(ok, "insert of Y failed");
+      y_table = 0;
+      while (y_table < NUM_EM_TABLES && !slot_free(y_table, pool_slot[y][y_table])) y_table++;
+      repair(y_table, pool_slot[y][y_table], 1'b0);
+      z_table = 0;
+      while (z_table < NUM_EM_TABLES && !slot_free(z_table, pool_slot[z][z_table])) z_table++;
+      if (z_table == y_table && pool_slot[z][z_table] == pool_slot[y][y_table]) z_table++;
+      repair(z_table, pool_slot[z][z_table], 1'b0);
+      insert(z, new_result(), ok);
+      check(ok, "insert of Z failed");
+      commit(0, 1'b0);
+      settle("repairs beside publishes of the same batch");
+      check(done_present[y] && done_present[z], "a repair in the batch removed Y or Z");
+      check(table_of(y) == y_table, "Y is not in the slot that was repaired");
+      check_classes("repairs beside publishes of the same batch");
+    end
   endtask
 
   // Repairs of both halves of a clean pair keep the pair, and a repair of a
@@ -2327,7 +2352,9 @@ module ar_cuckoo_tb;
     check_classes("repair of the uncorrectable half");
     check(mem[0][1][row1] == kept, "the repair of table 0 touched its partner");
 
+    // The second repair of the orphan in the batch finds the pending clear
     batch_class[pool_class[b]]--;
+    repair(1, row1, 1'b1);
     repair(1, row1, 1'b1);
     commit(0, 1'b0);
     settle("repair of an orphan half");
