@@ -7,7 +7,8 @@ Rows R1 to R10 come from the first review of the architecture, rows S1 to
 S5 from the second, rows F1 to F8 from the review of the fast-reroute
 plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
-quad answer merge found after that review.
+quad answer merge found after that review, and rows E8 to E12 come from the
+review of the checked repair.
 
 .. list-table::
    :header-rows: 1
@@ -304,8 +305,9 @@ quad answer merge found after that review.
        clean valid half of the same class with the other ``half`` value that
        names the repaired slot back, and the two halves' joined key hashes
        to both slots. Otherwise the repair clears its own slot alone and sets
-       bit 30 of the completion record. The insert engine's checker asserts
-       that a repair clears no other slot without that link back.
+       bit 30 of the completion record. Since E8 a repair no longer clears
+       the partner at all, and the same checks decide whether the named half
+       is kept.
      - ``cuckoo_repair_order`` and ``cuckoo_repair_reverse`` (both orders,
        with the new key's publish in the same batch and in a batch that one
        lane still holds), ``cuckoo_repair_moved``, ``cuckoo_repair_locked``,
@@ -363,3 +365,77 @@ quad answer merge found after that review.
        later reads damaged, the same with the lanes swapped, the queue full
        from either lane, and random reads with at most four open), and
        ``top_em_ecc_walk``
+   * - E8
+     - A repair cleared a slot that read clean, so it removed a key that a
+       lookup could still find. Lane 0's copy of table 1 slot 7 (single
+       ``A``) is damaged and logged. An insert of ``K`` walks, moves ``A``
+       to table 2 slot 9 and publishes ``K`` at table 1 slot 7 with fresh
+       check bits. Software then repairs table 1 slot 7, as the log invites.
+       The read is clean and shows ``K``, so ``K`` is cleared and counted off
+       without a delete. A single damaged in one lane alone was lost the same
+       way.
+     - high
+     - A repair writes one slot, the one it names. A clean, valid single is
+       written back unchanged, and so is a half whose partner passes the pair
+       checks or reads uncorrectable (bit 29). An empty slot is written
+       empty, a slot that reads uncorrectable is cleared alone (bits 29 and
+       30), and only an orphan half is cleared and counted off (bit 30). The
+       write gives both lanes fresh check bits. The insert engine's checker
+       redoes the pair check with its own hash and asserts that a clean,
+       valid, consistent entry is written back unchanged, that a damaged
+       slot is cleared, and that a repair writes its own slot alone.
+     - ``cuckoo_repair_keep`` (the walk into the damaged slot, then its
+       repair, then repairs of singles damaged in lane 0), which fails on
+       the engine before the fix, ``cuckoo_repair_pair``,
+       ``cuckoo_repair_orphan``, ``cuckoo_repair_moved``, and
+       ``top_em_repair_keep``
+   * - E9
+     - A repair of a slot that an earlier insert of the same batch publishes
+       could remove the new key, because the later list write to a slot
+       replaces the earlier one.
+     - high
+     - The repair judges the slot by the batch view, which shows the pending
+       publish, and writes that word back. Its write merges with the
+       publish and carries the same word, so the key stays. A repair of an
+       empty slot followed by an insert that takes it ends with the publish,
+       which replaces the pending clear. Before E8 the repair's clear won and
+       the new key was absent at the commit.
+     - ``cuckoo_repair_keep`` (both orders in one batch) and
+       ``cuckoo_repair_moved`` (a walk's pending publish)
+   * - E10
+     - Two repairs in one batch might count one key off its class twice.
+     - medium
+     - This does not happen. A repair counts off only an orphan half that it
+       clears, and a second repair of that slot in the batch finds the
+       pending clear, an empty slot, in the batch view. A pair that a lookup
+       can hit has no orphan, and a slot that reads uncorrectable is cleared
+       without a count. A key whose half was cleared unread still counts
+       until its orphan is repaired, also when it is inserted again, so a
+       class limit can refuse an insert in between. The specification states
+       this under Repairs.
+     - ``cuckoo_repair_orphan`` (the engine's class count against the
+       testbench's after each step, with two repairs of the orphan in one
+       batch)
+   * - E11
+     - A reset in the middle of a walk might leave a moved half without its
+       partner's rewrite, an orphan that no repair was asked for.
+     - medium
+     - This does not happen. After reset the block writes every word of
+       every table RAM to zero before init done, the stash valid bits reset,
+       and the engine's pending list and locks reset, so nothing of the walk
+       survives.
+     - ``top_reset_busy`` (resets while inserts are in the engine at high
+       fill, doubles in the last round). The test does not check that a
+       reset falls inside a walk.
+   * - E12
+     - A full completion FIFO might hold locks and stash reservations, so
+       that inserts go to the stash or fail depending on when software
+       drains it.
+     - low
+     - This does not happen. The record's place is taken with the commit
+       message, and the record is pushed once the commit has taken effect in
+       both lanes, whether or not earlier records were read, so locks and
+       stash entries are released then. A full FIFO only holds back the next
+       commit message, and a pop delays a push by one cycle. The
+       specification now states this under Commit writes and locks.
+     - Reasoned from the completion ring, not run
