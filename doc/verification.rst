@@ -412,6 +412,18 @@ Unit tests
        has just moved, and one of the slot the half left; a repair whose
        partner slot holds a walk's publish still locked. Each batch's bit 30
        is checked against the testbench's rule
+   * - ``cuckoo_repair_keep``, ``cuckoo_repair_pair``,
+       ``cuckoo_repair_orphan``
+     - Repairs that keep a readable entry (E8 to E10): a walk moves a single
+       out of a slot damaged in lane 0 and publishes a new key there, whose
+       repair in the next batch must keep it, then repairs of singles damaged
+       in lane 0 alone, and repairs beside publishes of their own batch. A
+       clean pair is repaired from both halves and one half damaged in lane 1.
+       A half whose partner reads uncorrectable is kept, the partner is
+       cleared alone, and the orphan is then repaired twice in one batch.
+       Lane damage is modelled in the check bits only, so the quad read
+       passes on the other lane's copy. The engine's class counts are
+       compared with the testbench's after each step
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
