@@ -1161,8 +1161,8 @@ clears it with a repair of its own. Until then its key still counts against
 its class, also when the key is inserted again, and the repair of the orphan
 takes that count off. A second repair of the same slot in the batch finds it
 empty in the batch view and changes no count. A repair that keeps its entry
-and one of an empty slot leave bit 30 clear. Software that must know whether a slot
-still holds a key reads it with an indirect read of table 14.
+and one of an empty slot leave bit 30 clear. Software that must know whether
+a slot still holds a key reads it with an indirect read of table 14.
 
 For example, lane 0's copy of table 1 at index 7 holds single-width key
 ``A`` and has a double-bit error, which ``ECC_LOG`` records. An insert of
@@ -1196,9 +1196,10 @@ commit left. A slot that the open batch writes is judged by the batch view,
 as above. For example, when an insert earlier in the batch has moved ``B``'s
 table 2 half to table 3 and will publish a new single-width key at table 2
 index 0x0123, a repair of table 2 at index 0x0123 sees that single and keeps
-it, and a repair of table 0 at index 0x0040 follows the rewritten link to
-table 3 and keeps its half. In both cases the repair's write to the slot
-merges with the pending write of the batch and carries the same word.
+it, and its write merges with the pending publish and carries the same
+word. A repair of table 0 at index 0x0040 reads the rewritten link, because
+the partner rewrite is an ordinary write queued ahead of the repair's quad
+reads, follows it to table 3 and keeps its half.
 
 Commit writes and locks
 ^^^^^^^^^^^^^^^^^^^^^^^
