@@ -400,13 +400,17 @@ moves in ``doc/design.rst`` (Exact-match insert engine):
 * An abort leaves the moves in place and clears the slots that the new key
   would have taken with ordinary writes, as for single-width moves. A slot
   that a half left then holds a half that no partner names.
-* A repair message clears its slot in both lanes. When the read is clean and
-  shows a half, it also clears the slot that the half's link names, but only
-  when that slot, in the batch view and not flagged in lane 0, holds a half
-  of the same key with the other half number that names the repaired slot
-  back, and both halves sit at that key's rows. Keys are numbers in the
-  model, so one key number stands for the class, the key bits and the hash
-  check of the interface. Otherwise only the repaired slot is cleared.
+* A repair message writes its own slot in both lanes and no other. A slot
+  flagged in lane 0 and not listed is cleared, and so is an empty one. A
+  clean single is written back unchanged. A clean half is written back when
+  the slot that its link names, in the batch view and not flagged in lane 0,
+  holds a half of the same key with the other half number that names the
+  repaired slot back, and both halves sit at that key's rows, or when that
+  slot is flagged in lane 0 and not listed. Keys are numbers in the model,
+  so one key number stands for the class, the key bits and the hash check of
+  the interface. Any other half is an orphan and is cleared. With
+  ``FIX_REPAIR_KEEP`` off, the model goes back to the earlier rule, which
+  clears a clean single and both halves of a pair.
 
 The start state also picks at most one uncorrectable word, in lane 0's copy
 of ``B``'s slot or in either lane's copy of ``D``'s half in table 1.
@@ -510,8 +514,9 @@ slots punts in that lane and is not checked. Rumur ``cover`` statements make
 sure that the run reaches a half moved out of the new key's slot and one moved
 deeper in a path, a double-width insert that frees one slot and one that frees
 two, a second path that is not found, an abort that clears a slot a half has
-left, a repair of an uncorrectable word, a write that replaces one, and a
-repair whose link names a slot that does not name it back. A cover that is
+left, a repair of an uncorrectable word, a write that replaces one, a
+repair whose link names a slot that does not name it back, and repairs that
+keep a single and a half. A cover that is
 not reached is an error.
 
 Partner link in the commit

@@ -4,7 +4,7 @@
 -- in-order lane queues with one pending register per table, waves that land
 -- at a time of each lane's own) with entries that may be halves of a
 -- double-width key. A walk may move one half, a double-width insert may walk
--- twice, a repair clears a slot and a partner that names it back, and either
+-- twice, a repair keeps a readable entry and clears anything else, and either
 -- lane may start with an uncorrectable word. Lookups are the invariants.
 
 const
@@ -45,6 +45,7 @@ const
   FIX_HALF_ABORT: true;   -- commit links: an abort clears the copy a half move wrote
   FIX_HALF_VIEW: true;    -- commit links: rewrites and repairs take a half's link from the batch view
   FIX_REPAIR_CHECK: true; -- a repair clears the slot its link names only when that half names it back
+  FIX_REPAIR_KEEP: true;  -- a repair writes a readable, consistent entry back instead of clearing it
 
 type
   TableId: 0..TABLES - 1;
@@ -1133,31 +1134,47 @@ begin
          & same_slot(s, cand(e.key, s.t)) & same_slot(e.link, cand(e.key, e.link.t));
 end;
 
--- A repair clears its slot, and the partner its link names only when the
--- read is clean and the partner names the repaired half back
+-- A repair writes back a clean single and a half whose partner names it back
+-- or reads uncorrectable. It clears a slot that reads uncorrectable and an
+-- orphan half alone. With the keep fix off, a clean pair is cleared as a
+-- whole, as before.
 procedure repair_found();
 var
   s: Slot;
   e: Entry;
+  unjudged: boolean;
 begin
   s := engine.repair_slot;
   e := view(s);
-  if !isundefined(e.key) then
-    set_cur(e.key, false, 0);
-  endif;
   if is_dbe(0, s) & !listed(s) then
     cover "a repair clears a word that reads uncorrectable" true;
-    add_clear(s, true);
     if !isundefined(e.key) then
+      set_cur(e.key, false, 0);
       if wide(e.key) then
         loose[e.link.t][e.link.r] := true;
       endif;
     endif;
+    add_clear(s, true);
   else
     e := base(s);
-    add_clear(s, true);
-    if !isundefined(e.key) then
-      if wide(e.key) then
+    if isundefined(e.key) then
+      add_clear(s, true);
+    elsif !wide(e.key) then
+      if FIX_REPAIR_KEEP then
+        cover "a repair keeps a single" true;
+        add_slot_place(Rewrite, s, e, false, s, true);
+      else
+        set_cur(e.key, false, 0);
+        add_clear(s, true);
+      endif;
+    else
+      unjudged := e.link.t != s.t & is_dbe(0, e.link) & !listed(e.link);
+      if FIX_REPAIR_KEEP & (named_back(s, e) | unjudged) then
+        cover "a repair keeps a half" true;
+        add_slot_place(Rewrite, s, e, false, s, true);
+      else
+        set_cur(e.key, false, 0);
+        add_clear(s, true);
         if named_back(s, e) | !FIX_REPAIR_CHECK then
           add_clear(e.link, true);
         else
@@ -1262,7 +1279,7 @@ begin
               assert spare(l, p.slot) "a publish overwrites the last copy of a live entry";
             endif;
           endif;
-          write_word(l, p.slot, p.entry, false);
+          write_word(l, p.slot, p.entry, p.repair);
         case ClearSlot:
           old := lanes[l].table[p.slot.t][p.slot.r];
           if !isundefined(old.key) & !is_dbe(l, p.slot) then
