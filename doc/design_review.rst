@@ -387,8 +387,8 @@ review of the checked repair.
      - ``cuckoo_repair_keep`` (the walk into the damaged slot, then its
        repair, then repairs of singles damaged in lane 0), which fails on
        the engine before the fix, ``cuckoo_repair_pair``,
-       ``cuckoo_repair_orphan``, ``cuckoo_repair_moved``, and
-       ``top_em_repair_keep``
+       ``cuckoo_repair_orphan``, ``cuckoo_repair_moved``,
+       ``top_em_repair_keep``, and ``make model``
    * - E9
      - A repair of a slot that an earlier insert of the same batch publishes
        could remove the new key, because the later list write to a slot
