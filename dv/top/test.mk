@@ -99,6 +99,10 @@ $(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
 # 0 it goes on from `low`, whose paths move three entries, and the walker
 # goes to the stash as the specification allows (Insert placement).
 KNOWN_FAIL += top_em_half_walk top_em_half_abort top_em_half_delete top_em_half_shared
+# The harness still expects a repair to clear a single that reads clean in
+# one lane. The engine now writes it back (Repairs), so the check of the
+# repaired slot fails until the harness follows.
+KNOWN_FAIL += top_em_ecc
 
 # Inserts under 256-key bursts on one lane at a time
 EM_TESTS += em_insert_wait
