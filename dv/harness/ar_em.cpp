@@ -110,9 +110,9 @@ void ExactPlane::remove(const ExactKey& key) {
 }
 
 // The store tells whether both lanes' copies are uncorrectable. Without an
-// outcome from the model, a clean half of a present key is taken to have its
-// partner in place, and a half of an absent key to have none.
-void ExactPlane::repair(int table, int index, const ExactKey* cleared,
+// outcome from the model, a clean entry of a present key is taken to be
+// consistent and kept, and a half of an absent key to be an orphan.
+void ExactPlane::repair(int table, int index, const ExactKey* held,
                         const RepairOutcome* outcome, bool merged) {
   std::vector<Beat> message;
   Beat header;
@@ -129,21 +129,26 @@ void ExactPlane::repair(int table, int index, const ExactKey* cleared,
     damaged[lane] = bench_.store().severity(site, bench_.current_epoch()) == kUncorrectable;
   }
   bool clean = merged || !Model::em_uncorrectable(damaged[0], damaged[1]);
-  bool alone = !clean;
-  if (outcome) {
-    alone = outcome->alone;
+  int write = Model::kRepairKept;
+  if (!clean) {
+    write = Model::kRepairUnread;
+    batch_.damage = 1;
+    batch_.alone = 1;
+  } else if (outcome) {
     if (outcome->damaged) batch_.damage = 1;
-  } else if (clean && cleared && cleared->wide) {
-    alone = state(*cleared) != Model::kExactPresent;
+    if (outcome->alone) batch_.alone = 1;
+    if (outcome->counted) write = Model::kRepairOrphan;
+  } else if (held && held->wide && state(*held) != Model::kExactPresent) {
+    write = Model::kRepairOrphan;
+    batch_.alone = 1;
   }
-  if (!clean) batch_.damage = 1;
-  if (alone) batch_.alone = 1;
-  if (cleared) {
-    touch(*cleared);
-    bench_.model().em_repair(bench_.open_epoch(), *cleared, clean);
+
+  if (held) {
+    if (!merged) touch(*held);
+    bench_.model().em_repair(bench_.open_epoch(), *held, write);
   }
   batch_.writes_min += merged ? 0 : 1;
-  batch_.writes_max += clean ? 2 : 1;
+  batch_.writes_max += 1;
   bench_.queue_beats(message);
 }
 

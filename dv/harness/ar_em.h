@@ -56,10 +56,11 @@ class ExactPlane {
   void insert(const ExactItem& item, int expect = -1);
   void class_limit(int key_class, int limit, bool enable);
   void remove(const ExactKey& key);
-  // `cleared` is the key the test found in the slot. `outcome` is the
-  // model's answer from the slot and its partner as the test read them, and
-  // `merged` tells that the open batch already writes the slot.
-  void repair(int table, int index, const ExactKey* cleared = nullptr,
+  // `held` is the key the test found in the slot.
+  // `outcome` is the model's answer from the slot and its partner as the
+  // test read them, and `merged` tells that the open batch already writes
+  // the slot.
+  void repair(int table, int index, const ExactKey* held = nullptr,
               const RepairOutcome* outcome = nullptr, bool merged = false);
   void commit(const CommitOptions& options = CommitOptions());
   // Bits 29 and 30 of the open batch's record: 0 clear, 1 set, 2 either

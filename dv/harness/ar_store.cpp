@@ -110,7 +110,7 @@ void Store::apply(const std::vector<Beat>& message) {
       }
       break;
     case kMsgEmRepair:
-      // A repair clears its slot at the batch's commit, which ends the damage
+      // A repair rewrites its slot at the batch's commit, which ends the damage
       if (table == kTabExact) {
         batch_.push_back({kTabExact, static_cast<int>((header & 3) << 14) | (addr & 0x3FFF)});
       }

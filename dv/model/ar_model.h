@@ -84,8 +84,8 @@ struct RepairOutcome {
   bool partner_read = false;
   int partner_table = 0;
   int partner_index = 0;
-  bool partner_cleared = false;
-  bool counted = false;  // one off the class of the repaired entry
+  bool kept = false;     // the entry is written back and stays present
+  bool counted = false;  // one off the class of the cleared half
   int key_class = 0;
   bool damaged = false;  // record bit 29
   bool alone = false;    // record bit 30
@@ -224,12 +224,13 @@ class Model {
   uint64_t em_insert(uint64_t epoch, const ExactKey& key, uint32_t result);
   int em_delete(uint64_t epoch, const ExactKey& key);  // the state before
   int em_state(const ExactKey& key) const;             // in the open batch
-  // A repair of a slot holding a valid entry of `key`. A read that is
-  // uncorrectable in both lanes clears the slot but keeps the class count,
-  // and a clean read of a half left behind by such a repair lowers it.
+  // A repair of a slot holding a valid entry of `key`. An entry that is
+  // kept changes nothing. A slot cleared unread takes the key away but keeps
+  // its count, and a clean orphan half that is cleared takes that count off.
+  enum RepairWrite : int { kRepairKept = 0, kRepairUnread = 1, kRepairOrphan = 2 };
   static bool em_uncorrectable(bool lane0, bool lane1) { return lane0 && lane1; }
-  void em_repair(uint64_t epoch, const ExactKey& key, bool clean);
-  // What a repair of slot `index` of table `table` does, from the repaired
+  void em_repair(uint64_t epoch, const ExactKey& key, int write);
+  // What a repair of slot `index` of table `table` does, from the named
   // slot and its partner as the batch view shows them
   static RepairOutcome em_repair_outcome(int table, int index, const RepairSlot& slot,
                                          const std::function<RepairSlot(int, int)>& partner,

@@ -75,12 +75,13 @@ int Model::em_delete(uint64_t epoch, const ExactKey& key) {
   return before;
 }
 
-// A key that the open batch publishes in the repaired slot was never
-// counted, so its removal leaves the orphans as they are
-void Model::em_repair(uint64_t epoch, const ExactKey& key, bool clean) {
-  int before = em_delete(epoch, key);
-  if (before == kExactPresent && !clean) exact_orphans_[key.key_class]++;
-  if (before == kExactAbsent && clean && exact_orphans_[key.key_class] > 0) {
+// An orphan may share its key with a pair inserted after it, which stays
+void Model::em_repair(uint64_t epoch, const ExactKey& key, int write) {
+  check_open(epoch);
+  if (write == kRepairUnread) {
+    int before = em_delete(epoch, key);
+    if (before == kExactPresent) exact_orphans_[key.key_class]++;
+  } else if (write == kRepairOrphan && exact_orphans_[key.key_class] > 0) {
     exact_orphans_[key.key_class]--;
   }
 }
@@ -96,12 +97,14 @@ RepairOutcome Model::em_repair_outcome(int table, int index, const RepairSlot& s
   }
   const Word& entry = slot.entry;
   bool valid = entry.get(160, 1) != 0;
-  outcome.counted = valid;
   outcome.key_class = static_cast<int>(entry.get(161, 2));
-  if (!valid || !entry.get(163, 1)) return outcome;
+  if (!valid) return outcome;
+  if (!entry.get(163, 1)) {
+    outcome.kept = true;
+    return outcome;
+  }
 
-  // A double-width half: the partner is cleared only when it passes every
-  // check that a walk makes before it moves a half
+  // Double-width half
   int own_half = static_cast<int>(entry.get(164, 1));
   int other_table = static_cast<int>(entry.get(165, 2));
   int other_index = static_cast<int>(entry.get(167, 14)) & ((1 << log2) - 1);
@@ -113,10 +116,11 @@ RepairOutcome Model::em_repair_outcome(int table, int index, const RepairSlot& s
     RepairSlot other = partner(other_table, other_index);
     if (other.uncorrectable) {
       outcome.damaged = true;
-      pass = false;
+      outcome.kept = true;
+      return outcome;
     }
     const Word& mate = other.entry;
-    pass = pass && mate.get(160, 1) && mate.get(163, 1) &&
+    pass = mate.get(160, 1) && mate.get(163, 1) &&
            static_cast<int>(mate.get(161, 2)) == outcome.key_class &&
            static_cast<int>(mate.get(164, 1)) != own_half &&
            static_cast<int>(mate.get(165, 2)) == table &&
@@ -135,7 +139,8 @@ RepairOutcome Model::em_repair_outcome(int table, int index, const RepairSlot& s
              exact_index(key, other_table, log2) == other_index;
     }
   }
-  outcome.partner_cleared = pass;
+  outcome.kept = pass;
+  outcome.counted = !pass;
   outcome.alone = !pass;
   return outcome;
 }
