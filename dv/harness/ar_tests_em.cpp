@@ -740,6 +740,7 @@ struct DamageCase {
 // One damaged slot: find a key's slot, flip two bits of its first data
 // segment in one lane or both, look up the keys that read it, repair it,
 // check the slots, the log and the class count, then insert the key again
+// (a rewrite when the repair kept it)
 void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
                   std::shared_ptr<ExactSetup> setup, std::shared_ptr<std::vector<ExactItem>> focus,
                   std::shared_ptr<int> only, const DamageCase& damage) {
@@ -852,14 +853,15 @@ void exact_damage(Bench& bench, std::shared_ptr<ExactPlane> plane,
     });
   });
 
-  // A clean read clears a double's partner too, an uncorrectable one leaves it
-  bench.then_do([&bench, plane, place]() {
-    expect_slot(bench, plane, place->table, place->index, false, "repaired slot");
+  // A clean read keeps the entry, an uncorrectable one clears the slot alone
+  bench.then_do([&bench, plane, place, both]() {
+    expect_slot(bench, plane, place->table, place->index, !both,
+                both ? "slot repaired unread" : "repaired slot");
   });
   bench.wait_drained();
   if (wide) {
     bench.then_do([&bench, plane, place, both]() {
-      expect_slot(bench, plane, place->partner_table, place->partner_index, both,
+      expect_slot(bench, plane, place->partner_table, place->partner_index, true,
                   both ? "partner of a slot repaired unread" : "partner of a repaired half");
     });
     bench.wait_drained();
@@ -947,8 +949,9 @@ ExactItem item_at(Bench& bench, ExactPlane& plane, const ExactSetup& setup, int 
 }
 
 // top_em_repair_stale: double-width key B sits in tables 0 and 2, and its
-// table 0 half is damaged in both lanes and repaired alone. Key X then takes
-// that slot, and the repair of B's table 2 half must leave X in place.
+// table 0 half is damaged in both lanes. A repair of the table 2 half keeps
+// it, and the table 0 half is then repaired alone. Key X takes that slot,
+// and the repair of B's orphan table 2 half must leave X in place.
 void test_em_repair_stale(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
@@ -1012,6 +1015,17 @@ void test_em_repair_stale(Bench& bench) {
   bench.then_do([&bench]() { bench.set_keys(true); });
   bench.wait_cycles(1000);
   bench.then_do([&bench, plane, wide, place]() {
+    plane->repair(2, place->partner_index, &wide->key);
+    plane->expect_damage(1);
+    plane->expect_alone(0);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.then_do([&bench, plane, place]() {
+    expect_slot(bench, plane, 2, place->partner_index, true, "B's half with its partner unread");
+  });
+  bench.wait_drained();
+  bench.then_do([&bench, plane, wide, place]() {
     plane->repair(0, place->index, &wide->key);
     plane->commit();
   });
@@ -1037,7 +1051,8 @@ void test_em_repair_stale(Bench& bench) {
   });
   bench.wait_drained();
 
-  // The repair of B's table 2 half reads clean and follows its link
+  // The repair of B's table 2 half reads clean, follows its link to X and
+  // clears the half as an orphan
   bench.then_do([&bench]() { bench.set_keys(false); });
   bench.then([&bench]() { return bench.keys_idle(); });
   bench.then_do([&bench, plane, wide, place]() {

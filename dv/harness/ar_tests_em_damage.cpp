@@ -564,14 +564,14 @@ void damaged_walk(Bench& bench, std::shared_ptr<ExactPlane> plane, std::shared_p
   check_plan(bench, plane, plan, slots, skip, "after the " + name);
   expect_stash_used(bench, 0, "after the " + name);
 
-  // Repair of the flagged slot, which reads clean from lane 1 and clears its
+  // Repair of the flagged slot, which reads clean from lane 1 and keeps its
   // key
   bench.then_do([&bench, plane, plan, scene]() {
     int id = plan->owner(scene->flagged);
     plane->repair(scene->flagged.first, scene->flagged.second, &plan->item(id).key);
     plane->expect_damage(0);
+    plane->expect_alone(0);
     plane->commit();
-    plan->remove(id);
   });
   bench.wait_completions();
   check_plan(bench, plane, plan, slots, nullptr, "after the repair that follows the " + name);
@@ -634,7 +634,7 @@ RepairOutcome repair_outcome(Bench& bench, const SlotPlan& plan, const ExactPlan
 }
 
 std::string outcome_text(const RepairOutcome& outcome) {
-  std::string text = outcome.partner_cleared ? "partner cleared" : "slot cleared alone";
+  std::string text = outcome.kept ? "entry kept" : "slot cleared alone";
   if (outcome.damaged) text += ", bit 29";
   if (outcome.alone) text += ", bit 30";
   return text;
@@ -706,6 +706,18 @@ void repair_in_order(Bench& bench, std::shared_ptr<ExactPlane> plane,
   damage_both(bench, target);
   bench.wait_cycles(300);
 
+  // The clean half is kept, because its partner cannot be judged
+  bench.then_do([&bench, plane, plan, scene, high_first, order]() {
+    Slot clean = high_first ? scene->low : scene->high;
+    RepairOutcome outcome = repair_outcome(bench, *plan, *plane, clean, {});
+    bench.log("repair of the clean half " + slot_text(clean) + ": " + outcome_text(outcome));
+    if (!outcome.kept || !outcome.damaged) bench.fail("the model clears a half whose partner is unread");
+    plane->repair(clean.first, clean.second, &plan->item(scene->pair).key, &outcome);
+    plane->commit();
+  });
+  bench.wait_completions();
+  check_plan(bench, plane, plan, slots, nullptr, "after the clean half's repair (" + order + ")");
+
   // The damaged half reads uncorrectable and is cleared alone
   bench.then_do([&bench, plane, plan, scene, target, order]() {
     const Slot& first = target->front();
@@ -750,7 +762,7 @@ void repair_in_order(Bench& bench, std::shared_ptr<ExactPlane> plane,
     Slot second = high_first ? scene->low : scene->high;
     RepairOutcome outcome = repair_outcome(bench, *plan, *plane, second, {});
     bench.log("second repair " + slot_text(second) + ": " + outcome_text(outcome));
-    if (outcome.partner_cleared) bench.fail("the model clears the new key as a partner");
+    if (outcome.kept) bench.fail("the model keeps a half whose partner slot holds another key");
     plane->repair(second.first, second.second, &plan->item(scene->pair).key, &outcome);
     plane->commit();
     plan->clear(second);
@@ -857,17 +869,45 @@ void repair_after_move(Bench& bench, std::shared_ptr<ExactPlane> plane,
     const ExactKey& key = plan->item(of_low ? scene->pair : walker).key;
     plane->repair(repaired.first, repaired.second, &key, &outcome, !later && !of_low);
     plane->commit();
-    if (outcome.partner_cleared) {
-      plan->remove(scene->pair);
-    } else {
+    if (!outcome.kept) {
+      bench.fail("the model clears a consistent entry");
       plan->clear(repaired);
     }
-    if (of_low && !outcome.partner_cleared) bench.fail("the model keeps the moved half");
   });
   bench.wait_completions();
   bench.wait_cycles(300);
   check_plan(bench, plane, plan, slots, nullptr, "after the " + name);
   bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 10); });
+  if (!of_low || later) return;
+
+  // The moved half is lost in both lanes, and the table 0 half that still
+  // names it becomes an orphan
+  auto moved = std::make_shared<std::vector<Slot>>();
+  bench.then_do([scene, moved]() { *moved = {scene->free_end}; });
+  damage_both(bench, moved);
+  bench.wait_cycles(300);
+  bench.then_do([&bench, plane, plan, scene, name]() {
+    RepairOutcome outcome = repair_outcome(bench, *plan, *plane, scene->free_end, {});
+    bench.log("repair of the moved half " + slot_text(scene->free_end) + ": " +
+              outcome_text(outcome));
+    plane->repair(scene->free_end.first, scene->free_end.second, &plan->item(scene->pair).key,
+                  &outcome);
+    plane->commit();
+    plan->leave_half(scene->pair, scene->free_end);
+  });
+  bench.wait_completions();
+  check_plan(bench, plane, plan, slots, nullptr, "after the moved half's repair (" + name + ")");
+  bench.then_do([&bench, plane, plan, scene, name]() {
+    RepairOutcome outcome = repair_outcome(bench, *plan, *plane, scene->low, {});
+    bench.log("repair of the orphan " + slot_text(scene->low) + ": " + outcome_text(outcome));
+    if (outcome.kept || !outcome.counted) bench.fail("the model keeps an orphan half");
+    plane->repair(scene->low.first, scene->low.second, &plan->item(scene->pair).key, &outcome);
+    plane->commit();
+    plan->clear(scene->low);
+  });
+  bench.wait_completions();
+  bench.wait_cycles(300);
+  check_plan(bench, plane, plan, slots, nullptr, "after the orphan's repair (" + name + ")");
 }
 
 void open_repair_test(Bench& bench, std::shared_ptr<ExactPlane> plane,
@@ -898,8 +938,9 @@ void close_repair_test(Bench& bench, std::shared_ptr<ExactPlane> plane,
   close_exact(bench, plane);
 }
 
-// top_em_repair_order: a pair at tables 0 and 2 damaged in one half, which
-// is repaired alone. A new key takes that slot, and the repair of the other
+// top_em_repair_order: a pair at tables 0 and 2 damaged in one half. The
+// clean half is kept while its partner reads uncorrectable, the damaged half
+// is cleared alone, a new key takes that slot, and the repair of the other
 // half must leave it. Both orders.
 void test_em_repair_order(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
@@ -914,7 +955,9 @@ void test_em_repair_order(Bench& bench) {
 
 // top_em_repair_moved: a walk moves a pair's table 2 half, and a repair in
 // the same batch names the pair's table 0 half, which follows the rewritten
-// link, or the slot the walk publishes into, which is cleared alone
+// link and is kept, or the slot the walk publishes into, which keeps the new
+// key. The moved half is then lost in both lanes, and the table 0 half left
+// naming it is cleared alone as an orphan.
 void test_em_repair_moved(Bench& bench) {
   auto setup = std::make_shared<ExactSetup>();
   auto plane = std::make_shared<ExactPlane>(bench);
@@ -939,6 +982,171 @@ void test_em_repair_locked(Bench& bench) {
   close_repair_test(bench, plane, setup, focus);
 }
 
+
+void damage_lane(Bench& bench, std::shared_ptr<Slot> where, std::shared_ptr<int> lane) {
+  bench.then_do([&bench]() { bench.set_keys(false); });
+  bench.then([&bench]() { return bench.keys_idle(); });
+  bench.then_do([&bench, where, lane]() {
+    bench.store().flip(site_of(*lane, *where), two_bits(), bench.current_epoch());
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0; });
+  bench.wait_cycles(4);
+  bench.then_do([&bench]() { bench.set_keys(true); });
+}
+
+// Single `moved` sits in the walker's table 1 slot and has one free slot,
+// the only free end that the walker's quad reads can reach
+struct KeepScene {
+  ExactItem walker;
+  int moved = -1;
+  Slot home, free_end;
+};
+
+bool build_keep(Bench& bench, SlotPlan& plan, KeepScene& scene) {
+  std::array<Slot, 4> x;
+  scene.walker = plan.draw(kSingleProfile, [&plan](const ExactItem& item) {
+    for (int table = 0; table < 4; table++) {
+      if (plan.taken(plan.slot(item, table))) return false;
+    }
+    return true;
+  });
+  for (int table = 0; table < 4; table++) x[table] = plan.slot(scene.walker, table);
+
+  std::vector<int> homes;
+  for (int table = 0; table < 4; table++) homes.push_back(plan.fill(x[table]));
+  close_quads(plan, homes);
+  scene.moved = homes[1];
+  scene.home = x[1];
+
+  std::vector<int> others = {homes[0], homes[2], homes[3]};
+  std::vector<Slot> ends = {plan.slot(plan.item(scene.moved), 2),
+                            plan.slot(plan.item(scene.moved), 3)};
+  std::set<int> scene_ids(homes.begin(), homes.end());
+  int end = pick_filler(bench, plan, ends, scene_ids, others, {x.begin(), x.end()});
+  if (end < 0) return false;
+  scene.free_end = plan.where(end);
+  plan.drop(end);
+  return true;
+}
+
+// top_em_repair_keep: repairs of readable entries leave them present. A
+// single damaged in lane 0 is moved out by a walk that publishes a new key
+// in its slot, and the repair in the next batch keeps the new key. Then a
+// single damaged in one lane and a clean pair are repaired in place.
+void test_em_repair_keep(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto plan = std::make_shared<SlotPlan>(bench, *plane, setup);
+  auto focus = std::make_shared<std::vector<ExactItem>>();
+  auto scene = std::make_shared<KeepScene>();
+  auto slots = std::make_shared<std::vector<Slot>>();
+  auto home = std::make_shared<Slot>();
+  open_repair_test(bench, plane, setup, plan, focus);
+
+  // Walk scene
+  bench.then_do([&bench, plan, scene, slots, focus, home]() {
+    for (int draw = 0;; draw++) {
+      if (draw == 20) throw std::runtime_error("test: no walk scene in 20 draws");
+      if (build_keep(bench, *plan, *scene)) break;
+    }
+    plan->flush();
+    *home = scene->home;
+    *slots = plan_slots(*plan, {scene->moved}, {scene->free_end});
+    for (int table = 0; table < 4; table++) slots->push_back(plan->slot(scene->walker, table));
+    std::sort(slots->begin(), slots->end());
+    slots->erase(std::unique(slots->begin(), slots->end()), slots->end());
+    *focus = {plan->item(scene->moved), scene->walker};
+    bench.log("key A at " + slot_text(scene->home) + ", free end " + slot_text(scene->free_end));
+  });
+  bench.wait_completions();
+  check_plan(bench, plane, plan, slots, nullptr, "before the walk");
+  damage_lane(bench, home, std::make_shared<int>(0));
+  bench.wait_cycles(300);
+
+  // The walk moves A and publishes K at A's old slot in both lanes. The
+  // repair is queued behind that commit, while K's publish still locks the
+  // slot.
+  bench.then_do([&bench, plane, plan, scene]() {
+    bench.axi_write(kRegKickBound, 1);
+    plane->insert(scene->walker, 1);
+    plane->expect_damage(0);
+    bench.store().heal(site_of(0, scene->home), bench.open_epoch());
+    plane->commit();
+    plan->move(scene->moved, scene->free_end);
+    int walker = plan->add(scene->walker, {scene->home});
+
+    RepairOutcome outcome = repair_outcome(bench, *plan, *plane, scene->home, {});
+    bench.log("repair of K's slot " + slot_text(scene->home) + ": " + outcome_text(outcome));
+    if (!outcome.kept) bench.fail("the model clears a readable single");
+    plane->repair(scene->home.first, scene->home.second, &plan->item(walker).key, &outcome);
+    plane->expect_damage(0);
+    plane->expect_alone(0);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+  check_plan(bench, plane, plan, slots, nullptr, "after the repair of K's slot");
+  bench.then_do([&bench]() { bench.axi_write(kRegKickBound, 10); });
+
+  // A single damaged in one lane is written back to both
+  auto lane = std::make_shared<int>(0);
+  auto single = std::make_shared<int>(-1);
+  bench.then_do([&bench, plan, slots, focus, home, lane, single]() {
+    std::vector<int> ids;
+    for (int id : plan->present()) {
+      if (!plan->wide(id) && !std::count(slots->begin(), slots->end(), plan->where(id))) {
+        ids.push_back(id);
+      }
+    }
+    *single = ids[bench.random(ids.size())];
+    *home = plan->where(*single);
+    *lane = static_cast<int>(bench.random(kLanes));
+    *slots = plan_slots(*plan, {*single}, {});
+    *focus = {plan->item(*single)};
+    bench.log("single " + std::to_string(*single) + " at " + slot_text(*home) +
+              " damaged in lane " + std::to_string(*lane));
+  });
+  damage_lane(bench, home, lane);
+  bench.wait_cycles(1000);
+  bench.then_do([&bench, plane, plan, home, single]() {
+    RepairOutcome outcome = repair_outcome(bench, *plan, *plane, *home, {});
+    bench.log("repair of the single: " + outcome_text(outcome));
+    plane->repair(home->first, home->second, &plan->item(*single).key, &outcome);
+    plane->expect_damage(0);
+    plane->expect_alone(0);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+  check_plan(bench, plane, plan, slots, nullptr, "after the repair of the damaged single");
+
+  // Both halves of a clean pair are kept
+  auto pair = std::make_shared<int>(-1);
+  bench.then_do([&bench, plan, slots, focus, pair]() {
+    *pair = place_pair(*plan);
+    plan->flush();
+    *slots = plan_slots(*plan, {*pair}, {});
+    focus->push_back(plan->item(*pair));
+    bench.log("pair at " + slot_text(plan->slots_of(*pair)[0]) + " and " +
+              slot_text(plan->slots_of(*pair)[1]));
+  });
+  bench.wait_completions();
+  bench.wait_cycles(300);
+  bench.then_do([&bench, plane, plan, pair]() {
+    for (const Slot& half : plan->slots_of(*pair)) {
+      RepairOutcome outcome = repair_outcome(bench, *plan, *plane, half, {});
+      bench.log("repair of the pair's half " + slot_text(half) + ": " + outcome_text(outcome));
+      plane->repair(half.first, half.second, &plan->item(*pair).key, &outcome);
+    }
+    plane->expect_damage(0);
+    plane->expect_alone(0);
+    plane->commit();
+  });
+  bench.wait_completions();
+  bench.wait_cycles(1000);
+  check_plan(bench, plane, plan, slots, nullptr, "after the repairs of the clean pair");
+  close_repair_test(bench, plane, setup, focus);
+}
 }  // namespace
 
 bool run_exact_damage_test(Bench& bench, const std::string& name) {
@@ -946,6 +1154,7 @@ bool run_exact_damage_test(Bench& bench, const std::string& name) {
   if (name == "em_repair_order") return test_em_repair_order(bench), true;
   if (name == "em_repair_moved") return test_em_repair_moved(bench), true;
   if (name == "em_repair_locked") return test_em_repair_locked(bench), true;
+  if (name == "em_repair_keep") return test_em_repair_keep(bench), true;
   return false;
 }
 

@@ -101,7 +101,7 @@ $(eval $(call top_test,em_insert_wait))
 top_em_insert_wait_FILES := dv/top/tb_em.f
 
 # Walks whose quad reads meet slots damaged in one lane, and repairs
-EM_DAMAGE_TESTS := em_ecc_walk em_repair_order em_repair_moved em_repair_locked
+EM_DAMAGE_TESTS := em_ecc_walk em_repair_order em_repair_moved em_repair_locked em_repair_keep
 EM_TESTS += $(EM_DAMAGE_TESTS)
 $(foreach test,$(EM_DAMAGE_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
