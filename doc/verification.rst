@@ -180,16 +180,20 @@ Top-level tests
        in lane 0, lane 1 or both. Keys of a damaged lane that read it punt,
        and ``ECC_LOG`` names that lane. The repair runs with keys stopped or
        in the other lane alone. Damage in one lane reads clean, so bit 29
-       stays clear and a double's partner goes with one repair. Damage in
-       both lanes sets bit 29 and leaves the partner for a second repair.
+       stays clear and the repair writes the entry back, which keeps the key
+       and a double's partner. Damage in both lanes sets bits 29 and 30,
+       clears the slot alone and leaves the partner for a second repair,
+       which clears it as an orphan.
        Each repair is followed by the slots in both lanes, the class count
        (a limit one above the model's count admits exactly one key) and a
        re-insert (R5, S5)
    * - ``top_em_repair_stale``
      - A double key with halves in tables 0 and 2 whose table 0 half is
-       damaged in both lanes and repaired alone. A single key is then
-       published in that slot, and the clean repair of the table 2 half,
-       whose link names that slot, must leave it in place and set bit 30
+       damaged in both lanes. A repair of the table 2 half keeps it and sets
+       bit 29 alone, and the table 0 half is then repaired alone. A single
+       key is published in that slot, and the clean repair of the table 2
+       half, whose link names that slot, must clear only the orphan half,
+       leave the single in place and set bit 30
    * - ``top_ecc_tables``
      - Corrected and uncorrectable errors in ACL rule words, damaged in all
        four copies alike: the one candidate of a rule set, a valid candidate
@@ -216,20 +220,34 @@ Top-level tests
        in mid-traffic and with a commit on the stream, followed by a write
        of ``IRQ_ENABLE`` in the first cycle after reset that must hold
    * - ``top_em_repair_order``
-     - The same in both orders. With the table 0 half first, a single takes
-       its slot. With the table 2 half first, a double takes that slot as
-       its half 1, so its link names table 1 and not the repaired half. The
-       second repair must clear its own slot alone with bit 30, and the
-       class counts are checked at the end
+     - The same in both orders, on a pair whose slots are checked in both
+       lanes after every step. A repair of the clean half comes first and
+       must keep it with bit 29, because its partner reads uncorrectable.
+       With the table 0 half damaged, a single then takes its slot. With the
+       table 2 half damaged, a double takes that slot as its half 1, so its
+       link names table 1 and not the repaired half. The last repair must
+       clear the orphan alone with bit 30, and the class counts are checked
+       at the end
    * - ``top_em_repair_moved``
      - A walk at kick-out bound 1 moves a pair's table 2 half to table 3 and
        publishes a single in the vacated slot. A repair in the same batch
        names either the pair's table 0 half, which follows the rewritten
-       link and clears both halves, or the vacated slot, which clears the
-       pending single alone
+       link and keeps the pair, or the vacated slot, whose pending single is
+       kept. The moved half is then damaged in both lanes and repaired
+       alone, and a repair of the table 0 half, which now names an empty
+       slot, must clear it as an orphan with bit 30
    * - ``top_em_repair_locked``
      - The same two repairs in the next batch, queued behind the walk's
-       commit while its publish still locks the old partner slot
+       commit while its publish still locks the old partner slot. Both must
+       keep their entries
+   * - ``top_em_repair_keep``
+     - Repairs that must keep a readable entry (E8). Single ``A`` is damaged
+       in lane 0, a walk at kick-out bound 1 moves it to its one free slot
+       and publishes ``K`` there, and a repair of that slot in the next batch
+       must keep ``K`` with bits 29 and 30 clear. Then a single damaged in
+       one lane and both halves of a clean pair are repaired. The slots are
+       read in both lanes after each step, the keys are looked up in both
+       lanes against the model, and the class counts are checked at the end
    * - ``top_em_ecc_walk``
      - Walks under a 256-key burst on lane 1, with lane 0 idle so that it
        answers every quad read first. A slot read by the first quad read of
@@ -237,7 +255,7 @@ Top-level tests
        same step are damaged in lane 1 alone: the free end of a one-move
        path, and the entry and free end of a two-move path. The walk must
        use and move those slots, bit 29 must stay clear, and the slot
-       damaged in lane 0 is then repaired
+       damaged in lane 0 is then repaired and must keep its entry
    * - ``top_em_insert_wait``
      - Batches of 1, 4 and 8 inserts that move nothing at half fill, then
        batches of one and two inserts whose slots hold singles and whose
@@ -997,8 +1015,7 @@ Not covered yet
 ---------------
 
 The parts of the design that no top-level test checks are listed beside the
-README's features. Repair messages are checked at the top only by
-``top_em_ecc``. ``top_irq`` cannot tell an event lost in the cycle of its
+README's features. ``top_irq`` cannot tell an event lost in the cycle of its
 clear from one that came just before the clear, because no event has a
 specified cycle relative to the ``IRQ_STATUS`` write. The profiles, the carve map and the stash entries are
 registers without check bits, so there is no error of theirs to test.
