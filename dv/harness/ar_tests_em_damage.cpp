@@ -716,7 +716,11 @@ void repair_in_order(Bench& bench, std::shared_ptr<ExactPlane> plane,
     plane->commit();
   });
   bench.wait_completions();
-  check_plan(bench, plane, plan, slots, nullptr, "after the clean half's repair (" + order + ")");
+  auto unread = std::make_shared<std::set<Site>>();
+  bench.then_do([target, unread]() {
+    for (int lane = 0; lane < kLanes; lane++) unread->insert(site_of(lane, target->front()));
+  });
+  check_plan(bench, plane, plan, slots, unread, "after the clean half's repair (" + order + ")");
 
   // The damaged half reads uncorrectable and is cleared alone
   bench.then_do([&bench, plane, plan, scene, target, order]() {
