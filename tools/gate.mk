@@ -3,6 +3,7 @@
 EQ_THREADS ?= 2
 GATE_RESTORE_PORTS ?= python3 dv/gate/restore_ports.py
 EQ_BUDGET_S ?= 3600
+EQ_RESET_CYCLES ?= 1
 
 # Synthesis of one unit as synth_command does it, also writing the inner stages
 # that guide the equivalence checker.
@@ -41,7 +42,10 @@ parameterized_boxes = $(if $(strip $(1)),$(addprefix --blackbox ,$(1)) --boxes-b
 # copy of the netlist gets back every input bit of the reference that layout
 # took off, unconnected, because the checker refuses unequal ports.
 # Registers need not pair up one to one (mode replace) and an x of the RTL is
-# no don't-care. Only exit 0 of the checker passes. WORK_DIR/result gets one
+# no don't-care. A unit with an rst_n input has it named as the reset, held low
+# at the start of both designs. Without it the checker found no relation between
+# the registers of ar_tmem_cfg, because the netlist may power up in states the
+# RTL never reaches after a reset. Only exit 0 of the checker passes. WORK_DIR/result gets one
 # line: PASS or FAIL, the top, the exit code (or "reference" or "ports" when
 # the RTL reference or the netlist copy was not written) and the seconds taken.
 define equivalence_check
@@ -56,6 +60,7 @@ status=0 && \
 { [ $$status != 0 ] || $(GATE_RESTORE_PORTS) --top $(1) --reference $$work/in/reference.v \
     $(2) $$work/in/netlist.v || status=ports; } && \
 { grep -sE '^(stop|x|z|undriven|latch|full_case|parallel_case) ' $$work/in/findings.txt || true; } && \
+reset=$$(grep -qE '^ *input +rst_n;' $$work/in/reference.v 2>/dev/null && printf '%s\n' 'reset: {rst_n: 0}' 'reset_cycles: $(EQ_RESET_CYCLES)' || true) && \
 { printf '%s\n' \
     "input_paths:" \
     "  - ['in/reference.v', 'in/reference.v.boxes']" \
@@ -67,6 +72,7 @@ status=0 && \
     "golden_x: free" \
     "coarse_cells: true" \
     "clock: ['clk']" \
+    $${reset:+"$$reset"} \
     $(if $(strip $(8)),"hints: ['in/stages']") \
     $(if $(strip $(9)),"ignored_cells: $(call eq_list,$(9))") \
     "threads: $(EQ_THREADS)" \
