@@ -912,7 +912,7 @@ commit 1d6e134, with the port delays on the aligned virtual clock.
      - 342.9
      - 17.7
      - 0
-     - no answer (exit 2), fails
+     - no answer from a reset (1,502 s), fails
      - 960
    * - ``ar_tmem_wave``
      - 46,808 (0)
@@ -995,9 +995,18 @@ not run under the older constraints, and the other parts were not run again
 under the newer ones. The proof of its routed netlist (126,154 cells and
 35,437 registers after synthesis) ended after 1,498 s without an answer
 (exit 2), having found no relation between the registers of the two
-designs, so ``make pnr-ar_tmem_cfg`` fails. The checker suggests naming the
-reset (``rst_n`` low) in the job, as it did for the whole unit, and that was
-not tried in the time available.
+designs. The checker suggested naming the reset (``rst_n`` low), as it did
+for the whole unit.
+
+Every proof now starts both designs from a reset, with ``rst_n`` held low for
+one clock, because ``rst_n`` is synchronous and acts at the first edge. The
+report part was proved again this way from its routed netlist, equal in 8 s.
+We then ran the proof of ``ar_tmem_cfg`` again from its existing routed
+netlist, with a budget of 1,500 s. It ran out of budget after 1,502 s without
+an answer (exit 2) and gave no register that differs, so
+``make pnr-ar_tmem_cfg`` still fails. The other parts and the glue were not
+proved again with the reset. Giving the checker the register correspondence
+of this part was not tried.
 
 Units that fail
 ~~~~~~~~~~~~~~~
