@@ -1927,6 +1927,126 @@ module tb_table_mem;
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
 
+  // Scrub reads since the last pass pulse, and the count of each finished pass
+  int unsigned scrub_reads;
+  int unsigned pass_reads[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) scrub_reads = 0;
+    else if (dut.u_scrub.started) scrub_reads++;
+    if (rst_n && scrub_pass) begin
+      pass_reads.push_back(scrub_reads);
+      scrub_reads = 0;
+    end
+  end
+
+  // Words of one pass over every scrubbed RAM
+  function automatic int unsigned pass_length();
+    int unsigned total;
+    total = table_words(TBL_VRF_BIND) + table_words(TBL_ROOT4) + table_words(TBL_ROOT6);
+    for (int unsigned col = 0; col < NUM_COLS; col++)
+      total += table_words(table_e'(int'(TBL_COL1) + col));
+    total += table_words(TBL_PATH) + table_words(TBL_GROUP);
+    total += MEMBER_COPIES * table_words(TBL_MEMBER) + PAIR_COPIES * table_words(TBL_PAIR);
+    total += table_words(TBL_ADJ) + NUM_EM_TABLES * table_words(TBL_EM);
+    total += ACL_RULE_COPIES * table_words(TBL_ACL_RULE);
+    return total;
+  endfunction
+
+  // One whole pass at the shortest interval and the start of the next, with single errors up to
+  // the last word of the walk and a double error near its first. The pass is stopped halfway
+  // for longer than the largest interval, and must go on from the same word.
+  localparam int unsigned SCRUB_PAUSE = 70_000;
+
+  task automatic case_scrub_pass();
+    scrub_word_t words[$];
+    scrub_word_t bad;
+    int unsigned length;
+    int unsigned reads_at_stop;
+    longint unsigned start;
+
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    length = pass_length();
+    words.push_back('{TBL_ROOT6, 0, rand_below(4096)});
+    words.push_back('{TBL_COL8, 0, table_words(TBL_COL8) - 1});
+    words.push_back('{TBL_MEMBER, MEMBER_COPIES - 1, rand_below(table_words(TBL_MEMBER))});
+    words.push_back('{TBL_EM, 0, em_addr(NUM_EM_TABLES - 1, rand_below(table_words(TBL_EM)))});
+    words.push_back('{TBL_ACL_RULE, ACL_RULE_COPIES - 1, table_words(TBL_ACL_RULE) - 1});
+    bad = '{TBL_VRF_BIND, 0, 1 + rand_below(8)};
+
+    // Known data, then the flips
+    foreach (words[index])
+      op_queue.push_back(make_op(OP_WRITE, words[index].table_id, words[index].addr,
+                                 rand_word() & width_mask(words[index].table_id), 0));
+    op_queue.push_back(
+        make_op(OP_WRITE, bad.table_id, bad.addr, rand_word() & width_mask(bad.table_id), 0));
+    drain();
+    scrub_words.delete();
+    foreach (words[index]) begin
+      inject(words[index].table_id, words[index].copy, words[index].addr,
+             '{rand_below(table_bits(words[index].table_id))});
+      scrub_words[word_key(words[index].table_id, words[index].addr)] = 0;
+    end
+    inject(bad.table_id, bad.copy, bad.addr, '{2, 7});
+    scrub_words[word_key(bad.table_id, bad.addr)] = -1;
+    if (scrub_reads != 0 || pass_reads.size() != 0) fail("scrub reads before the interval was set");
+
+    // First half of the pass
+    scrub_phase = 1'b1;
+    scrub_interval = 16'd1;
+    start = cycle;
+    while (scrub_reads < length / 2 && cycle - start < 10 * longint'(length)) step();
+
+    // Pause
+    scrub_interval = '0;
+    step();
+    reads_at_stop = scrub_reads;
+    run_cycles(SCRUB_PAUSE);
+    if (scrub_reads != reads_at_stop)
+      fail($sformatf("%0d scrub reads while the interval was 0", scrub_reads - reads_at_stop));
+
+    // Rest of the pass. The last read is more than the largest interval ago, so the next one is
+    // due at once even at that interval.
+    scrub_interval = 16'hFFFF;
+    run_cycles(3);
+    if (scrub_reads == reads_at_stop) fail("scrub walk did not resume at once");
+    scrub_interval = 16'd1;
+    wait_passes(1, 10 * longint'(length));
+    if (pass_reads.size() != 1 || pass_reads[0] != length)
+      fail($sformatf("scrub pass of %0d reads, want %0d", pass_reads.size() ? pass_reads[0] : 0,
+                     length));
+
+    // The walk starts over and finds the double error again
+    start = cycle;
+    while (scrub_words[word_key(bad.table_id, bad.addr)] != -3 && cycle - start < 1000) step();
+    scrub_interval = '0;
+    run_cycles(20);
+    scrub_phase = 1'b0;
+
+    // Corrected words rewritten, the uncorrectable one left
+    foreach (words[index]) begin
+      if (scrub_words[word_key(words[index].table_id, words[index].addr)] != 1)
+        fail($sformatf("single error in table %0d word %h reported %0d times, want once",
+                       words[index].table_id, words[index].addr,
+                       scrub_words[word_key(words[index].table_id, words[index].addr)]));
+      probe(words[index].table_id, words[index].copy, words[index].addr, 1'b0, 1'b0);
+    end
+    if (scrub_words[word_key(bad.table_id, bad.addr)] != -3)
+      fail($sformatf("double error reported %0d times, want once in each pass",
+                     -1 - scrub_words[word_key(bad.table_id, bad.addr)]));
+    if (scrub_passes != 1) fail($sformatf("%0d scrub passes, want 1", scrub_passes));
+    probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b1);
+    read_op(bad.table_id, bad.addr, 1'b0, 1'b1);
+
+    // Software repairs it
+    op_queue.push_back(
+        make_op(OP_WRITE, bad.table_id, bad.addr, rand_word() & width_mask(bad.table_id), 0));
+    drain();
+    probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b0);
+    $display("table_mem: scrub pass of %0d reads, %0d scrub reports", pass_reads[0], scrub_reports);
+  endtask
+
   // A commit write waits for its slot in one exact-match table while moves into that table and
   // into the others are queued behind it. Entry A moves from the old table into the held table,
   // and the next move overwrites A's old slot. Nothing behind the commit write may be performed
@@ -2102,7 +2222,7 @@ module tb_table_mem;
     rst_n = 1'b1;
     wait_init(4096 + 16 + 4);
 
-    // Directed case on its own
+    // Directed cases on their own
     if ($test$plusargs("case=em_hold")) begin
       case_em_hold();
       check_counts();
@@ -2110,6 +2230,15 @@ module tb_table_mem;
       else $display("TEST FAILED");
       $finish;
     end
+`ifndef SYNTHESIS
+    if ($test$plusargs("case=scrub_pass")) begin
+      case_scrub_pass();
+      check_counts();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+`endif
 
     // Clear after reset: every sampled word reads zero
     traffic_on   = 1'b1;

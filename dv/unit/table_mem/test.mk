@@ -40,3 +40,11 @@ table_mem_em_hold_TOP := tb_table_mem
 table_mem_em_hold_DUT := ar_table_mem
 table_mem_em_hold_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
 table_mem_em_hold_PLUSARGS = +seed=$(2) +case=em_hold
+
+# Directed case: one whole scrub pass with a stop halfway, then the start of the next
+TESTS += table_mem_scrub_pass
+table_mem_scrub_pass_FILES := dv/unit/table_mem/table_mem.f
+table_mem_scrub_pass_TOP := tb_table_mem
+table_mem_scrub_pass_DUT := ar_table_mem
+table_mem_scrub_pass_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
+table_mem_scrub_pass_PLUSARGS = +seed=$(2) +case=scrub_pass
