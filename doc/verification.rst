@@ -189,7 +189,7 @@ Top-level tests
      - A double key with halves in tables 0 and 2 whose table 0 half is
        damaged in both lanes and repaired alone. A single key is then
        published in that slot, and the clean repair of the table 2 half,
-       which follows its link, must leave it in place
+       whose link names that slot, must leave it in place and set bit 30
    * - ``top_ecc_tables``
      - Corrected and uncorrectable errors in ACL rule words, damaged in all
        four copies alike: the one candidate of a rule set, a valid candidate
@@ -215,6 +215,46 @@ Top-level tests
        an entry, an overflow, and a reset with an enabled interrupt pending,
        in mid-traffic and with a commit on the stream, followed by a write
        of ``IRQ_ENABLE`` in the first cycle after reset that must hold
+   * - ``top_em_repair_order``
+     - The same in both orders. With the table 0 half first, a single takes
+       its slot. With the table 2 half first, a double takes that slot as
+       its half 1, so its link names table 1 and not the repaired half. The
+       second repair must clear its own slot alone with bit 30, and the
+       class counts are checked at the end
+   * - ``top_em_repair_moved``
+     - A walk at kick-out bound 1 moves a pair's table 2 half to table 3 and
+       publishes a single in the vacated slot. A repair in the same batch
+       names either the pair's table 0 half, which follows the rewritten
+       link and clears both halves, or the vacated slot, which clears the
+       pending single alone
+   * - ``top_em_repair_locked``
+     - The same two repairs in the next batch, queued behind the walk's
+       commit while its publish still locks the old partner slot
+   * - ``top_em_ecc_walk``
+     - Walks under a 256-key burst on lane 1, with lane 0 idle so that it
+       answers every quad read first. A slot read by the first quad read of
+       a walk step is damaged in lane 0 alone, and slots read later in the
+       same step are damaged in lane 1 alone: the free end of a one-move
+       path, and the entry and free end of a two-move path. The walk must
+       use and move those slots, bit 29 must stay clear, and the slot
+       damaged in lane 0 is then repaired
+   * - ``top_em_insert_wait``
+     - Batches of 1, 4 and 8 inserts that move nothing at half fill, then
+       batches of one and two inserts whose slots hold singles and whose
+       first walk step finds a free slot (one step and one move each). Each
+       batch goes in early in a 256-key burst on lane 0 or lane 1, or with no
+       key load, and its completion record must come within the bound of the
+       interface specification (Waits of an insert) for its counts of
+       messages, walk steps and moves
+   * - ``top_em_half_walk``, ``top_em_half_abort``, ``top_em_half_delete``,
+       ``top_em_half_shared``
+     - A single whose cheapest path moves a single and then a double-width
+       half. At kick-out bound 1 it goes to the stash, and so do its first
+       two inserts at bound 2, while the walk pointer leads to the other
+       double on its slots. The third insert at bound 2 must move the half in
+       table 2, with every moving key looked up in both lanes. The variants
+       abort that batch, delete the moved double in it, or add two doubles
+       that share a half with it
    * - ``top_reset_busy``
      - Reset three times while the insert engine walks at 85 to 90% fill,
        then the tables rebuilt from zero
@@ -403,6 +443,15 @@ Unit tests
        aborts in the batch, locked, listed or uncorrectable partners, and a
        double-width key that walks twice (the last three from the
        double-width model, ``doc/cuckoo_model.rst``)
+   * - ``cuckoo_repair_order``, ``cuckoo_repair_reverse``,
+       ``cuckoo_repair_moved``, ``cuckoo_repair_locked``
+     - Repairs of double-width halves (E2): a half repaired unread, a new
+       key in its slot and the other half repaired, with the table 0 half
+       first or the table 2 half first and the new key's publish in the
+       same batch or in one that lane 1 holds; a repair whose partner a walk
+       has just moved, and one of the slot the half left; a repair whose
+       partner slot holds a walk's publish still locked. Each batch's bit 30
+       is checked against the testbench's rule
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
@@ -508,7 +557,9 @@ none of which changes what a test checks:
 * The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On the
   loaded machine a top-level build at the default ``-Os``, and again at
   ``-O1``, was still compiling after an hour, because Verilator puts the
-  whole top into three very large files.
+  whole top into three very large files. A test can name another level for
+  its build (``T_VERILATOR_OPT``). The two ``table_mem`` builds take
+  ``-O1``, because their runs are long beside the build.
 * A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
   apart from the runs, and a run gets three times its test's limit
   (``COVERAGE_TIMEOUT_FACTOR``).
@@ -626,22 +677,35 @@ finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
      - 266 checker points (235 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
      -
 
-The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is
-below 90% of its branches, because no run here walked the scrubber past the
-last word of a RAM. The top-level tests start it at the 4,096 VRF bindings
-with the default interval, and the table memory unit tests, which run whole
-passes, had not finished. The ``acl`` unit test also fails in Verilator. Its
-first seed gets wrong hit counter answers (a count of 41 where 24 was
-expected at cycle 13,221 with coverage on, and a missing corrected-error flag
-at cycle 14,269 without it), while the simulator's run of the same seed
-passes. It is listed in ``VERILATOR_KNOWN_FAIL``, so it is run and reported.
-The cuckoo insert engine is being changed for double-width moves, so its
-figure holds for this tree only.
+The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is below
+90% of its branches, because no run here walked the scrubber past the last
+word of a RAM. The top-level tests start it at the 4,096 VRF bindings with the
+default interval, and the table memory unit tests, which run whole passes, had
+not finished. The ``acl`` unit test also failed in Verilator on that tree,
+with wrong hit counter answers (a count of 41 where 24 was expected at cycle
+13,221 with coverage on, and a missing corrected-error flag at cycle 14,269
+without it), while the simulator's run of the same seed passed. The fault was
+in the testbench. It drew the bits to flip in a counter word up to ``$bits``
+of the counter RAM's read port, taken by a path into the RAM instance.
+Verilator 5.052 sizes such a path by the module's default parameters, so it
+gave 64 bits where the word has 57 (50 data and 7 check bits). A flip drawn at
+bit 57 or above was dropped, and the model still expected its corrected or
+uncorrectable flag. In the failing run the single flip of rule 4466 was drawn
+at bit 59, so its clear at cycle 14,269 came back without the flag. A double
+flip that loses one bit is corrected and keeps its count where the model
+restarts it, which fits the count seen with coverage on, though that build was
+not run again. The simulator gives the right width (with a warning about a
+path in a constant expression), so its runs lost no flip. The testbench now
+takes the width from the package's code width of the counter word, and all
+four seeds pass in Verilator (``make test-verilator TESTS=acl``), so ``acl``
+has left ``VERILATOR_KNOWN_FAIL``. The coverage figures above are from before
+that change. The cuckoo insert engine is being changed for double-width moves,
+so its figure holds for this tree only.
 
 ``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
 machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
 ``table_mem_macros`` 559 s. 25 of its 26 runs passed, and ``acl`` failed as
-above. The ``csr`` unit test now builds. Its expected-value function looked
+above (since fixed). The ``csr`` unit test now builds. Its expected-value function looked
 up a counter by a loop over every lane and counter, which Verilator unrolled
 at each of the many inlined reads, and its front end grew past 6 GB. The
 counter is now found from its register block and offset, which brings the
@@ -831,6 +895,100 @@ open. The member copies are specified: the hashed row is read from copy 0 and
 the partner row from copy 1, so the harness keeps their damage apart. A key
 whose only damaged pair is a non-chosen candidate may or may not be counted,
 and the test accepts either.
+
+Test command run time
+---------------------
+
+CI runs the test command through ``.ci/run``. The requirements aim it at half
+an hour, and it must finish within 75 minutes on two cores. make starts jobs
+in the order of its goals and of their prerequisites, so ``.ci/run`` names the
+goals as ``formal-ci test-verilator-ci test mutants lint elab``. The proofs,
+the longest single runs, then start first, the Verilator builds next, and the
+short unit runs fill the cores at the end. Top-level tests come before unit
+tests in ``TESTS`` because ``dv/top/test.mk`` is read first.
+
+Most of a top-level run used to be compilation. The simulator compiled the
+harness and the model (18 C++ files) again in every run, which took about
+100 s of the 115 to 150 s of CPU time of a run. The Makefile now compiles the
+C++ of a test once into a shared library under ``build/harness``, one library
+per set of sources, and every run of every test with those sources loads it.
+The RTL is still elaborated in each run, because the simulator's compile cache
+takes no run with a random start state and no loaded library. No check, seed
+or case has changed, and a run ends as it did (``top_smoke`` seed 1 checks
+3,050 results in 18,852 cycles either way).
+
+A mutant run needs only its verdict, so it now ends at its first error
+message (``STOP_AT_FIRST_ERROR``). A passing run has none, so no verdict can
+change. The saving depends on where the first error falls, and in the three
+``table_mem`` mutants we sampled it was small, because that testbench already
+stops after 20 errors. In simulation time the first error and the end of the
+full run were 77,040 and 77,230 for ``m068``, 2,586,986 and 2,590,786 for
+``m038``, and 5,563,775 and 5,646,696 for ``m007``.
+
+We measured the CPU time (user and system, ``/usr/bin/time`` around each
+simulator run) with ``make JOBS=2 TOP_SEEDS=first test``, on a machine shared
+with other jobs at a load average of 25 to 33 on 8 cores. The first eight
+top-level tests ran before the change as well (``top_smoke`` to
+``top_upd_repoint``, 1,014 s before and 196 s after, 102 s less per run). The
+other rows were not run again on this tree and are given from earlier runs.
+
+.. list-table:: CPU time of the test command by step
+   :header-rows: 1
+   :widths: 20 14 22 22 22
+
+   * - Step
+     - Runs
+     - Before (s)
+     - After (s)
+     - Source
+   * - ``test``, top-level
+     - 44
+     - about 5,940
+     - 1,439
+     - After measured. Before is the eight tests measured, and 102 s more
+       per run for the other 36
+   * - ``test``, unit
+     - 93
+     - not measured
+     - 362
+     - After measured. Only the six ``fib`` runs changed, by the compile of
+       their two C++ files
+   * - ``formal-ci``
+     - 10
+     - about 2,150
+     - unchanged
+     - The formal proofs notes (Runs): 1,791 s for the nine k-inductions
+       on an idle machine and 361 s of CPU for the bounded run
+   * - ``test-verilator-ci``
+     - 39 in 19 builds
+     - at most 6,456
+     - about 260 less
+     - Before, 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
+       Coverage). The two ``table_mem`` builds now take ``-O1``. Build and
+       first run took 428 s of CPU time against 566 s at ``-O0`` for
+       ``table_mem``, and 306 s against 430 s for ``table_mem_macros`` (``make
+       test-verilator VERILATOR_SEEDS=first`` with each ``VERILATOR_OPT``),
+       and their runs went from 428 s and 454 s to 65 s and 70 s. The ``acl``
+       run now passes
+   * - ``mutants``
+     - 77
+     - not measured
+     - not measured
+     - Samples above
+   * - ``lint``, ``elab``
+     - 
+     - not measured
+     - unchanged
+     - 
+
+The release tree's ``.ci/run`` took 37 min 46 s on eight cores and 221 min of
+CPU time. The top-level tests alone now take about 75 min less (44 runs of 102
+s), and the Verilator subset about 4 min less, which leaves about 142 min, or
+about 71 min on two cores if make keeps both busy. That is within the limit by
+a small margin, and the two-core run has not been repeated. On eight cores the
+longest proof (``ar_lane_ctrl`` ``release``, 855 s in that run) now starts
+first and bounds the run from below, and the whole is about 18 min of work per
+core, so we expect the run to take about 20 to 25 minutes there.
 
 Not covered yet
 ---------------

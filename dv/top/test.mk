@@ -58,7 +58,7 @@ capacity: $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result)
 	@for run in $(CAPACITY_RUNS); do grep -q '^PASS' $(CAPACITY_DIR)/$$run.result || echo "capacity: $$run failed, see $(CAPACITY_DIR)/$$run.log"; done
 	@! grep -L '^PASS' $(foreach run,$(CAPACITY_RUNS),$(CAPACITY_DIR)/$(run).result) | grep -q .
 
-$(CAPACITY_DIR)/%.result: FORCE
+$(CAPACITY_DIR)/%.result: $(call harness_library,top_capacity) FORCE
 	@mkdir -p $(@D)
 	@rm -f $(CAPACITY_DIR)/$*.status
 	@TEST_TIMEOUT=$(CAPACITY_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
@@ -86,9 +86,6 @@ top_reset_busy_FILES := dv/top/tb_em.f
 top_em_moves_TIMEOUT := 1800
 top_em_repair_stale_FILES := dv/top/tb_em.f
 top_em_batch_TIMEOUT := 1800
-# A repair that reads clean follows its link to a slot that an earlier
-# repair cleared unread, and clears the key published there since
-KNOWN_FAIL += top_em_repair_stale
 
 # Walks that move a double-width half, built on keys whose slots collide.
 # The collisions are searched for at TABLE_SHIFT 6.
@@ -97,16 +94,17 @@ EM_HALF_TESTS := em_half_walk em_half_abort em_half_delete em_half_shared em_hal
 EM_TESTS += $(EM_HALF_TESTS)
 $(foreach test,$(EM_HALF_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
-# These expect the walker's two-move path at bound 2, which the walk finds
-# only when it goes on from a half of `high`. With the walk pointer at table
-# 0 it goes on from `low`, whose paths move three entries, and the walker
-# goes to the stash as the specification allows (Insert placement).
-KNOWN_FAIL += top_em_half_walk top_em_half_abort top_em_half_delete top_em_half_shared
 
 # Inserts under 256-key bursts on one lane at a time
 EM_TESTS += em_insert_wait
 $(eval $(call top_test,em_insert_wait))
 top_em_insert_wait_FILES := dv/top/tb_em.f
+
+# Walks whose quad reads meet slots damaged in one lane, and repairs
+EM_DAMAGE_TESTS := em_ecc_walk em_repair_order em_repair_moved em_repair_locked
+EM_TESTS += $(EM_DAMAGE_TESTS)
+$(foreach test,$(EM_DAMAGE_TESTS),$(eval $(call top_test,$(test))) \
+  $(eval top_$(test)_FILES := dv/top/tb_em.f))
 
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
@@ -138,7 +136,7 @@ $(EM_FILL_DIR)/tb.f: FORCE
 	@printf '+define+AR_TABLE_SHIFT=%s\n-f dv/top/tb.f\n' $(EM_FILL_SHIFT) > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f FORCE
+$(EM_FILL_DIR)/%.result: $(EM_FILL_DIR)/tb.f $(call harness_library,top_em_fill_single) FORCE
 	@rm -f $(EM_FILL_DIR)/$*.status
 	@TEST_TIMEOUT=$(EM_FILL_TIMEOUT) FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
 	  BUILD_ERROR_FILE=$(EM_FILL_DIR)/$*.status BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' \

@@ -41,6 +41,15 @@ table_mem_em_hold_DUT := ar_table_mem
 table_mem_em_hold_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
 table_mem_em_hold_PLUSARGS = +seed=$(2) +case=em_hold
 
+# Verilator builds at -O1 where others take -O0. The first seed of table_mem ran
+# 65 s at -O1 and 428 s at -O0, and build and run together took 428 s of CPU time
+# against 566 s. For table_mem_macros these were 70 s and 454 s, and 306 s against
+# 430 s.
+table_mem_VERILATOR_OPT := -O1
+table_mem_em_hold_VERILATOR_OPT := -O1
+table_mem_scrub_pass_VERILATOR_OPT := -O1
+table_mem_macros_VERILATOR_OPT := -O1
+
 # Directed case: one whole scrub pass with a stop halfway, then the start of the next
 TESTS += table_mem_scrub_pass
 table_mem_scrub_pass_FILES := dv/unit/table_mem/table_mem.f
