@@ -539,7 +539,7 @@ the first unit in the list that matches it.
      - ``ar_acl_count.sv``, ``ar_acl_increment.sv``
    * - ``ar_acl_pipe``
      - the rest of ``rtl/acl``
-   * - ``ar_em_engine``, ``ar_em_stash``
+   * - ``ar_em_engine``, ``ar_em_stash``, ``ar_emq_merge``
      - one file each in ``rtl/em``
    * - ``ar_cuckoo_insert``
      - ``rtl/em/ar_cuckoo_*``

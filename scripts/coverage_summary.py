@@ -28,6 +28,7 @@ UNITS = [
     ("ar_acl_pipe", ["rtl/acl/*"]),
     ("ar_em_engine", ["rtl/em/ar_em_engine.sv"]),
     ("ar_em_stash", ["rtl/em/ar_em_stash.sv"]),
+    ("ar_emq_merge", ["rtl/em/ar_emq_merge.sv"]),
     ("ar_cuckoo_insert", ["rtl/em/ar_cuckoo_*"]),
     ("ar_tmem_scrub", ["rtl/mem/ar_tmem_scrub.sv"]),
     ("ar_tmem_quad", ["rtl/mem/ar_tmem_quad.sv"]),
