@@ -591,22 +591,27 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
        ``TABLE_SHIFT`` while the design elaborates. Which of its branches
        run depends on the build's table sizes, not on a test.
 
-The full ``make coverage`` has not run on this tree. The shared machine ran
-at a load average of 25 to 45 on its 8 cores, so we ran the first seed of each
-test with the target's builds and run commands (``make test-verilator
-BUILD=build/coverage COVERAGE=1 VERILATOR_SEEDS=first``, in three parts of one
-job each that shared no build), stopped them after about 70 minutes, and
-merged the data with ``make coverage-summary``. The RTL, the testbenches and
-the cover modules are those of commit ``789b4ca``, except that
-``top_frr_policy`` ran on the build before its scrub test change, which that
-test does not use. 46 of the 58 first-seed
-runs passed and wrote data. ``acl`` failed (see below), and these had not
-finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
-``top_acl_carve``, ``top_em``, ``top_em_ecc``, ``top_ecc_multi``,
-``top_acl_count_bound``, ``top_acl_count_ecc``, ``table_mem`` and
-``table_mem_macros``. A top-level coverage run took 48 to 587 s.
+The whole ``make coverage`` has still not run to its end. The last run was
+``make JOBS=3 coverage COVERAGE_SEEDS=first`` on commit ``f494f95``, started
+on a machine at a load average of 15 to 25 and stopped after 56 minutes. Make
+started no run until it had started all 21 Verilator builds. It goes through
+the whole list of runs and starts what it can, which at first is only the
+builds, before it comes back to a run whose build has finished. The builds
+took 44 minutes, with the two top-level builds at
+17 and 18 minutes and the insert engine's at 20. In the 12 minutes left, 17 of
+the 95 first-seed runs passed and wrote data (``top_smoke``, ``top_random``,
+``top_reset``, the seven ``top_upd_*`` tests, ``top_rate``, ``top_indirect``,
+``top_ecc``, ``top_live``, ``top_carve``, ``top_frr_spread`` and
+``top_frr_bound``), each in 85 to 348 s. No run failed. Three were stopped
+unfinished and the other 75 had not started.
 
-.. list-table:: Coverage of 46 first-seed runs (``make coverage-summary``)
+After the stop we ran ``table_mem_scrub_pass`` (seed 1) on the same build
+with the target's run command and coverage file, in 12 s, and merged the 18
+data files with ``make coverage-summary``. The figures below are therefore
+partial. A unit whose own tests did not run is short because of that, not
+because of a measured gap.
+
+.. list-table:: Coverage of 18 first-seed runs, partial (``make coverage-summary``)
    :header-rows: 1
    :widths: 40 30 30
 
@@ -614,17 +619,17 @@ finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
      - Lines
      - Branches
    * - All units
-     - 675 of 691, 97.7%
-     - 934 of 958, 97.5%
+     - 648 of 727, 89.1%
+     - 875 of 1,018, 86.0%
    * - ``ar_top``
      - 1 of 1, 100%
      - 2 of 2, 100%
    * - ``ar_csr``
-     - 56 of 56, 100%
-     - 85 of 86, 98.8%
+     - 49 of 56, 87.5%
+     - 73 of 86, 84.9%
    * - ``ar_update_engine``
-     - 86 of 87, 98.9%
-     - 158 of 166, 95.2%
+     - 85 of 87, 97.7%
+     - 151 of 166, 91.0%
    * - ``ar_lane_ctrl``
      - 14 of 14, 100%
      - 44 of 44, 100%
@@ -638,50 +643,66 @@ finished: ``top_frr_bound``, ``top_frr_spread``, ``top_acl_count``,
      - 19 of 19, 100%
      - 30 of 30, 100%
    * - ``ar_result_builder``
-     - 33 of 33, 100%
-     - 18 of 18, 100%
+     - 29 of 33, 87.9%
+     - 17 of 18, 94.4%
    * - ``ar_fib_resolver``
-     - 15 of 15, 100%
+     - 14 of 15, 93.3%
      - 28 of 28, 100%
    * - ``ar_frr_selector``
-     - 29 of 29, 100%
-     - 6 of 6, 100%
+     - 33 of 33, 100%
+     - 10 of 10, 100%
    * - ``ar_acl_pipe``
      - 33 of 33, 100%
-     - 30 of 30, 100%
+     - 29 of 30, 96.7%
    * - ``ar_acl_count``
      - 18 of 18, 100%
      - 27 of 28, 96.4%
    * - ``ar_em_engine``
-     - 25 of 25, 100%
-     - 20 of 20, 100%
+     - 24 of 25, 96.0%
+     - 16 of 20, 80.0%
    * - ``ar_em_stash``
      - 4 of 4, 100%
-     - 6 of 6, 100%
+     - 4 of 6, 66.7%
+   * - ``ar_emq_merge``
+     - 7 of 11, 63.6%
+     - 23 of 36, 63.9%
    * - ``ar_cuckoo_insert``
-     - 149 of 155, 96.1%
-     - 201 of 206, 97.6%
+     - 133 of 182, 73.1%
+     - 178 of 262, 67.9%
    * - ``ar_table_mem``
-     - 144 of 153, 94.1%
-     - 173 of 178, 97.2%
+     - 148 of 159, 93.1%
+     - 177 of 186, 95.2%
    * - ``ar_tmem_scrub``
      - 11 of 11, 100%
-     - 16 of 20, 80.0%
+     - 20 of 20, 100%
    * - ``ar_tmem_quad``
      - 5 of 5, 100%
      - 14 of 14, 100%
    * - RAM models
-     - 16 of 16, 100%
-     - 52 of 52, 100%
+     - 4 of 4, 100%
+     - 8 of 8, 100%
    * - Excluded
-     - 266 checker points (235 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
+     - 326 checker points (268 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
      -
 
-The target therefore still fails, for two reasons. ``ar_tmem_scrub`` is below
-90% of its branches, because no run here walked the scrubber past the last
-word of a RAM. The top-level tests start it at the 4,096 VRF bindings with the
-default interval, and the table memory unit tests, which run whole passes, had
-not finished. The ``acl`` unit test also failed in Verilator on that tree,
+Five of the twelve cover points have a count of zero, because the tests that
+hit them in the earlier run did not run: ``c_scrub_race`` and
+``c_scrub_write_back`` (``top_scrub_retry``), ``c_flap_in_commit``
+(``top_frr_policy``, stopped), ``c_insert_at_bound`` (``top_em_moves``) and
+``c_stash_full``. The other seven were hit.
+
+``ar_tmem_scrub`` now reaches all 20 of its branches. ``table_mem_scrub_pass``
+runs one whole pass and the start of the next, so the walk moves from each RAM
+to the next and wraps after the last word of the last RAM. Its pause of
+70,000 cycles also holds the interval counter at its limit. The units below
+90% in the table (``ar_csr``, ``ar_result_builder``, ``ar_em_engine``,
+``ar_em_stash``, ``ar_emq_merge`` and ``ar_cuckoo_insert``) are the ones whose
+unit tests and exact-match top-level tests did not run. On the earlier tree
+(commit ``789b4ca``, 46 of 58 runs) every unit but ``ar_tmem_scrub`` was at
+90% or more, and ``ar_emq_merge`` was not a unit of its own yet. Whether the
+release tree meets the target is not known until a run reaches those tests.
+
+On an earlier tree the ``acl`` unit test failed in Verilator,
 with wrong hit counter answers (a count of 41 where 24 was expected at cycle
 13,221 with coverage on, and a missing corrected-error flag at cycle 14,269
 without it), while the simulator's run of the same seed passed. The fault was
@@ -698,9 +719,7 @@ not run again. The simulator gives the right width (with a warning about a
 path in a constant expression), so its runs lost no flip. The testbench now
 takes the width from the package's code width of the counter word, and all
 four seeds pass in Verilator (``make test-verilator TESTS=acl``), so ``acl``
-has left ``VERILATOR_KNOWN_FAIL``. The coverage figures above are from before
-that change. The cuckoo insert engine is being changed for double-width moves,
-so its figure holds for this tree only.
+has left ``VERILATOR_KNOWN_FAIL``. The run above did not reach ``acl``.
 
 ``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
 machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
@@ -781,7 +800,7 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the runs above every point was hit. ``c_flap_in_commit`` comes from
+In the earlier run on commit ``789b4ca`` every point was hit. ``c_flap_in_commit`` comes from
 ``top_frr_policy``, which flaps the primary link from the commit until 16
 cycles after the commit's last beat is taken. A flap queued once beside the
 commit was over before the parser passed the first wave operation to the
