@@ -439,3 +439,45 @@ review of the checked repair.
        commit message, and a pop delays a push by one cycle. The
        specification now states this under Commit writes and locks.
      - Reasoned from the completion ring, not run
+   * - E13
+     - The queue behind a held answer could overflow, or a slower lane's
+       late copy of an earlier read could be paired with a later one. A walk
+       step issues up to four reads back to back while lane 1 is in a burst.
+     - medium
+     - The queue holds four answers, the most reads the engine leaves open,
+       because it issues one walk step's reads and nothing more until every
+       answer is back. Both bounds are asserted. Each lane's answers are
+       counted, so a copy is always paired with the same read of the other
+       lane.
+     - ``emq_merge`` (full queue led by either lane, overlapping reads), the
+       checkers of the merge and the insert engine in every test
+   * - E14
+     - The specification still said that a walk read held back behind a
+       flagged answer is answered by one lane alone, and that bit 29 can come
+       from such a read, which the queue makes untrue.
+     - low
+     - Both statements were removed. Bit 29 now means only that both copies
+       of a slot were uncorrectable.
+     - ``top_em_ecc_walk``
+   * - E15
+     - The partner check of a repair and the meaning of its record flag were
+       not stated precisely, so software could not tell which repair had
+       cleared its slot alone.
+     - low
+     - The check is the walk's pair test, stated bit by bit under Repairs,
+       and bit 30 of the completion record is set exactly when a repair
+       cleared its slot alone. Software finds the slots with indirect reads
+       of the exact-match tables.
+     - ``cuckoo_repair_order``, ``cuckoo_repair_reverse``,
+       ``top_em_repair_order``
+   * - E16
+     - The completion bound counted 24 cycles per message, although a repair
+       of a half now makes two quad reads one after the other, and a bound of
+       the same form cannot hold for walks, whose steps each wait for the
+       answers of the step before.
+     - low
+     - A repair with a partner read counts as two messages, and batches
+       whose inserts walk have a bound of their own with a term per walk
+       step and per move (Waits of an insert).
+     - ``top_em_insert_wait`` (walks of one step). No test measures the
+       second read of a repair.
