@@ -823,9 +823,46 @@ have only the figures above, taken with the virtual clock.
 The repair intake of the insert engine and the queue of the quad answer
 merge were merged afterwards (commit 3e93681). Among the units that are
 laid out, that RTL changes only ``ar_cuckoo_insert`` and ``ar_update_engine``,
-which contains it, so these two were laid out again on it. The quad answer
-merge (``ar_emq_merge``) sits in ``ar_top`` outside every unit of
-``PNR_UNITS`` and has no layout of its own.
+which contains it, so these two were laid out again on it.
+
+The quad answer merge (``ar_emq_merge``) is now a unit of ``PNR_UNITS`` of
+its own, and the exact-match engine and the ACL pipeline were laid out again
+under the port delays of each corner, on commit bc36f9c. The insert engine
+was laid out once more after its repair change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 12 12 8 16 12
+
+   * - Unit
+     - Cells (macros)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Proof
+     - Flow (s)
+   * - ``ar_emq_merge``
+     - 16,851 (0)
+     - 785.1
+     - 31.5
+     - 0
+     - proved (20 s)
+     - 231
+   * - ``ar_em_engine``
+     - 60,671 (0)
+     - 397.8
+     - 10.3
+     - 0
+     - proved (29 s)
+     - 531
+   * - ``ar_acl_pipe``
+     - 74,691 (0)
+     - 77.4
+     - 13.1
+     - 0
+     - proved (104 s)
+     - 735
+@CUCKOO_ROW@
 
 Table memory parts
 ~~~~~~~~~~~~~~~~~~
@@ -1056,11 +1093,3 @@ the corner being timed, so a hold check at the fast corner compares fast
 arrivals with fast arrivals. No hold fault was left after the clock tree, the
 repair after routing added 142 hold buffers, and the unit came out at
 88,081 cells instead of 129,715.
-
-Units not run
-~~~~~~~~~~~~~
-
-``ar_em_engine`` was not laid out again on this tree for lack of time. Its
-last layout, on the RTL before the second round of timing repairs, passed
-with 376 ps of setup slack and 19 ps of hold slack, and its routed netlist
-was proved equal to that RTL.
