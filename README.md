@@ -40,12 +40,13 @@ effect atomically in each lane between two keys.
 
 ## Features
 
-This is release 1.0. Each item below is exercised and checked against the
-reference model by the top-level tests (`top_*`), at the reduced table sizes of
-the test command unless a full-size run is named. The release carries one
-known case of lost data, a repair sequence on a damaged double-width pair,
-which the first of the known issues describes with the software rule that
-avoids it.
+Release 1.0 is not declared yet. Every feature of it is built and checked
+against the reference model by the top-level tests (`top_*`), at the reduced
+table sizes of the test command unless a full-size run is named, and no data
+loss or hang is known. What holds the release back is the layout: one part
+of the table memory has no proof of its routed netlist, so `make pnr` does
+not pass on every unit. The full-size synthesis and the coverage run were not
+completed on this tree either (Known issues).
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -60,10 +61,14 @@ avoids it.
   full size, filled by `make em-fill`), with single and double-width keys and
   a 64-entry stash for keys whose slots are all taken.
 - Hardware insert, delete and repair: a breadth-first kick-out walk over quad reads
-  answered by either lane, a programmable kick-out bound, make-before-break
+  that both lanes answer, with each table of an answer taken from a clean copy
+  when either lane has one, a programmable kick-out bound, make-before-break
   moves of single-width entries and of double-width halves, locks on pending
   publishes and clears, and per-class entry limits. Nothing of a batch shows
-  before its commit.
+  before its commit. A repair writes a readable, consistent entry back with
+  fresh check bits and clears only a slot unreadable in both lanes or a half
+  whose partner does not name it back, which bit 30 of the completion record
+  reports.
 - ACL with 16 rule sets, a root range lookup per set, and compare and hash
   instructions in the ACL banks. The lowest matching rule number wins. 8K
   rules over 16 sets are checked at full size by `make capacity` and
@@ -81,16 +86,18 @@ avoids it.
 - Update stream with writes, bursts, fills and commits of up to 16 in-place
   writes applied as a wave. Epochs, completion records with insert and delete
   counts, and malformed-message handling are included.
-- SECDED on the binding, root, search column, FIB, exact-match and hit counter words,
-  tables cleared after reset, and a scrubber that rewrites corrected words
-  but leaves uncorrectable ones. AXI4-Lite registers give per-lane and shared
-  counters, interrupt status, the failover log, the liveness map and indirect
-  table reads.
-
-The design has more than this list claims (SECDED on every table word, two
-member-row copies, the interrupt pin and its enables), as
-`doc/interface.rst` specifies, but those parts are not yet checked at the top
-level.
+- SECDED on the binding, root, search column, FIB (both member-row copies),
+  exact-match, ACL rule and hit counter words, tables cleared after reset,
+  and a scrubber that rewrites corrected words but leaves uncorrectable ones.
+  A rule word that reads uncorrectable punts its key, which then counts no
+  hit (`top_ecc_tables`). The hashed member row is read from copy 0 and the
+  partner row from copy 1, and each copy's errors punt only the walks that
+  read it (`top_fib_copy`). Profiles, the carve map and the stash carry no
+  check bits, as `doc/interface.rst` specifies.
+- AXI4-Lite registers give per-lane and shared counters, the failover log,
+  the liveness map and indirect table reads. Each of the seven interrupt
+  causes raises the pin when enabled and not when masked, and is cleared by
+  writing 1 (`top_irq`).
 
 ## Folders
 
@@ -111,21 +118,24 @@ level.
 The test command is
 
 ```
-make TOP_SEEDS=first lint test elab mutants formal-ci test-verilator-ci
+make TOP_SEEDS=first formal-ci test-verilator-ci test mutants lint elab
 ```
 
-which runs Verilator and slang lint on the shipped build, every unit test at
-each of its seeds and every top-level test at its first seed in the simulator
-from a random start state with every bound checker on, the synthesis
-elaboration check, the mutant table against its catching tests, nine of the
-eleven k-induction proofs and the insert engine's bounded run
-(`doc/formal.rst`), and `top_smoke` with the first seed of every unit test in
-Verilator, so that the Verilator build keeps working. `.ci/run` installs what
-it needs and calls the same command. The other seeds of the top-level tests (`make test`, which runs them all) are left
-out of CI to keep it within its time on two cores, and so are the lane FIFO
-proofs at depths 64 and 128 (`make formal`). Tests in `KNOWN_FAIL` and mutants
-in `MUTANT_KNOWN_OPEN` run and are reported without failing the command; each
-is in the known issues below.
+which runs nine k-induction proofs and the insert engine's single-width move
+proof with its covers (`doc/formal.rst`), `top_smoke` with the first seed of
+every unit test in Verilator so that the Verilator build keeps working, every
+unit test at each of its seeds and every top-level test at its first seed in
+the simulator from a random start state with every bound checker on, the
+mutant table against its catching tests and the equivalence proofs of its
+survivors, Verilator and slang lint on the shipped build, and the synthesis
+elaboration check. make starts jobs in the order of its goals, so the
+longest runs go first, and the C++ of the tests is compiled once into a
+library that every run loads. `.ci/run` installs what it needs and calls the
+same command. The other seeds of the top-level tests (`make test` runs them
+all), the lane FIFO proofs at depths 64 and 128 and the insert engine's
+half-move proof (`make formal`) are left out of CI to keep it within its
+time on two cores. Tests in `KNOWN_FAIL` run and are reported without
+failing the command; each is in the known issues below.
 
 These targets run outside CI:
 
@@ -133,10 +143,10 @@ These targets run outside CI:
 | --- | --- |
 | `make test-verilator` | The same tests in Verilator |
 | `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
-| `make formal`, `make formal-cuckoo-replace`, `make formal-cuckoo-half` | Every formal proof, and the insert engine's covers of a replaced entry and a moved half, which run apart (`doc/formal.rst`) |
+| `make formal`, `make formal-cuckoo-replace` | Every formal proof, and the insert engine's cover of a replaced entry, which runs apart (`doc/formal.rst`) |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
-| `make pnr`, `make pnr-UNIT` | Layout unit by unit, each unit synthesized alone, at full size or at the reduced table depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
+| `make pnr`, `make pnr-UNIT` | Layout unit by unit, and the table memory part by part, each synthesized alone at full size or at the reduced depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
 | `make equiv-units`, `make equiv-netlist` | Equivalence of synthesized or routed unit netlists with their RTL (`doc/gate.rst`) |
 | `make gate-sim` | `top_smoke` and a reset check on the synthesized netlist of the whole block at `TABLE_SHIFT` 4 (`doc/gate.rst`) |
 | `make capacity` | Full-size LPM capacity, and 8K ACL rules over 16 rule sets beside 128K IPv4 prefixes |
@@ -147,38 +157,50 @@ Tool versions and the tool behind each step are in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below was measured on the release tree with the target named
-beside it, unless the row names an earlier tree.
+Each figure names the make target that measured it and the tree it was
+measured on. "This tree" is the commit that carries this README. Commit
+998eca5 is the tree before the latest exact-match and layout changes; its RTL
+differs from this tree only in the insert engine, the quad answer merge, the
+completion record's bit 30, and two layout depth parameters whose defaults
+leave the logic as it was.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, restricted to two cores, on commit d2089df of this release | `.ci/run` | 69 min 37 s (4,177 s). That tree still ran the lane FIFO proofs at depths 64 and 128, and five insert-engine mutants that were open then, one of which ran to its 600 s limit; the release tree leaves out the first and resolves or lists the second |
-| The test command on the release tree | `.ci/run`, on six cores | passes: 132 simulator runs and 5 runs of known failures, 77 mutant rows (m080 open), 10 of 10 proofs, 39 Verilator runs and the `acl` known failure. Its proof and Verilator steps were run again on eight cores after a full disk on the shared machine broke them |
-| Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result |
-| Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256 | `make test` (`top_rate`) | none |
-| Fills landed on four banks at once, under that load | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
-| IPv4 and IPv6 node bursts fed by the update stream | `make test` (`top_rate`) | 0.242 and 0.123 node writes per cycle |
-| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events) | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event, and keys 59 cycles before each event on the primary |
-| The same with 131,072 prefixes behind the pair, full table size | `make test TESTS=top_frr_capacity` | 14,104 keys checked, all on the backup, 29,812 results checked |
-| Flows of a dead row spread over the live members of a 64-member group | `make test` (`top_frr_spread`) | 4,485 flows of row 0 over all 60 live members, 37 to 139 flows each |
-| ACL rules in one rule set, every result checked by first match | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then more sets of up to 32 rules |
-| 8K ACL rules over 16 rule sets at full size, every result and hit counter checked | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, 28,778 results and 160 counters per lane checked |
-| Hit counters under a 256-key burst on one rule, both lanes, reads and read-and-clears racing hits, flipped bits, reads behind long bursts | `make test` (`top_acl_count`, `top_acl_count_ecc`, `top_acl_count_bound`) | every count equal to the model's; one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
-| Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
-| Exact-match slots damaged in one lane or both, and their repair | `make test` (`top_em_ecc`) | ten cases pass: one damaged copy reads clean to the engine and its key punts in that lane alone, two damaged copies set bit 29 and need a repair per half |
-| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound | `make em-fill` | 92.77% of 65,536 slots (60,860 keys), stash 64 of 64 when the first insert failed (target 90%) |
-| Exact-match fill at the first failed insert, double-width and mixed keys | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
-| Records of insert batches that move nothing (1, 4 and 8 keys at half fill) under 256-key bursts on one lane | `make test` (`top_em_insert_wait`) | every record within the bound of `doc/interface.rst` (Waits of an insert), at worst 16 cycles inside it under bursts on lane 0 and 18 on lane 1 |
-| Walks that move a double-width half, every moving key looked up in both lanes | `make test` (`top_em_half_one`, `_abort`, `_delete`, `_shared`, `top_em_half_double`) | a path of one half move with an abort, a delete and a shared half, and a double-width key that frees two slots at bound 5, all pass; four tests whose scenes expect a longer path are known failures |
-| LPM capacity at full size, one VRF | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
-| 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
-| Full-size synthesis at 425 MHz, slow corner | `make synth` | met with +130 ps by the layout estimate, 1,700,267 cells, 330,632 registers |
-| The same with every unit kept as a module | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps (a member row into the selector's compare registers) |
-| Layout unit by unit, slow and fast corners | `make pnr` | 11 of the 15 units pass (routed, no DRC, setup met at the slow corner and hold at the fast corner, routed netlist proved equal): `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_acl_count` (`TABLE_SHIFT` 3), `ar_lane_ctrl`, `ar_csr`, `ar_lpm_pipe`, `ar_key_builder`, `ar_em_engine`, `ar_acl_pipe` and `ar_cuckoo_insert` (172,208 cells, +298.5 ps); `ar_live_map` routes clean (+35.7 ps) without a finished proof; the rest fail or were not reached (Known issues, `doc/layout.rst`) |
-| Mutants | `make mutants` | 77 rows, one seed each: 73 killed, 1 proved equivalent (m057), 2 waived as equivalent (m001, m020), 1 open (m080, Known issues). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set | `make formal-ci` | 10 of 10 passed: nine k-inductions and the insert engine's bounded run at depth 22 (`doc/formal.rst`) |
-| Coverage, on the tree before the half moves (commit 789b4ca) | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
-| Murphi models | `make model` | commit cycle 1,371,908 states, commit messages 5,330,780, cuckoo moves 1,253,807, double-width moves 246,850, each "No error found" in about a minute or less on 8 threads |
+| The test command on a clean clone with an empty HOME, all eight cores, commit 59a8dd2 (this tree but for `table_mem_scrub_pass`, the reset in the layout proof jobs and documents) | `.ci/run` | passes in 34 min 27 s (2,067 s) with layouts running beside it: 159 simulator runs, 11 of 11 proofs, 47 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
+| The test command restricted to two cores | `.ci/run` | Not measured on a quiet machine. A two-core run of commit 6399fcf, pinned to two cores that other jobs were also using, was stopped after 63 minutes while still in its Verilator step. On commit d2089df it took 69 min 37 s, and the CPU time saved since (below) puts this tree near 71 minutes, an estimate only |
+| CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
+| Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result, this tree (first seeds) |
+| Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256, commit 998eca5 | `make test` (`top_rate`) | none |
+| Fills landed on four banks at once, under that load, commit 998eca5 | `make test` (`top_rate`) | 0.720 writes per bank per cycle (target 0.25) |
+| IPv4 and IPv6 node bursts fed by the update stream, commit 998eca5 | `make test` (`top_rate`) | 0.242 and 0.123 node writes per cycle |
+| Keys that must use the backup after a primary link goes down (2,048 prefixes behind one pair, four events), commit 998eca5 | `make test` (`top_frr_bound`) | 14,104 keys checked from 42 cycles before each event on, all on the backup, including 8 keys each at 7 and 8 cycles after the event, and keys 59 cycles before each event on the primary |
+| The same with 131,072 prefixes behind the pair, full table size, commit 998eca5 | `make test TESTS=top_frr_capacity` | 14,104 keys checked, all on the backup, 29,812 results checked |
+| Flows of a dead row spread over the live members of a 64-member group, commit 998eca5 | `make test` (`top_frr_spread`) | 4,485 flows of row 0 over all 60 live members, 37 to 139 flows each |
+| ACL rules in one rule set, every result checked by first match, commit 998eca5 | `make test` (`top_acl`) | 512 rules (the whole rule table at `TABLE_SHIFT` 4), then more sets of up to 32 rules |
+| 8K ACL rules over 16 rule sets at full size, every result and hit counter checked, commit 998eca5 | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, 28,778 results and 160 counters per lane checked |
+| Hit counters under a 256-key burst on one rule, both lanes, reads and read-and-clears racing hits, flipped bits, reads behind long bursts, commit 998eca5 | `make test` (`top_acl_count`, `top_acl_count_ecc`, `top_acl_count_bound`) | every count equal to the model's; one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
+| Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy, commit 998eca5 | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
+| A whole scrub pass at the reduced table size, with a stop halfway | `make test` (`table_mem_scrub_pass`) | seeds 1 to 3 pass: 18,816 reads in the pass, every single error reported once and rewritten, the double error reported in both passes and left in place |
+| ACL rule words, member-row copies and the interrupt pin, seeds 1 and 2 | `make test` (`top_ecc_tables`, `top_fib_copy`, `top_irq`) | pass: a corrected rule word counted, an uncorrectable one punts its key without a hit; a damaged member copy answered from the other copy where the walk does not read it; each of the seven causes masked, enabled and cleared, and the registers after a reset in mid-traffic |
+| Exact-match slots damaged in one lane or both, and their repair, seeds 1 and 2 | `make test` (`top_em_ecc`) | ten cases pass: one damaged copy reads clean to the engine, its key punts in that lane alone and the repair keeps it; two damaged copies set bits 29 and 30, the slot is cleared alone and the orphan half needs its own repair |
+| Repairs of a damaged pair in both orders, beside a walk's move in the same and the next batch, and repairs that keep a readable entry, seeds 1 and 2 | `make test` (`top_em_repair_stale`, `_order`, `_moved`, `_locked`, `_keep`) | all pass, with bits 29 and 30 and the class counts checked; a key published by a walk in a slot damaged earlier survives a repair of that slot |
+| Slots damaged in lane 1 behind a quad read flagged in lane 0, seeds 1 and 2 | `make test` (`top_em_ecc_walk`) | used and moved by the walk, bit 29 clear |
+| Records of insert batches under 256-key bursts on one lane, seeds 1 and 2 | `make test` (`top_em_insert_wait`) | every record within the bounds of `doc/interface.rst` (Waits of an insert): 14 to 22 cycles inside it at worst for batches that move nothing, and 45 cycles inside it for batches whose inserts walk one step |
+| Walks that move a double-width half, every moving key looked up in both lanes, seeds 1 and 2 | `make test` (`top_em_half_*`) | all nine pass; the four bound-2 tests reach the two-move path once two inserts have moved the walk pointer to table 2 |
+| Exact-match fill at the first failed insert, single-width random keys, default kick-out bound, commit 998eca5 | `make em-fill` | 92.77% of 65,536 slots (60,860 keys), stash 64 of 64 when the first insert failed (target 90%) |
+| Exact-match fill at the first failed insert, double-width and mixed keys, commit 998eca5 | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
+| LPM capacity at full size, one VRF, commit 998eca5 | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
+| 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
+| Full-size synthesis at 425 MHz, slow corner, commit 998eca5 | `make synth` | met with +130 ps by the layout estimate, 1,700,267 cells, 330,632 registers. The run on this tree was stopped by the machine's memory limit while other jobs ran |
+| The same with every unit kept as a module, commit 998eca5 | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps |
+| Layout unit by unit, slow and fast corners, port delays from a register of the unit at each corner | `make pnr-UNIT` | 15 of 16 units pass (routed, no DRC, setup met at WC and hold at BC, routed netlist proved equal): `ar_em_stash` (+1293.6 / +18.4 ps), `ar_update_engine` (`OP_QUEUE_DEPTH` 4, +412.6 / +14.7), `ar_live_map` (`TABLE_SHIFT` 2, +492.8 / +21.2), `ar_cuckoo_insert` (@CUCKOO_PNR@), `ar_emq_merge` (+785.1 / +31.5), `ar_em_engine` (+397.8 / +10.3), `ar_acl_pipe` (+77.4 / +13.1), `ar_acl_count` (`TABLE_SHIFT` 7), `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lane_ctrl`, `ar_lpm_pipe` and `ar_key_builder`. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10: 12 pass, and `ar_tmem_cfg` routes clean and meets timing but has no proof (Known issues, `doc/layout.rst`) |
+| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, RTL of commit 998eca5 | `make gate-sim` | `top_smoke` passes on the 1,643,649-cell netlist, and started from X every control output is known after reset |
+| Mutants, commit 59a8dd2 | `make mutants` | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Formal proofs, CI set, commit 59a8dd2 | `make formal-ci` | 11 of 11 passed: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
+| Insert engine half moves | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,660 s; the covers reached in 426 s, the completed half move in step 28 |
+| Coverage, this tree before the last merges (commit f494f95), partial | `make coverage` with `COVERAGE_SEEDS=first`, 17 of 95 runs, and `table_mem_scrub_pass` | 89.1% of line points and 86.0% of branch points; `ar_tmem_scrub` at 100% of lines and branches; six units below 90% because their tests did not run; 7 of 12 cover points hit |
+| Coverage, commit 789b4ca | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
+| Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on this tree; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
 Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 `doc/verification.rst`, `doc/formal.rst` and `doc/cuckoo_model.rst`.
@@ -187,23 +209,23 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Lost key after repairs of a damaged pair | This is a known data loss. A repair follows the half's partner link without checking that the partner still names it back, so a key inserted into the slot that an earlier repair cleared is removed by the repair of the other half (design review E2, `top_em_repair_stale` in `KNOWN_FAIL`). Software must repair both halves of a damaged pair before it inserts again. |
-| Half-walk tests at bound 2 | `top_em_half_walk`, `top_em_half_abort`, `top_em_half_delete` and `top_em_half_shared` are in `KNOWN_FAIL`. Each expects the walker to move a single and then a half at kick-out bound 2. The walk goes on from one occupant a step, picked by a pointer that starts at table 0, so it follows an occupant whose paths move three entries and the walker goes to the stash, as `doc/interface.rst` (Insert placement) now states. The scenes must be rebuilt around the walk pointer (`cuckoo_half_after_single` checks the rule at unit level). A walk that always finds such paths would be a design change. |
-| Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The completion bound is stated only for batches that move no entry (`doc/interface.rst`, Waits of an insert). |
-| Walk reads from one lane | While the quad answer merge waits for the second copy of a flagged answer, the first lane's answers to the later reads of the same walk step are dropped and the other lane answers them alone. A slot damaged only in that lane is then neither moved nor free and sets bit 29. |
-| Insert engine formal proof | The bounded run (`ar_cuckoo_move-bmc`, in `make formal-ci`) passes at depth 22 at small sizes (16 slots per table, 4 key bits, kick-out bound 2, single-width messages), but its cover task reaches the listing of a publish in step 19 and no completed move within depth 24, so the make-before-break property is not reached and the cover task is outside CI. A moved half first appears in step 26 of the `half` cover. Two attempts were made. |
+| Layout of the table memory | `make pnr` fails on one part. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10 with its glue proved around them as black boxes but not laid out, because it does not fit the flow in one piece. `ar_tmem_cfg` routes clean and meets both corners, but the proof of its routed netlist gave no answer within 1,500 s, with and without a reset named, so the table memory as a whole is not proved. The parts other than `ar_tmem_cfg` were laid out with the earlier port constraints on one virtual clock, and only `ar_tmem_report` was proved again from a reset. Two attempts were made (`doc/layout.rst`). |
+| Layout depths | The router does not reach the pins of `fakeregfile_128x64` reliably where the macro placer sets them facing another macro, so the update engine's operation queues (`OP_QUEUE_DEPTH` 4) and the ACL counters (`TABLE_SHIFT` 7) are laid out without macros, and the liveness map at 1,024 bits to let its proof finish. Paths between units and between table memory parts are timed only by `make synth`. |
+| Timing margin | On commit 998eca5, by ideal clocks every unit meets the clock in `make synth-units`, the worst at +82.6 ps (a member row into the fast-reroute selector's compare registers), with the insert engine's move pointer into its plan registers at +96.5 ps. These are below the 150 ps margin once asked for, which the routed results have replaced. |
+| Synthesis of this tree | `make synth` on this tree was stopped by the machine's memory limit while layouts and tests ran beside it, and `make synth-units` was not run, so the full-size figures are from commit 998eca5. The insert engine and the answer merge changed since; both units meet the clock in their own layouts. |
+| Equivalence and netlist simulation | Beyond `ar_tmem_cfg`, the netlist of the whole block (`make equiv-gate`) has not been proved. `make gate-sim` ran on the RTL of commit 998eca5. |
+| Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The bound for batches whose inserts walk (`doc/interface.rst`, Waits of an insert) holds only when a lane starts a burst after the other has caught up, and no bound is given for a walk under bursts on both lanes at once. `top_em_insert_wait` checks walks of one step and one move only. |
+| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes at kick-out bound 1, so every walk moves one entry. `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, 1,660 s, `make formal` only) a completed half move in step 28. The cover of a move that replaces the entry the previous move copied (`make formal-cuckoo-replace`) was not reached in 25 steps, so that case is checked only by the simulation twin `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
-| Insert engine mutant m080 | The mutant sets the walk phase to 1 at reset. No test can kill it, because every decision step loads the phase before a walk step reads it, which `formal/ar_cuckoo_phase.sby` proves by k-induction for the first walk after reset, but no equivalence proof of the mutated engine exists, so it is neither killed nor waived. `MUTANT_KNOWN_OPEN` reports it as open without failing `make mutants` (`dv/mutants/README.rst`, Open rows). |
+| Orphan halves and class counts | A key whose half was cleared while unreadable in both lanes still counts against its class until its orphan half is repaired, also if the key is inserted again, so a class limit can refuse an insert in between (`doc/interface.rst`, Repairs). This is reasoned from the specification and not tested. |
+| Read order in `top_em_ecc_walk` | The test assumes that the engine issues a walk step's reads in the table order of the occupants, which the specification does not state. A different order would make the test weaker, not fail it. |
+| Rule copy per candidate | Which of the four rule copies serves which leaf candidate is not specified, so `top_ecc_tables` damages all four alike and does not check the choice of copy. |
+| Interrupt clear in an event's cycle | `top_irq` checks a cause that is present in every cycle through its clear, but cannot tell a one-cycle event lost in the cycle of its `IRQ_STATUS` clear from one just before it, because the specification gives no cycle for either. |
 | 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
+| Coverage | `make coverage` did not finish on this tree. With `COVERAGE_SEEDS=first` it ran 17 of its 95 runs in 56 minutes, because make starts all 21 Verilator coverage builds (44 minutes) before any run. On those runs six units whose own tests did not run are below 90% and five of the twelve cover points are unhit, so the target is not shown. `ar_tmem_scrub` now reaches 20 of 20 branches. |
+| CI time on two cores | The test command has not been timed on two cores of a quiet machine on this tree (Measured results). |
 | Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. |
-| Timing margin | By ideal clocks every unit meets the clock in `make synth-units`, the worst at +82.6 ps (a member row into the fast-reroute selector's compare registers), with the insert engine's move pointer into its plan registers at +96.5 ps. These are below the 150 ps margin once asked for, which the routed results have replaced. |
-| Layout | `make pnr` fails. `ar_em_stash` misses hold at the fast corner by 58.5 ps, because the layout SDC gives its virtual clock one latency for both corners. `ar_update_engine` left 883 router violations at its register-file pins in the earlier run, which neither a 2 um nor a 10 um halo cleared. The proof of `ar_live_map`'s routed netlist has not finished (its synthesized netlist took 51 minutes). `ar_table_mem` (`TABLE_SHIFT` 6, 476,035 cells, 691 macros) is not laid out. `ar_acl_count` runs at `TABLE_SHIFT` 3 with a 10 um halo, because 64 macros left 10,081 violations at 2 um. These are the second attempt at each, and `doc/layout.rst` gives the figures. |
-| Equivalence and netlist simulation | `ar_table_mem` has no proof, neither at full size (no answer within the hour) nor at a reduced depth. The netlist of the whole block (`make equiv-gate`) was not proved. `make gate-sim` synthesizes at the lowest effort and was not repeated on this tree. |
-| Coverage | `make coverage` ran the first seed of 46 of its 58 tests (the rest were unfinished when it was stopped), before the half moves. `ar_tmem_scrub` is at 80.0 % of branches, because no run finished a scrub pass, so the target fails. |
-| `acl` in Verilator | Seed 1 of the `acl` unit test gets wrong hit-counter answers in Verilator and passes in the simulator. It is in `VERILATOR_KNOWN_FAIL` and the cause is not known. |
-| `update_em` seeds | The `update_em` unit test takes no seed argument, so its three seeds run the same case. |
-| Features not checked at the top | SECDED on ACL rule, profile, carve and stash words, the second member copy, and the interrupt pin and its enables are checked only in unit tests or not at all (see Features). |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
