@@ -862,7 +862,13 @@ was laid out once more after its repair change.
      - 0
      - proved (104 s)
      - 735
-@CUCKOO_ROW@
+   * - ``ar_cuckoo_insert`` (commit dc380d2, after the repair change)
+     - 168,305 (0)
+     - 380.0
+     - 12.5
+     - 0
+     - proved (120 s)
+     - 468
 
 Table memory parts
 ~~~~~~~~~~~~~~~~~~

@@ -193,7 +193,7 @@ leave the logic as it was.
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
 | Full-size synthesis at 425 MHz, slow corner, commit 998eca5 | `make synth` | met with +130 ps by the layout estimate, 1,700,267 cells, 330,632 registers. The run on this tree was stopped by the machine's memory limit while other jobs ran |
 | The same with every unit kept as a module, commit 998eca5 | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps |
-| Layout unit by unit, slow and fast corners, port delays from a register of the unit at each corner | `make pnr-UNIT` | 15 of 16 units pass (routed, no DRC, setup met at WC and hold at BC, routed netlist proved equal): `ar_em_stash` (+1293.6 / +18.4 ps), `ar_update_engine` (`OP_QUEUE_DEPTH` 4, +412.6 / +14.7), `ar_live_map` (`TABLE_SHIFT` 2, +492.8 / +21.2), `ar_cuckoo_insert` (@CUCKOO_PNR@), `ar_emq_merge` (+785.1 / +31.5), `ar_em_engine` (+397.8 / +10.3), `ar_acl_pipe` (+77.4 / +13.1), `ar_acl_count` (`TABLE_SHIFT` 7), `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lane_ctrl`, `ar_lpm_pipe` and `ar_key_builder`. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10: 12 pass, and `ar_tmem_cfg` routes clean and meets timing but has no proof (Known issues, `doc/layout.rst`) |
+| Layout unit by unit, slow and fast corners, port delays from a register of the unit at each corner | `make pnr-UNIT` | 15 of 16 units pass (routed, no DRC, setup met at WC and hold at BC, routed netlist proved equal): `ar_em_stash` (+1293.6 / +18.4 ps), `ar_update_engine` (`OP_QUEUE_DEPTH` 4, +412.6 / +14.7), `ar_live_map` (`TABLE_SHIFT` 2, +492.8 / +21.2), `ar_cuckoo_insert` (+380.0 / +12.5), `ar_emq_merge` (+785.1 / +31.5), `ar_em_engine` (+397.8 / +10.3), `ar_acl_pipe` (+77.4 / +13.1), `ar_acl_count` (`TABLE_SHIFT` 7), `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lane_ctrl`, `ar_lpm_pipe` and `ar_key_builder`. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10: 12 pass, and `ar_tmem_cfg` routes clean and meets timing but has no proof (Known issues, `doc/layout.rst`) |
 | Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, RTL of commit 998eca5 | `make gate-sim` | `top_smoke` passes on the 1,643,649-cell netlist, and started from X every control output is known after reset |
 | Mutants, commit 59a8dd2 | `make mutants` | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Formal proofs, CI set, commit 59a8dd2 | `make formal-ci` | 11 of 11 passed: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
