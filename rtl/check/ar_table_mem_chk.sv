@@ -322,6 +322,11 @@ module ar_table_mem_chk
   ) >= entry_stage[accept_group][accept_count-1])
   else $error("lane %0d: wave writes not sorted by stage", LANE);
 
+  // The configuration groups merge their read data by OR
+  a_cfg_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(op_read[NUM_RAMS+:NUM_CFG]))
+  else $error("lane %0d: configuration reads %h in one cycle", LANE, op_read[NUM_RAMS+:NUM_CFG]);
+
   // An ordinary operation never overtakes a wave write still held for its target
   a_wave_not_overtaken :
   assert property (@(posedge clk) disable iff (!rst_n) ((op_write | op_read) & wave_hold) == '0)

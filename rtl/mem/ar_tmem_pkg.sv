@@ -76,6 +76,8 @@ package ar_tmem_pkg;
   localparam int unsigned CFG_STASH = 5;
   localparam int unsigned CFG_ACL_ROOT = 6;
   localparam int unsigned NUM_CFG = 7;
+  localparam int unsigned SMALL_FIRST = CFG_CARVE;
+  localparam int unsigned SMALL_GROUPS = CFG_STASH - CFG_CARVE + 1;
 
   localparam int unsigned NUM_TARGETS = NUM_RAMS + NUM_CFG;
 

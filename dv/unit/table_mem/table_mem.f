@@ -21,6 +21,8 @@ rtl/mem/ar_tmem_copies.sv
 rtl/mem/ar_tmem_column.sv
 rtl/mem/ar_tmem_fib.sv
 rtl/mem/ar_tmem_port.sv
+rtl/mem/ar_tmem_cfg_regs.sv
+rtl/mem/ar_tmem_cfg_small.sv
 rtl/mem/ar_tmem_cfg.sv
 rtl/mem/ar_tmem_wave.sv
 rtl/mem/ar_tmem_encode.sv
