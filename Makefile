@@ -344,7 +344,7 @@ ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=4
 PNR_TMEM_SHIFT := 10
 PNR_TMEM_PARTS := ar_tmem_report ar_tmem_quad ar_tmem_dispatch ar_tmem_wave ar_tmem_em \
   ar_tmem_rule ar_tmem_bind ar_tmem_column ar_tmem_root ar_tmem_fib ar_tmem_scrub ar_tmem_read \
-  ar_tmem_cfg
+  ar_tmem_cfg_bind ar_tmem_cfg_profile ar_tmem_cfg_root ar_tmem_cfg_small
 ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=39
 ar_tmem_quad_PNR_PARAMETERS ?= DEPTH_LOG2=4
 ar_tmem_dispatch_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
@@ -359,19 +359,27 @@ ar_tmem_bind_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=5
 ar_tmem_root_PNR_TOP := ar_tmem_table
 ar_tmem_root_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=512
 ar_tmem_column_PNR_PARAMETERS ?= ROWS=4
+ar_tmem_cfg_bind_PNR_TOP := ar_tmem_cfg_regs
+ar_tmem_cfg_bind_PNR_PARAMETERS ?= ADDR_BITS=8 ENTRIES=256 ENTRY_WORDS=1 DATA_W=5
+ar_tmem_cfg_profile_PNR_TOP := ar_tmem_cfg_regs
+ar_tmem_cfg_profile_PNR_PARAMETERS ?= ADDR_BITS=6 ENTRIES=16 ENTRY_WORDS=3 DATA_W=512
+ar_tmem_cfg_root_PNR_TOP := ar_tmem_cfg_regs
+ar_tmem_cfg_root_PNR_PARAMETERS ?= ADDR_BITS=4 ENTRIES=16 ENTRY_WORDS=1 DATA_W=512
 pnr_top = $(or $($(1)_PNR_TOP),$(1))
 
-# Pins set the die of four parts, because they read or drive every bit of
+# Pins set the die of five parts, because they read or drive every bit of
 # their ports: the read-back path and the scrubber take the read data of
-# every RAM of the lane (29,439 and 29,117 pins), the configuration registers
-# drive the whole configuration interface (35,741), and the FIB tables have
-# 8,693 pins.
+# every RAM of the lane (29,439 and 29,117 pins), the profiles drive 24,576
+# bits of the configuration interface and the rule-set roots 8,192, and the
+# FIB tables have 8,693 pins.
 ar_tmem_read_PNR_UTILIZATION ?= 1.3
 ar_tmem_scrub_PNR_UTILIZATION ?= 1.4
-ar_tmem_cfg_PNR_UTILIZATION ?= 5
+ar_tmem_cfg_profile_PNR_UTILIZATION ?= 5
+ar_tmem_cfg_root_PNR_UTILIZATION ?= 25
 ar_tmem_fib_PNR_UTILIZATION ?= 25
 
-PNR_TMEM_BOXES := ar_tmem_column ar_tmem_table ar_tmem_copies ar_tmem_fib ar_tmem_cfg ar_tmem_wave \
+PNR_TMEM_BOXES := ar_tmem_column ar_tmem_table ar_tmem_copies ar_tmem_fib ar_tmem_cfg_regs \
+  ar_tmem_cfg_small ar_tmem_wave \
   ar_tmem_dispatch ar_tmem_quad ar_tmem_read ar_tmem_scrub ar_tmem_report
 ar_tmem_glue_PNR_TOP := ar_table_mem
 ar_tmem_glue_PNR_PARAMETERS := TABLE_SHIFT=$(PNR_TMEM_SHIFT)
