@@ -1396,12 +1396,65 @@ are followed by about 110 idle cycles and lane 0 needs two such gaps. A
 single-width insert that walks two steps and moves two entries has
 ``d = c + 110`` and ``2(1 + 16 + 2) = 38`` cycles to catch up.
 
-With bursts on both lanes at once the engine can wait for either lane, and a
-lane that leaves its burst answers a new quad read only after its backlog, so
-no bound is given for a walk then. A quad read whose first copy is
-uncorrectable waits for the other lane's copy (see below), which under a burst
-in that lane comes only after the burst and that lane's backlog, and the bound
-assumes no such read, as the first one does.
+With bursts on both lanes at once, the engine can wait for either lane, and a
+lane that leaves its burst answers a new quad read only after its backlog.
+The record is still bounded, because a lane whose queue is empty has
+performed every quad read issued so far, so the engine is then busy with its
+own work and waits for no answer. Let ``a`` be the cycle in which the first
+beat of the batch's first exact-match message is accepted. From ``a`` on,
+until a lane has performed its operations of the batch, each cycle in which
+the lane accepts no key goes to an operation (two cycles each, at most
+``2(m + 8s + v)`` in all), to the engine's own time (at most
+``24m + 42s + v``), or to the beats of the next message (at most 7 per
+message). Let ``g`` be the first cycle by which each lane has had
+``33m + 58s + 3v + 16`` cycles in which it accepts no key, counted from
+``a``. The completion record is then pushed no later than cycle
+``max(c, g) + 100``. The 16 cycles allow for the commit wave of the previous
+batch, which can still hold a lane's keys back by up to 16 cycles. This holds
+for any bursts, under the conditions of the first bound and when, in
+addition:
+
+* no earlier commit is outstanding at ``a``,
+* the batch is not aborted,
+* the batch's operations fit in a lane's operation queue
+  (``m + 8s + v <= 128``),
+* the rest of the batch, up to the commit's last beat, is offered back to
+  back from ``a``,
+* no other operation enters a lane's queue meanwhile. An indirect read, or a
+  scrub write-back of a corrected exact-match word, counts as one more
+  operation of its lane, and a scrub read takes none.
+
+Under the offered load every burst of at most 256 keys is followed by at least
+16 idle cycles, so any 272 consecutive cycles give a lane at least 16 cycles
+without a key, and ``g`` is at most
+``a + 272 ceil((33m + 58s + 3v + 16) / 16)``.
+
+A batch whose operations do not fit in the queue can also hold the engine
+back for room in a lane that is 128 operations behind, while the other lane
+idles. Only one lane can be idle for that reason within any 512 cycles, so
+under the offered load, in every 272 cycles, one lane spends its 16 cycles
+without a key on operations, on the engine's own time or on beats. Once one
+lane has performed every operation, the other has at most 128 left. The
+record of such a batch is pushed no later than cycle
+``max(c, a + 272 (floor((33m + 58s + 3v) / 8) + 18)) + 100``.
+
+For example, one insert at the default ``KICK_BOUND`` of 10 that walks ten
+steps with halves in every frontier (``m = 1``, ``s = 10``, ``v = 20``) needs
+``33 + 580 + 60 + 16 = 689`` cycles without a key in each lane. Of these, 471
+are the engine's own time and the message's beats, which can pass unused in
+one lane's short gaps while the other lane is in a burst, and 202 are the
+lane's copies of 81 quad reads and 20 writes. With only 16 idle cycles after
+each burst of 256 keys, that takes 44 periods of 272 cycles, so the record is
+pushed by ``a + 11,968 + 100 = a + 12,068``, which is 28.4 µs at 425 MHz. With
+the average gaps of the offered load, about 110 idle cycles after a 256-key
+burst, the same 689 cycles come within seven bursts, about 2,600 cycles. Two
+such inserts in one batch do not fit in the queue, and their bound is
+``a + 272 (168 + 18) + 100 = a + 50,692``, or 119 µs.
+
+A quad read whose first copy is uncorrectable waits for the other lane's copy
+(see below), which under a burst in that lane comes only after the burst and
+that lane's backlog, and the bounds assume no such read, as the first one
+does.
 
 When the first answer of a quad read has an uncorrectable error in any
 table, the engine waits for the other lane's answer of the same read and
