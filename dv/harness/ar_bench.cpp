@@ -454,6 +454,11 @@ void Bench::mark_last(int mark) {
   stream_.back().mark = mark;
 }
 
+void Bench::mark_beat(size_t index, int mark) {
+  if (index >= stream_.size()) throw std::runtime_error("harness: mark on a beat not queued");
+  stream_[index].mark = mark;
+}
+
 void Bench::route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
   builder_->add_route(vrf, v6, addr, len, result);
   model_->add_route(open_epoch(), vrf, v6, addr, len, result);

@@ -168,6 +168,7 @@ class Bench {
   bool error_counts() const { return error_counts_; }
   void queue_beats(const std::vector<Beat>& beats);
   void mark_last(int mark);  // on the last beat queued so far
+  void mark_beat(size_t index, int mark);  // on a beat still queued, counted from the front
   size_t stream_backlog() const { return stream_.size(); }
   int in_place_open() const { return static_cast<int>(batch_in_place_.size()); }
   Builder& builder() { return *builder_; }

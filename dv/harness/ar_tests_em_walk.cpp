@@ -971,6 +971,335 @@ void test_insert_wait(Bench& bench) {
   close_exact(bench, plane);
 }
 
+// Key bursts on both lanes: 64 to 256 back-to-back keys, then at least 16
+// idle cycles, about 0.7 keys per cycle per lane. Overlapping bursts start on
+// both lanes together. Alternating bursts start on lane 1 halfway through a
+// lane 0 burst, so that each lane's idle cycles fall inside the other lane's
+// burst.
+constexpr int kBurstShortest = 64;
+constexpr int kBurstIdle = 16;
+constexpr int kIdleSpread = 84;
+constexpr int kPeriod = kBurstKeys + kBurstIdle;
+constexpr int kRecordBatches = 32;  // per phase
+
+struct BurstTraffic {
+  bool running = false;
+  bool alternate = false;
+  std::array<int, kLanes> left{};    // keys left in the burst
+  std::array<int, kLanes> quiet{};   // idle cycles before a burst may start
+  std::array<int, kLanes> length{};  // of the burst under way
+  std::array<int, kLanes> sent{};    // keys of it sent
+};
+
+int burst_length(Bench& bench) {
+  return kBurstShortest + static_cast<int>(bench.random(kBurstKeys - kBurstShortest + 1));
+}
+
+Bench::KeySource burst_source(Bench& bench, Bench::KeySource keys,
+                              std::shared_ptr<BurstTraffic> traffic) {
+  return [&bench, keys, traffic](int lane, Key& key) {
+    BurstTraffic& t = *traffic;
+    if (t.left[lane] == 0) {
+      if (t.quiet[lane] > 0) {
+        t.quiet[lane]--;
+        return false;
+      }
+      if (!t.running) return false;
+
+      // Lane 0 is asked first in a cycle, so it can start both lanes
+      if (!t.alternate && lane == 0 && t.left[1] == 0 && t.quiet[1] == 0) {
+        t.length[0] = burst_length(bench);
+        int near = t.length[0] + static_cast<int>(bench.random(33)) - 16;
+        t.length[1] = std::clamp(near, kBurstShortest, kBurstKeys);
+        t.left = t.length;
+        t.sent = {};
+      } else if (t.alternate && lane == 0) {
+        t.length[0] = burst_length(bench);
+        t.left[0] = t.length[0];
+        t.sent[0] = 0;
+      } else if (t.alternate && lane == 1 && (t.left[0] == 0 || 2 * t.sent[0] >= t.length[0])) {
+        t.length[1] = t.length[0];
+        t.left[1] = t.length[1];
+        t.sent[1] = 0;
+      }
+      if (t.left[lane] == 0) return false;
+    }
+    if (!keys(lane, key)) return false;
+    t.sent[lane]++;
+    if (--t.left[lane] == 0) {
+      t.quiet[lane] = kBurstIdle + static_cast<int>(bench.random(kIdleSpread));
+    }
+    return true;
+  };
+}
+
+// Keys accepted per lane, and the burst rule that the bound relies on
+struct LaneWatch {
+  std::array<uint64_t, kLanes> accepted{};
+  std::array<int, kLanes> run{};
+  std::array<int, kLanes> idle{};
+  std::array<bool, kLanes> after_burst{};
+  std::array<uint64_t, kLanes> keys{};
+  std::array<uint64_t, kLanes> cycles{};
+  bool checking = false;
+};
+
+// One batch under the bursts. A batch that fits in the operation queue is
+// bounded by the first cycle by which each lane has had `need` cycles
+// without a key from the first beat of its first message.
+struct BurstBatch {
+  int mark = 0;
+  int messages = 0;
+  int fresh = 0;
+  int doubles = 0;
+  int need = 0;
+  bool counted = false;
+  uint64_t first = 0;
+  std::array<int, kLanes> seen{};
+  std::array<uint64_t, kLanes> reached{};
+  std::shared_ptr<RecordPoll> poll = std::make_shared<RecordPoll>();
+  std::array<int, 2> stash = {-1, -1};
+  bool done = false;
+};
+
+struct BurstTotals {
+  std::array<int64_t, 2> worst = {INT64_MIN, INT64_MIN};  // seen minus bound: fits, does not
+  std::array<int64_t, 2> longest{};                       // seen minus first beat
+  std::array<int64_t, 2> bound_of_longest{};
+  std::array<int, 2> batches{};
+  int fresh = 0;
+  int doubles = 0;
+  int stash_grew = 0;
+};
+
+// Worst-case walk of a new key at kick-out bound 10: ten steps and twenty
+// moves and partner rewrites
+constexpr int kWalkSteps = 10;
+constexpr int kWalkMoves = 20;
+
+void settle_batch(Bench& bench, BurstBatch& batch, BurstTotals& totals) {
+  int64_t m = batch.messages;
+  int64_t s = kWalkSteps * batch.fresh;
+  int64_t v = kWalkMoves * batch.fresh;
+  int64_t first = static_cast<int64_t>(bench.mark_cycle(batch.mark + 500));
+  int64_t commit = static_cast<int64_t>(bench.mark_cycle(batch.mark));
+  int64_t wait;
+  if (batch.counted) {
+    wait = static_cast<int64_t>(std::max(batch.reached[0], batch.reached[1]));
+  } else {
+    wait = first + kPeriod * ((33 * m + 58 * s + 3 * v) / 8 + 18);
+  }
+  int64_t bound = std::max(commit, wait) + kRecordCycles;
+  int64_t seen = static_cast<int64_t>(batch.poll->set_seen);
+  int kind = batch.counted ? 0 : 1;
+  totals.batches[kind]++;
+  totals.worst[kind] = std::max(totals.worst[kind], seen - bound);
+  if (seen - first > totals.longest[kind]) {
+    totals.longest[kind] = seen - first;
+    totals.bound_of_longest[kind] = bound - first;
+  }
+  char text[400];
+  snprintf(text, sizeof text,
+           "batch of %d messages, %d new keys (%d double): first beat at %lld, commit at %lld, "
+           "record pushed after %llu and by %llu, bound %lld (%s), stash %d to %d",
+           batch.messages, batch.fresh, batch.doubles, static_cast<long long>(first),
+           static_cast<long long>(commit),
+           static_cast<unsigned long long>(batch.poll->clear_issued),
+           static_cast<unsigned long long>(batch.poll->set_seen), static_cast<long long>(bound),
+           batch.counted ? "counted" : "periods", batch.stash[0], batch.stash[1]);
+  bench.log(text);
+  if (static_cast<int64_t>(batch.poll->clear_issued) >= bound) {
+    bench.fail("a completion record was pushed after its bound");
+  }
+}
+
+// em_burst_both: batches of new keys at high fill, single and double width,
+// while both lanes carry key bursts, overlapping and then alternating. A
+// batch holds one new key, or two to four, beside deletes and a rewrite of
+// present keys. Every record must be pushed by the bound of Waits of an
+// insert, with every new key taken to walk ten steps and move twenty entries.
+void test_burst_both(Bench& bench) {
+  auto setup = std::make_shared<ExactSetup>();
+  auto plane = std::make_shared<ExactPlane>(bench);
+  auto traffic = std::make_shared<BurstTraffic>();
+  auto watch = std::make_shared<LaneWatch>();
+  auto batches = std::make_shared<std::vector<std::shared_ptr<BurstBatch>>>();
+  auto totals = std::make_shared<BurstTotals>();
+  bench.set_min_results(60000);
+  bench.set_max_cycles(3000000);
+  bench.set_rate(1.0, 1);
+  bench.set_key_source(burst_source(bench, exact_source(bench, *plane, setup, nullptr), traffic));
+
+  bench.on_cycle([&bench, watch, batches]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      bool key = bench.lane_accepted(lane) != watch->accepted[lane];
+      watch->accepted[lane] = bench.lane_accepted(lane);
+
+      // Burst rule
+      if (watch->checking) {
+        watch->cycles[lane]++;
+        if (key) {
+          watch->keys[lane]++;
+          if (watch->run[lane] == 0 && watch->after_burst[lane] && watch->idle[lane] < kBurstIdle) {
+            bench.fail("lane " + std::to_string(lane) + " began a burst after " +
+                       std::to_string(watch->idle[lane]) + " idle cycles");
+          }
+          if (++watch->run[lane] > kBurstKeys) {
+            bench.fail("lane " + std::to_string(lane) + " burst longer than 256 keys");
+          }
+          watch->idle[lane] = 0;
+        } else {
+          if (watch->run[lane] > 0) watch->after_burst[lane] = true;
+          watch->run[lane] = 0;
+          watch->idle[lane]++;
+        }
+      }
+
+      // Cycles without a key from each batch's first beat
+      for (auto& batch : *batches) {
+        if (!batch->counted || batch->reached[lane]) continue;
+        if (!batch->first) batch->first = bench.mark_cycle(batch->mark + 500);
+        if (!batch->first || key) continue;
+        if (++batch->seen[lane] == batch->need) batch->reached[lane] = bench.now();
+      }
+    }
+  });
+
+  open_exact(bench, *plane, setup);
+  fill_exact(bench, *plane, setup, 0.9, false, 16);
+  bench.then_do([&bench, plane, traffic, watch]() {
+    bench.log("filled to " + std::to_string(plane->present().size()) + " keys");
+    traffic->running = true;
+    watch->checking = true;
+    bench.set_keys(true);
+  });
+  bench.wait_cycles(2000);
+
+  // Records whose bound is known by now
+  auto settle = [&bench, batches, totals]() {
+    for (auto& batch : *batches) {
+      if (batch->done || !batch->poll->set_seen) continue;
+      if (batch->counted && (!batch->reached[0] || !batch->reached[1])) continue;
+      batch->done = true;
+      settle_batch(bench, *batch, *totals);
+    }
+  };
+
+  // Each batch: clear the completion bit, wait for a random point of the
+  // bursts, send, and time the record
+  auto round = [&bench, plane, setup, batches, totals](int mark, bool several) {
+    auto batch = std::make_shared<BurstBatch>();
+    batch->mark = mark;
+    bench.then_do([&bench, batch]() {
+      bench.axi_read(kRegStashUsed, [batch](uint32_t value) { batch->stash[0] = value & 0x7F; });
+      bench.axi_write(kRegIrqStatus, 1);
+    });
+    bench.then([&bench]() { return bench.axi_idle(); });
+    bench.wait_cycles(static_cast<int>(bench.random(400)));
+    bench.then_do([&bench, plane, setup, batches, batch, several]() {
+      int fresh = several ? 2 + static_cast<int>(bench.random(3)) : 1;
+      size_t front = bench.stream_backlog();
+      for (int i = 0; i < fresh && plane->writes_max() + 2 <= kMaxInPlace; i++) {
+        ExactItem item = new_item(bench, *plane, *setup, exact_profile(bench, false));
+        batch->doubles += item.key.wide;
+        plane->insert(item);
+        batch->messages++;
+        batch->fresh++;
+      }
+      bench.mark_beat(front, batch->mark + 500);
+
+      // Deletes keep the fill where it is
+      auto present = plane->present();
+      int deletes = batch->fresh + static_cast<int>(bench.random(2));
+      for (int i = 0; i < deletes && plane->writes_max() + 2 <= kMaxInPlace; i++) {
+        const ExactItem& item = present[bench.random(present.size())];
+        if (plane->state(item.key) != Model::kExactPresent) continue;
+        plane->remove(item.key);
+        batch->messages++;
+      }
+      if (bench.chance(0.5) && plane->writes_max() + 2 <= kMaxInPlace) {
+        ExactItem item = present[bench.random(present.size())];
+        if (plane->state(item.key) == Model::kExactPresent) {
+          item.result = exact_result(bench);
+          plane->insert(item);
+          batch->messages++;
+        }
+      }
+      plane->commit();
+      bench.mark_last(batch->mark);
+
+      // A batch that fits in the queue is counted from its first beat on
+      int operations = batch->messages + (8 * kWalkSteps + kWalkMoves) * batch->fresh;
+      if (operations <= 128) {
+        batch->counted = true;
+        batch->need = 33 * batch->messages + (58 * kWalkSteps + 3 * kWalkMoves) * batch->fresh + 16;
+      }
+      batches->push_back(batch);
+    });
+    poll_record(bench, batch->poll);
+    bench.wait_completions();
+    bench.then_do([&bench, batch, totals]() {
+      bench.axi_read(kRegStashUsed, [batch](uint32_t value) { batch->stash[1] = value & 0x7F; });
+    });
+    bench.then([batch]() { return batch->stash[1] >= 0; });
+    bench.then_do([batch, totals]() {
+      totals->fresh += batch->fresh;
+      totals->doubles += batch->doubles;
+      totals->stash_grew += std::max(0, batch->stash[1] - batch->stash[0]);
+    });
+  };
+
+  int mark = 2000;
+  for (bool alternate : {false, true}) {
+    bench.then_do([&bench, traffic, alternate]() {
+      bench.log(alternate ? "alternating bursts" : "overlapping bursts");
+      traffic->alternate = alternate;
+    });
+    for (int batch = 0; batch < kRecordBatches; batch++) {
+      round(++mark, batch % 2 == 1);
+      bench.then_do(settle);
+    }
+  }
+
+  // The last counts need the bursts to go on
+  bench.then([batches, settle]() {
+    settle();
+    for (const auto& batch : *batches) {
+      if (!batch->done) return false;
+    }
+    return true;
+  });
+  bench.then_do([&bench, traffic, watch, totals]() {
+    traffic->running = false;
+    watch->checking = false;
+    std::array<double, kLanes> rate;
+    for (int lane = 0; lane < kLanes; lane++) {
+      rate[lane] = static_cast<double>(watch->keys[lane]) /
+                   static_cast<double>(std::max<uint64_t>(watch->cycles[lane], 1));
+    }
+    char text[700];
+    snprintf(text, sizeof text,
+             "keys per cycle %.3f on lane 0 and %.3f on lane 1. Batches that fit in the queue: %d, "
+             "record seen minus bound at worst %lld, longest %lld cycles from the first beat "
+             "(bound %lld). Batches of several new keys: %d, at worst %lld, longest %lld (bound "
+             "%lld). New keys %d, %d double, stash grew by %d",
+             rate[0], rate[1], totals->batches[0], static_cast<long long>(totals->worst[0]),
+             static_cast<long long>(totals->longest[0]),
+             static_cast<long long>(totals->bound_of_longest[0]), totals->batches[1],
+             static_cast<long long>(totals->worst[1]), static_cast<long long>(totals->longest[1]),
+             static_cast<long long>(totals->bound_of_longest[1]), totals->fresh, totals->doubles,
+             totals->stash_grew);
+    bench.log(text);
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (rate[lane] < 0.65 || rate[lane] > 0.75) {
+        bench.fail("lane " + std::to_string(lane) + " offered " + std::to_string(rate[lane]) +
+                   " keys per cycle, not about 0.7");
+      }
+    }
+  });
+  close_exact(bench, plane);
+}
+
 }  // namespace
 
 bool run_exact_walk_test(Bench& bench, const std::string& name) {
@@ -987,6 +1316,7 @@ bool run_exact_walk_test(Bench& bench, const std::string& name) {
     }
   }
   if (name == "em_insert_wait") return test_insert_wait(bench), true;
+  if (name == "em_burst_both") return test_burst_both(bench), true;
   return false;
 }
 

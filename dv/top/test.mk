@@ -100,6 +100,11 @@ EM_TESTS += em_insert_wait
 $(eval $(call top_test,em_insert_wait))
 top_em_insert_wait_FILES := dv/top/tb_em.f
 
+# Inserts that walk while both lanes carry 256-key bursts
+EM_TESTS += em_burst_both
+$(eval $(call top_test,em_burst_both))
+top_em_burst_both_FILES := dv/top/tb_em.f
+
 # Walks whose quad reads meet slots damaged in one lane, and repairs
 EM_DAMAGE_TESTS := em_ecc_walk em_repair_order em_repair_moved em_repair_locked em_repair_keep
 EM_TESTS += $(EM_DAMAGE_TESTS)
