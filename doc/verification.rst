@@ -264,6 +264,16 @@ Top-level tests
        key load, and its completion record must come within the bound of the
        interface specification (Waits of an insert) for its counts of
        messages, walk steps and moves
+   * - ``top_em_burst_both``
+     - Batches of one new key, or of two to four, beside deletes and a
+       rewrite, at 90% fill with single and double-width keys, while both
+       lanes carry bursts of 64 to 256 keys with at least 16 idle cycles
+       after each, about 0.7 keys per cycle, first overlapping and then
+       alternating. Each new key is taken to walk ten steps and move twenty
+       entries, and each record must come within the bound for bursts on
+       both lanes (Waits of an insert), counted from the lanes' own idle
+       cycles when the batch fits in the operation queue. The test fails
+       when a lane breaks the burst rule or strays from 0.7 keys per cycle
    * - ``top_em_half_walk``, ``top_em_half_abort``, ``top_em_half_delete``,
        ``top_em_half_shared``
      - A single whose cheapest path moves a single and then a double-width
