@@ -1274,9 +1274,12 @@ commit.
 Ordering
 ^^^^^^^^
 
-The commit message of a batch waits (``upd_tready`` may stay low) until the
-engine has finished every exact-match message before it, and an exact-match
-message waits while the engine works on the previous one. Moves of a batch
+The commit message of a batch waits until the engine has finished every
+exact-match message before it, and an exact-match message waits while the
+engine works on the previous one. The beat that waits is held at the
+stream's decode stage, and up to two more beats are accepted into the input
+buffer behind it before ``upd_tready`` goes low. The last beat of a short
+commit can therefore be accepted before the engine has finished. Moves of a batch
 are performed in each lane before its commit, and in each lane every
 exact-match operation is performed in queue order. A commit write to any of
 the four tables that is waiting for its slot therefore holds the ordinary
