@@ -47,7 +47,8 @@ parameterized_boxes = $(if $(strip $(1)),$(addprefix --blackbox ,$(1)) --boxes-b
 # the registers of ar_tmem_cfg, because the netlist may power up in states the
 # RTL never reaches after a reset. Only exit 0 of the checker passes. WORK_DIR/result gets one
 # line: PASS or FAIL, the top, the exit code (or "reference" or "ports" when
-# the RTL reference or the netlist copy was not written) and the seconds taken.
+# the RTL reference or the netlist copy was not written), the seconds taken and
+# the reset named (rst_n, or none for a top without it).
 define equivalence_check
 rm -rf $(3) && mkdir -p $(3)/in && \
 work=$$(realpath $(3)) && start=$$(date +%s) && \
@@ -60,7 +61,8 @@ status=0 && \
 { [ $$status != 0 ] || $(GATE_RESTORE_PORTS) --top $(1) --reference $$work/in/reference.v \
     $(2) $$work/in/netlist.v || status=ports; } && \
 { grep -sE '^(stop|x|z|undriven|latch|full_case|parallel_case) ' $$work/in/findings.txt || true; } && \
-reset=$$(grep -qE '^ *input +rst_n;' $$work/in/reference.v 2>/dev/null && printf '%s\n' 'reset: {rst_n: 0}' 'reset_cycles: $(EQ_RESET_CYCLES)' || true) && \
+reset_name=$$(grep -qE '^ *input +rst_n;' $$work/in/reference.v 2>/dev/null && echo rst_n || echo none) && \
+reset=$$([ $$reset_name = none ] || printf '%s\n' 'reset: {rst_n: 0}' 'reset_cycles: $(EQ_RESET_CYCLES)') && \
 { printf '%s\n' \
     "input_paths:" \
     "  - ['in/reference.v', 'in/reference.v.boxes']" \
@@ -82,7 +84,7 @@ reset=$$(grep -qE '^ *input +rst_n;' $$work/in/reference.v 2>/dev/null && printf
 { [ $$status != 0 ] || (cd $$work && $(EQ) --config job.yaml > eqcheck.log 2>&1) || status=$$?; } && \
 seconds=$$(( $$(date +%s) - start )) && \
 if [ $$status = 0 ]; then verdict=PASS; else verdict=FAIL; fi && \
-echo "$$verdict $(1) exit $$status $$seconds s" | tee $$work/result && \
+echo "$$verdict $(1) exit $$status $$seconds s reset $$reset_name" | tee $$work/result && \
 { [ $$status = 0 ] || { tail -n 5 $$work/reference.log $$work/eqcheck.log 2>/dev/null; false; }; }
 endef
 
