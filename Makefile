@@ -5,9 +5,6 @@ SHELL := bash
 .DELETE_ON_ERROR:
 .SUFFIXES:
 
-JOBS ?= $(shell nproc)
-MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-builtin-rules
-
 BUILD ?= build
 TOP := ar_top
 RTL_LIST := rtl/ar_top.f
@@ -16,8 +13,18 @@ CHECK_LIST := rtl/ar_top_chk.f
 include tools/tools.mk
 include tools/pnr.mk
 
+# A layout takes PNR_CORES cores, so make pnr alone runs as many layouts at a
+# time as there are cores for. make -j N sets the number instead.
+ifneq ($(MAKECMDGOALS),)
+ifeq ($(filter-out pnr pnr-% pnr-table,$(MAKECMDGOALS)),)
+JOBS ?= $(shell layouts=$$(( $$(nproc) / $(PNR_CORES) )); echo $$(( layouts > 0 ? layouts : 1 )))
+endif
+endif
+JOBS ?= $(shell nproc)
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-builtin-rules
+
 .PHONY: all lint lint-verilator lint-slang elab test test-verilator test-verilator-ci test-definitions \
-  model synth synth-units pnr mutants mutants-baseline mutants-draw mutants-relocate mutants-seed \
+  model synth synth-units pnr pnr-table mutants mutants-baseline mutants-draw mutants-relocate mutants-seed \
   tools-check clean FORCE coverage coverage-summary
 
 all: lint test elab
@@ -393,12 +400,24 @@ pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
 .PRECIOUS: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/flow.done
 
-# One unit at a time, because each run takes the cores it is given
-.NOTPARALLEL: pnr
+# Units run side by side under make -j, each synthesis, flow and proof on
+# PNR_CORES cores. make starts them in the order of PNR_UNITS.
+$(PNR_DIR)/%/netlist.v: SYNTH_THREADS = $(PNR_CORES)
+$(PNR_DIR)/%/equivalence.pass: EQ_THREADS = $(PNR_CORES)
+
+# One row per unit and per proof, from the files that the runs left
+pnr_table = python3 syn/pnr/table.py \
+  $(foreach unit,$(PNR_UNITS),--unit $(unit) '$($(unit)_PNR_PARAMETERS)' $(call pnr_reports,$(unit))/signoff.txt \
+    $(PNR_DIR)/$(unit)/flow.done $(PNR_DIR)/$(unit)/equivalence/result) \
+  $(foreach proof,$(PNR_PROOFS),--proof $(proof) '$($(proof)_PNR_PARAMETERS)' $(PNR_DIR)/$(proof)/equivalence/result)
+
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/signoff.pass $(PNR_DIR)/$(unit)/equivalence.pass) \
   $(foreach proof,$(PNR_PROOFS),$(PNR_DIR)/$(proof)/equivalence.pass)
-	@cat $(foreach unit,$(PNR_UNITS),$(call pnr_reports,$(unit))/signoff.txt $(PNR_DIR)/$(unit)/equivalence/result) \
-	  $(foreach proof,$(PNR_PROOFS),$(PNR_DIR)/$(proof)/equivalence/result)
+	@$(pnr_table)
+
+# The same table after a run that stopped, with what is missing or failed
+pnr-table:
+	@$(pnr_table)
 
 pnr-ar_tmem_glue: $(PNR_DIR)/ar_tmem_glue/equivalence.pass
 	@cat $(PNR_DIR)/ar_tmem_glue/equivalence/result

@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Table of the layout runs, one row per unit or part, from their sign-off and proof files."""
+
+import argparse
+import re
+import sys
+
+RESULT = re.compile(r"^(PASS|FAIL) (\S+) exit (\S+) (\d+) s reset (\S+)$")
+FLOW = re.compile(r"^flow (\S+) (\d+) s$")
+HEADER = ("Unit or part", "Depth", "Cells (macros)", "Setup WC", "Hold BC", "DRC",
+          "Routed nets", "Proof", "Flow (s)")
+
+
+def read_lines(path):
+    try:
+        with open(path) as text:
+            return [line.rstrip("\n") for line in text]
+    except OSError:
+        return None
+
+
+def signoff_row(path):
+    """Figures of one signoff.txt, and why the layout fails or None."""
+    lines = read_lines(path)
+    if lines is None:
+        return None, "no sign-off report"
+    figures = {}
+    failures = []
+    verdict = None
+    for line in lines:
+        words = line.split(" ", 1)
+        if len(words) != 2:
+            return None, f"unparsed sign-off line '{line}'"
+        name, value = words
+        if name == "failed":
+            failures.append(value)
+        elif name == "verdict":
+            verdict = value.split(" ")[0]
+        else:
+            figures[name] = value
+    needed = ("cells", "macros", "setup_wns_WC", "hold_wns_BC", "drc_violations",
+              "routed_nets", "unrouted_nets")
+    missing = [name for name in needed if name not in figures]
+    if missing:
+        return figures, "sign-off report lacks " + ", ".join(missing)
+    if verdict != "PASS":
+        return figures, "; ".join(failures) or "no PASS verdict"
+    return figures, None
+
+
+def proof_cell(path):
+    """Text of the proof column, and why the proof fails or None."""
+    lines = read_lines(path)
+    if not lines:
+        return "not run", "no proof result"
+    match = RESULT.match(lines[0])
+    if len(lines) != 1 or not match:
+        return "unreadable", f"unparsed proof result '{lines[0]}'"
+    verdict, _, status, seconds, reset = match.groups()
+    start = "no reset input" if reset == "none" else f"from reset {reset}"
+    if verdict == "PASS" and status == "0":
+        return f"proved, {start} ({seconds} s)", None
+    return f"FAIL exit {status}, {start} ({seconds} s)", f"proof ended with exit {status}"
+
+
+def flow_seconds(path):
+    lines = read_lines(path)
+    match = FLOW.match(lines[0]) if lines else None
+    return match.group(2) if match else "-"
+
+
+def number(text):
+    return f"{int(text):,}" if text.isdigit() else text
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", nargs=5, action="append", default=[],
+                        metavar=("NAME", "DEPTH", "SIGNOFF", "FLOW", "RESULT"))
+    parser.add_argument("--proof", nargs=3, action="append", default=[],
+                        metavar=("NAME", "DEPTH", "RESULT"))
+    args = parser.parse_args()
+
+    rows = []
+    faults = []
+    for name, depth, signoff, flow, result in args.unit:
+        figures, fault = signoff_row(signoff)
+        figures = figures or {}
+        proof, proof_fault = proof_cell(result)
+        rows.append((name, depth or "full",
+                     f"{number(figures.get('cells', '-'))} ({figures.get('macros', '-')})",
+                     figures.get("setup_wns_WC", "-"), figures.get("hold_wns_BC", "-"),
+                     figures.get("drc_violations", "-"), number(figures.get("routed_nets", "-")),
+                     proof, flow_seconds(flow)))
+        faults += [f"{name}: {text}" for text in (fault, proof_fault) if text]
+    for name, depth, result in args.proof:
+        proof, proof_fault = proof_cell(result)
+        rows.append((name, depth or "full", "not laid out", "-", "-", "-", "-", proof, "-"))
+        if proof_fault:
+            faults.append(f"{name}: {proof_fault}")
+
+    widths = [max(len(row[column]) for row in rows + [HEADER]) for column in range(len(HEADER))]
+    for row in [HEADER] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    for fault in faults:
+        print(f"failed {fault}")
+    failing = {fault.split(":")[0] for fault in faults}
+    passed = not failing and bool(rows)
+    print(f"verdict {'PASS' if passed else 'FAIL'}, {len(rows) - len(failing)} of {len(rows)} pass")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
