@@ -323,9 +323,13 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/ar_unit.sdc
 PNR_HOOKS := syn/pnr/unused_inputs.tcl syn/pnr/signoff.tcl
 PNR_DIR := $(BUILD)/pnr
-PNR_UNITS ?= ar_frr_selector ar_result_builder ar_fib_resolver ar_acl_count ar_lane_ctrl ar_csr \
-  ar_lpm_pipe ar_key_builder ar_em_engine ar_acl_pipe ar_em_stash ar_live_map ar_cuckoo_insert \
-  ar_emq_merge ar_update_engine $(PNR_TMEM_PARTS)
+# Units and table memory parts (ar_tmem_*), the longest runs first, because
+# make -j starts them in this order
+PNR_UNITS ?= ar_tmem_cfg_profile ar_update_engine ar_tmem_em ar_live_map ar_acl_pipe \
+  ar_cuckoo_insert ar_tmem_scrub ar_em_stash ar_key_builder ar_tmem_cfg_root ar_em_engine \
+  ar_tmem_quad ar_tmem_wave ar_tmem_read ar_tmem_report ar_tmem_rule ar_tmem_fib ar_tmem_cfg_small \
+  ar_tmem_dispatch ar_tmem_column ar_lane_ctrl ar_tmem_root ar_emq_merge ar_tmem_cfg_bind \
+  ar_tmem_bind ar_frr_selector ar_lpm_pipe ar_csr ar_acl_count ar_result_builder ar_fib_resolver
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
@@ -349,9 +353,6 @@ ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=4
 # names its module in UNIT_PNR_TOP. The glue left in ar_table_mem is proved
 # by pnr-ar_tmem_glue with every part as a black box.
 PNR_TMEM_SHIFT := 10
-PNR_TMEM_PARTS := ar_tmem_report ar_tmem_quad ar_tmem_dispatch ar_tmem_wave ar_tmem_em \
-  ar_tmem_rule ar_tmem_bind ar_tmem_column ar_tmem_root ar_tmem_fib ar_tmem_scrub ar_tmem_read \
-  ar_tmem_cfg_bind ar_tmem_cfg_profile ar_tmem_cfg_root ar_tmem_cfg_small
 ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=39
 ar_tmem_quad_PNR_PARAMETERS ?= DEPTH_LOG2=4
 ar_tmem_dispatch_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
