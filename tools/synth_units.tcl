@@ -2,11 +2,11 @@
 
 array set opt {
   -top {} -list {} -sdc {} -out . -mem_bits 4096 -threads 8
-  -lib {} -dont_use {} -blackbox {} -keep {} -path {}
+  -lib {} -dont_use {} -blackbox {} -keep {} -path {} -report {}
 }
 foreach {name value} $argv {
   if {![info exists opt($name)]} {error "unknown option $name"}
-  if {$name in {-lib -dont_use -blackbox -keep -path}} {
+  if {$name in {-lib -dont_use -blackbox -keep -path -report}} {
     lappend opt($name) $value
   } else {
     set opt($name) $value
@@ -49,23 +49,30 @@ write_netlist $opt(-out)/$opt(-top).v
 report_results
 report_checks -path_count 40 -format end
 
-# Kept instances, one line each, then their worst paths
+# Kept instances, one line each, then their worst paths. Instances named by
+# -report sit below a top-level unit and are reported after them.
 set units {}
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
   set cut [string first / $name]
   if {$cut > 0} {dict set units [string range $name 0 [expr {$cut - 1}]] 1}
 }
-set units [lsort [dict keys $units]]
+set units [concat [lsort [dict keys $units]] $opt(-report)]
 foreach unit $units {
-  set cells [get_cells "$unit/*"]
+  set cells [get_cells -quiet "$unit/*"]
+  if {[llength $cells] == 0} {
+    puts "unit $unit not found"
+    continue
+  }
   set registers [get_cells -filter "ref_name =~ DFF*" "$unit/*"]
   puts "unit $unit cells [llength $cells] registers [llength $registers]"
   report_checks -to $cells -format end
 }
 foreach unit $units {
+  set cells [get_cells -quiet "$unit/*"]
+  if {[llength $cells] == 0} continue
   puts "=== worst path ending in $unit"
-  report_checks -to [get_cells "$unit/*"]
+  report_checks -to $cells
 }
 
 # Paths between two instances, given as FROM=TO

@@ -36,11 +36,13 @@ synth_command = $(SYNTH) --top $(1) $(addprefix --lib ,$(2)) \
 SYNTH_MEMORY_BITS ?= 32768
 
 # The same synthesis with each unit kept as a module, and a report per unit
-# instance (cells, registers, worst path) and per FROM=TO instance pair.
-# $(call synth_units_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,UNITS,PATHS,OUT_DIR)
+# instance (cells, registers, worst path), per instance below them named in
+# REPORTS (such as u_update/u_insert) and per FROM=TO instance pair.
+# $(call synth_units_command,TOP,LIBS,DONT_USE_PATTERNS,SDC,BLACKBOXES,FILE_LIST,UNITS,PATHS,OUT_DIR,REPORTS)
 synth_units_command = $(SYNTH) tools/synth_units.tcl -top $(1) $(addprefix -lib ,$(2)) \
   $(foreach pattern,$(3),-dont_use '$(pattern)') -sdc $(4) $(addprefix -blackbox ,$(5)) \
   -list $(6) $(addprefix -keep ,$(7)) $(foreach pair,$(8),-path '$(pair)') \
+  $(foreach instance,$(10),-report '$(instance)') \
   -mem_bits $(SYNTH_MEMORY_BITS) -threads $(SYNTH_THREADS) -out $(9)
 
 # The summary line of each unit instance in that report
