@@ -301,13 +301,15 @@ $(BUILD)/murphi/%.result: model/%.m FORCE
 SYNTH_UNITS_DIR := $(BUILD)/synth-units
 SYNTH_UNITS := ar_lane_ctrl ar_key_builder ar_lpm_pipe ar_result_builder ar_fib_resolver \
   ar_table_mem ar_update_engine ar_csr ar_live_map ar_em_engine ar_em_stash ar_cuckoo_insert \
-  ar_acl_pipe ar_acl_count ar_frr_selector ar_tmem_quad ar_tmem_scrub
+  ar_emq_merge ar_acl_pipe ar_acl_count ar_frr_selector ar_tmem_quad ar_tmem_scrub
 SYNTH_UNIT_PATHS := g_lane[0].u_table_mem=g_lane[0].u_lpm g_lane[0].u_lpm=g_lane[0].u_table_mem
+# Kept units below a top-level unit that get their own line and worst path
+SYNTH_UNIT_REPORTS := u_update/u_insert
 
 synth-units: $(RTL_LIST) $(SYNTH_SDC)
 	$(need_flow_home)
 	@mkdir -p $(SYNTH_UNITS_DIR)
-	$(call synth_units_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_UNITS),$(SYNTH_UNIT_PATHS),$(SYNTH_UNITS_DIR)) 2>&1 | tee $(SYNTH_UNITS_DIR)/synth.log
+	$(call synth_units_command,$(TOP),$(ASAP7_SLOW_LIBS) $(RAM_MACRO_LIBS),$(ASAP7_DONT_USE),$(SYNTH_SDC),$(RAM_MACROS),$(RTL_LIST),$(SYNTH_UNITS),$(SYNTH_UNIT_PATHS),$(SYNTH_UNITS_DIR),$(SYNTH_UNIT_REPORTS)) 2>&1 | tee $(SYNTH_UNITS_DIR)/synth.log
 	@grep -E '$(SYNTH_UNIT_PATTERN)|$(SYNTH_TIMING_PATTERN)' $(SYNTH_UNITS_DIR)/synth.log
 
 # Layout, unit by unit from one config and one SDC. Each unit is synthesized
