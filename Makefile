@@ -159,7 +159,22 @@ verilator_timeout = $(if $(COVERAGE),$(shell expr $(call test_timeout,$(1)) \* $
 TOP_SEEDS ?= all
 sim_seeds = $(if $(and $(filter first,$(TOP_SEEDS)),$(filter tb_top,$($(1)_TOP))),$(firstword $($(1)_SEEDS)),$($(1)_SEEDS))
 sim_results = $(foreach test,$(TESTS),$(foreach seed,$(call sim_seeds,$(test)),$(BUILD)/$(test)/sim/seed$(seed).result))
-verilator_results_of = $(foreach test,$(TESTS),$(foreach seed,$(if $(filter first,$(2)),$(firstword $($(test)_SEEDS)),$($(test)_SEEDS)),$(1)/$(test)/verilator/seed$(seed).result))
+
+# Tests that share sources, top, C++ and optimisation level share one Verilator build,
+# whatever their plusargs. Builds are keyed and listed in the order of their first test.
+verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES) $(call verilator_opt,$(1))' | md5sum | cut -c1-8)
+VERILATOR_KEYS :=
+$(foreach test,$(TESTS), \
+  $(eval $(test)_VERILATOR_KEY := $(call verilator_key,$(test))) \
+  $(if $(filter $($(test)_VERILATOR_KEY),$(VERILATOR_KEYS)),, \
+    $(eval VERILATOR_KEYS += $($(test)_VERILATOR_KEY))) \
+  $(eval verilator_tests_$($(test)_VERILATOR_KEY) += $(test)))
+
+# Runs are listed build by build, so that make starts the runs of a finished build before
+# it reaches the builds further down the list
+verilator_seeds = $(if $(filter first,$(2)),$(firstword $($(1)_SEEDS)),$($(1)_SEEDS))
+verilator_results_of = $(foreach key,$(VERILATOR_KEYS),$(foreach test,$(verilator_tests_$(key)), \
+  $(foreach seed,$(call verilator_seeds,$(test),$(2)),$(1)/$(test)/verilator/seed$(seed).result)))
 verilator_results = $(call verilator_results_of,$(BUILD),$(VERILATOR_SEEDS))
 
 test: $(sim_results) | test-definitions
@@ -218,9 +233,6 @@ $(foreach test,$(HARNESS_TESTS), \
       $(eval $(call harness_object_rule,$(call harness_object,$(harness_path),$(source)),$(source),$($(test)_CXX_INCLUDES)))) \
     $(eval $(call harness_link_rule,$(harness_path),$(foreach source,$($(test)_CXX),$(call harness_object,$(harness_path),$(source)))))))
 
-# Tests that share sources, top and C++ share one Verilator build
-verilator_key = $($(1)_TOP)-$(shell printf '%s' '$($(1)_FILES) $($(1)_CXX) $($(1)_CXX_INCLUDES) $(call verilator_opt,$(1))' | md5sum | cut -c1-8)
-
 define verilator_run
 $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FORCE | test-definitions
 	@mkdir -p $$(@D)
@@ -242,15 +254,24 @@ $(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
 	  else echo failed > $$@; echo "Verilator build for $(1) failed, see $$(@D)/build.log"; fi
 endef
 
-$(foreach test,$(TESTS),$(eval $(test)_VERILATOR_KEY := $(call verilator_key,$(test))))
-VERILATOR_KEYS :=
 $(foreach test,$(TESTS), \
   $(foreach seed,$($(test)_SEEDS), \
     $(eval $(call sim_run,$(test),$(seed))) \
-    $(eval $(call verilator_run,$(test),$(seed),$($(test)_VERILATOR_KEY)))) \
-  $(if $(filter $($(test)_VERILATOR_KEY),$(VERILATOR_KEYS)),, \
-    $(eval VERILATOR_KEYS += $($(test)_VERILATOR_KEY)) \
-    $(eval $(call verilator_build,$(test),$($(test)_VERILATOR_KEY)))))
+    $(eval $(call verilator_run,$(test),$(seed),$($(test)_VERILATOR_KEY)))))
+$(foreach key,$(VERILATOR_KEYS),$(eval $(call verilator_build,$(firstword $(verilator_tests_$(key))),$(key))))
+
+# Builds at a time. Build i of the list waits for build i - VERILATOR_BUILDS to end, which
+# bounds the memory that builds take while runs fill the other job slots. The default
+# allows one build per VERILATOR_BUILD_GB of the memory available at the start.
+VERILATOR_BUILD_GB ?= 2
+builds_in_memory = $(or $(shell awk '/^MemAvailable:/ { n = int($$2 / 1048576 / $(1)); print (n < 1 ? 1 : n) }' \
+  /proc/meminfo 2>/dev/null),1)
+VERILATOR_BUILDS ?= $(call builds_in_memory,$(VERILATOR_BUILD_GB))
+verilator_status = $(BUILD)/verilator/$(1)/build.status
+verilator_later_keys = $(wordlist $(shell expr $(VERILATOR_BUILDS) + 1),$(words $(VERILATOR_KEYS)),$(VERILATOR_KEYS))
+verilator_build_pairs = $(filter-out $(VERILATOR_KEYS),$(join $(addsuffix +,$(verilator_later_keys)),$(VERILATOR_KEYS)))
+$(foreach pair,$(verilator_build_pairs),$(eval \
+  $(call verilator_status,$(firstword $(subst +, ,$(pair)))): | $(call verilator_status,$(lastword $(subst +, ,$(pair))))))
 
 # Line and branch coverage of the RTL over every test in Verilator, per unit. Exclusions,
 # one reason each, are in dv/coverage_exclusions.txt. COVERAGE_SEEDS=first runs the first
@@ -259,22 +280,28 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_SEEDS ?= all
+# A coverage build of the top takes more memory than a plain one
+COVERAGE_BUILD_GB ?= 4
+COVERAGE_BUILDS ?= $(call builds_in_memory,$(COVERAGE_BUILD_GB))
+coverage_data = $(patsubst %.result,%.dat,$(call verilator_results_of,$(COVERAGE_BUILD),$(COVERAGE_SEEDS)))
 
-# The summary is written even when a test fails, and the target then fails after it. Data
-# files of an earlier run are removed first, so that every figure comes from this run.
+# The summary is written even when a test fails, and the target then fails after it. The
+# data files of the runs to come are removed first, so that no figure comes from an earlier
+# run of the same test.
 coverage: | test-definitions
-	@rm -f $$(find $(COVERAGE_BUILD) -name 'seed*.dat' 2>/dev/null) $(COVERAGE_BUILD)/merged.dat
+	@rm -f $(coverage_data) $(COVERAGE_BUILD)/merged.dat
 	@status=0; $(MAKE) test-verilator BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
-	  VERILATOR_SEEDS=$(COVERAGE_SEEDS) || status=$$?; \
+	  VERILATOR_SEEDS=$(COVERAGE_SEEDS) VERILATOR_BUILDS=$(COVERAGE_BUILDS) || status=$$?; \
 	$(MAKE) --no-print-directory coverage-summary || status=$$?; \
 	if [ $$status -ne 0 ]; then echo "coverage: a test failed or a figure is short, see above"; exit 1; fi
 
-# Merge and summary of the data files that are already there
+# Merge and summary of the data files of the runs that COVERAGE_SEEDS names, those that are
+# there. A run without its data file is listed.
 coverage-summary:
-	@files=$$(find $(COVERAGE_BUILD) -name 'seed*.dat' | sort); \
+	@files="$(wildcard $(coverage_data))"; \
 	test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
-	runs="$(words $(call verilator_results_of,$(COVERAGE_BUILD),$(COVERAGE_SEEDS)))"; \
-	echo "coverage: $$(echo $$files | wc -w) data files of $$runs runs"; \
+	echo "coverage: $(words $(wildcard $(coverage_data))) data files of $(words $(coverage_data)) runs"; \
+	for file in $(filter-out $(wildcard $(coverage_data)),$(coverage_data)); do echo "coverage: no data from $$file"; done; \
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$files; \
 	python3 scripts/coverage_summary.py $(COVERAGE_BUILD)/merged.dat $(COVERAGE_EXCLUSIONS) \
 	  $(COVERAGE_MIN) | tee $(COVERAGE_BUILD)/summary.txt
