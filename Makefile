@@ -243,13 +243,14 @@ $(BUILD)/$(1)/verilator/seed$(2).result: $(BUILD)/verilator/$(3)/build.status FO
 	  $(call coverage_plusargs,$$(@D)/seed$(2).dat)
 endef
 
+# The test's C++ is linked in as the harness library, so it runs at the library's
+# optimisation level and not at the model's -O0 of a coverage build
 define verilator_build
-$(BUILD)/verilator/$(2)/build.status: FORCE | test-definitions
+$(BUILD)/verilator/$(2)/build.status: $(call harness_library,$(1)) FORCE | test-definitions
 	@mkdir -p $$(@D)
 	@if timeout $(VERILATOR_BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilator_coverage_flags,$(1)) \
 	    --top-module $($(1)_TOP) -Mdir $$(@D)/obj -o sim \
-	    $(foreach dir,$($(1)_CXX_INCLUDES),-CFLAGS -I$(abspath $(dir))) \
-	    $(addprefix -f ,$($(1)_FILES)) $(call coverage_files,$(1)) $($(1)_CXX) > $$(@D)/build.log 2>&1; \
+	    $(addprefix -f ,$($(1)_FILES)) $(call coverage_files,$(1)) $(call harness_library,$(1)) > $$(@D)/build.log 2>&1; \
 	  then echo ok > $$@; \
 	  else echo failed > $$@; echo "Verilator build for $(1) failed, see $$(@D)/build.log"; fi
 endef
