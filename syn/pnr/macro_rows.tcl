@@ -12,6 +12,14 @@ set block [ord::get_db_block]
 set back_gap [lindex $::env(MACRO_PLACE_HALO) 0]
 set channel $::env(MACRO_ROWS_HALO_X)
 
+# Where the track of M5 lies against a pin column decides whether the router
+# reaches it. In ar_acl_count at full size every macro whose pins faced left
+# with a track 24 or 36 nm outside, or right with one 40 nm outside, kept
+# hundreds of violations at its pins, and every one with 30 nm (left) or
+# 16 nm (right) was clean but for one or two cut faults. We keep to these two.
+set access_gap_left 0.030
+set access_gap_right 0.016
+
 proc to_dbu {microns} {
   return [expr {round($microns * [[ord::get_db_block] getDbUnitsPerMicron])}]
 }
@@ -72,6 +80,45 @@ proc on_track {y pin_offset layer_name} {
   return [expr {$origin + $steps * $pitch - $pin_offset}]
 }
 
+# Site-grid x at or right of x where the nearest track of the layer above the
+# pins lies gap outside the pin column. A pin column starts at pin_edge from
+# the macro's left edge and faces outward to the left or right.
+proc on_access_track {x site_origin site_width pin_edge outward layer_name gap} {
+  set tech [ord::get_db_tech]
+  set upper [$tech findRoutingLayer [expr {[[$tech findLayer $layer_name] getRoutingLevel] + 1}]]
+  set grid [[[ord::get_db_block] findTrackGrid $upper] getGridX]
+  set origin [lindex $grid 0]
+  set pitch [expr {[lindex $grid 1] - $origin}]
+  for {set step 0} {$step < $pitch} {incr step} {
+    set site_x [expr {$site_origin + (($x - $site_origin + $site_width - 1) / $site_width + $step) * $site_width}]
+    set edge [expr {$site_x + $pin_edge}]
+    if {$outward eq "left"} {
+      set offset [expr {($edge - $origin) % $pitch}]
+    } else {
+      set offset [expr {($origin - $edge) % $pitch}]
+    }
+    if {$offset == $gap} {
+      return $site_x
+    }
+  }
+  error "macro_rows: no site puts a track of [$upper getName] [to_microns $gap] um outside the pins"
+}
+
+# Most the search above can move a macro: the sites to step through every
+# offset against the track pitch
+proc access_slack {site_width layer_name} {
+  set tech [ord::get_db_tech]
+  set upper [$tech findRoutingLayer [expr {[[$tech findLayer $layer_name] getRoutingLevel] + 1}]]
+  set grid [[[ord::get_db_block] findTrackGrid $upper] getGridX]
+  set pitch [expr {[lindex $grid 1] - [lindex $grid 0]}]
+  set a [expr {$site_width % $pitch}]
+  set b $pitch
+  while {$a > 0} {
+    lassign [list [expr {$b % $a}] $a] a b
+  }
+  return [expr {($pitch / $b) * $site_width}]
+}
+
 # Macros by master, in name order
 set groups [dict create]
 foreach inst [$block getInsts] {
@@ -81,12 +128,12 @@ foreach inst [$block getInsts] {
   }
 }
 
-# Width of a row of count macros at the least spacing, with a site each for
-# the snapping
-proc row_width {count width back_gap channel site_width} {
+# Width of a row of count macros at the least spacing, with room for the
+# sites that each one may move to meet its track
+proc row_width {count width back_gap channel slack} {
   set backs [expr {$count / 2}]
   set channels [expr {($count + 1) / 2 - 1}]
-  return [expr {$count * ($width + $site_width) + $backs * [to_dbu $back_gap] \
+  return [expr {$count * ($width + $slack) + $backs * [to_dbu $back_gap] \
     + ($channels + 1) * 2 * [to_dbu $channel]}]
 }
 
@@ -96,9 +143,10 @@ foreach master_name [lsort [dict keys $groups]] {
   set names [lsort -dictionary [dict get $groups $master_name]]
   set master [[ord::get_db] findMaster $master_name]
   set width [$master getWidth]
+  set slack [access_slack $site_width [lindex [pin_column $master] 2]]
   set per_row 0
   while {$per_row < [llength $names] \
-         && [row_width [expr {$per_row + 1}] $width $back_gap $channel $site_width] <= $core_x1 - $core_x0} {
+         && [row_width [expr {$per_row + 1}] $width $back_gap $channel $slack] <= $core_x1 - $core_x0} {
     incr per_row
   }
   if {$per_row == 0} {
@@ -130,8 +178,9 @@ foreach row $rows {
   set width [$master getWidth]
   set height [$master getHeight]
   lassign [pin_column $master] side pin_offset pin_layer
+  set slack [access_slack $site_width $pin_layer]
   set count [llength $names]
-  set spare [expr {$core_x1 - $core_x0 - [row_width $count $width $back_gap $channel $site_width]}]
+  set spare [expr {$core_x1 - $core_x0 - [row_width $count $width $back_gap $channel $slack]}]
   set channels [expr {($count + 1) / 2 - 1}]
   set share [expr {$spare / ($channels + 2)}]
   set row_y [on_track $y $pin_offset $pin_layer]
@@ -146,7 +195,11 @@ foreach row $rows {
     } else {
       set orientation MY
     }
-    set x [expr {$core_x0 + (($x - $core_x0 + $site_width - 1) / $site_width) * $site_width}]
+    if {$pins_left} {
+      set x [on_access_track $x $core_x0 $site_width 0 left $pin_layer [to_dbu $access_gap_left]]
+    } else {
+      set x [on_access_track $x $core_x0 $site_width $width right $pin_layer [to_dbu $access_gap_right]]
+    }
     place_macro -macro_name $name -location [list [to_microns $x] [to_microns $row_y]] \
       -orientation $orientation -exact
     [$block findInst $name] setPlacementStatus LOCKED
