@@ -5,6 +5,7 @@ moves
 moves_cover
 bmc
 replace
+replace_cover
 
 [options]
 single: mode bmc
@@ -19,9 +20,11 @@ moves_cover: depth 29
 moves_cover: vcd off
 bmc: mode bmc
 bmc: depth 22
-replace: mode cover
-replace: depth 40
-replace: vcd off
+replace: mode bmc
+replace: depth 29
+replace_cover: mode cover
+replace_cover: depth 29
+replace_cover: vcd off
 
 [engines]
 smtbmc bitwuzla
@@ -29,13 +32,15 @@ smtbmc bitwuzla
 [script]
 # Small sizes: 16 slots per table, 4 significant key bits, single-width
 # messages. The runs take idle lanes at kick-out bound 1, except bmc, which
-# takes free lanes at bound 2, and replace, which takes idle lanes at bound 2.
+# takes free lanes at bound 2, and replace, which takes idle lanes at bound 2
+# and answers quad reads from a filled table.
 single: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 single_cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 moves: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 moves_cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=1 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=3 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 bmc: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
-replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+replace: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G FILLED=1 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
+replace_cover: read_slang -U SYNTHESIS -G KEY_BITS=4 -G KICK_MAX=2 -G WIDE_KEYS=0 -G IDLE_LANES=1 -G FILLED=1 -G COVERS=2 --top ar_cuckoo_move_fv ar_pkg.sv ar_upd_pkg.sv ar_emq_if.sv ar_stash_if.sv ar_em_req_if.sv ar_crc16.sv ar_cuckoo_hash.sv ar_cuckoo_slot_query.sv ar_cuckoo_home.sv ar_cuckoo_path.sv ar_cuckoo_pending.sv ar_cuckoo_locks.sv ar_cuckoo_stash.sv ar_cuckoo_plan.sv ar_cuckoo_walk.sv ar_cuckoo_frontier.sv ar_cuckoo_batch.sv ar_cuckoo_counts.sv ar_cuckoo_intake.sv ar_cuckoo_insert.sv ar_cuckoo_move_fv.sv
 prep -top ar_cuckoo_move_fv
 # Slot indices are free values, which the moves must be safe for anyway
 cutpoint w:u_dut.u_intake.hash_out

@@ -1,5 +1,6 @@
-// Insert engine proof harness: one watched slot, free messages, quad read
-// returns and backpressure
+// Insert engine proof harness: one watched slot, free messages and
+// backpressure, and quad reads answered with free entries or from a filled
+// table model
 module ar_cuckoo_move_fv
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -12,10 +13,19 @@ module ar_cuckoo_move_fv
     // Lanes without key traffic: every operation is taken at once and every
     // quad read is answered in the next cycle
     parameter  bit          IDLE_LANES  = 1'b0,
+    // Quad reads answered from a table model that starts filled with a free
+    // but consistent content, and an empty stash
+    parameter  bit          FILLED      = 1'b0,
     // Covers of a run: 1 for the listing and the completed single-width move,
-    // 2 for the replace, which needs a longer walk, and 3 for both moves
+    // 2 for the walk of two moves and the replace, and 3 for both moves
     parameter  int unsigned COVERS      = 1,
     localparam int unsigned INDEX_W     = scaled_log2(EM_LOG2, TABLE_SHIFT),
+    localparam int unsigned SLOTS       = 1 << INDEX_W,
+    // Key bits kept by the table model, and the width of one of its slots
+    localparam int unsigned FILL_KEY_W  = KEY_BITS < 8 ? KEY_BITS : 8,
+    localparam int unsigned FILL_KEYS   = 1 << FILL_KEY_W,
+    localparam int unsigned FILL_W      = $bits(leaf_res_t) + INDEX_W + EM_TABLE_W + 3
+        + EM_CLASS_W + FILL_KEY_W,
     localparam int unsigned READS_MAX   = 4,
     localparam int unsigned READS_W     = $clog2(READS_MAX + 1),
     localparam int unsigned SHADOWS     = 2
@@ -42,7 +52,9 @@ module ar_cuckoo_move_fv
     input em_entry_t                                      pick_content,
     input logic      [   EM_TABLE_W-1:0]                  pick_other_table,
     input logic      [      INDEX_W-1:0]                  pick_other_index,
-    input em_entry_t                                      pick_other_content
+    input em_entry_t                                      pick_other_content,
+    input logic      [NUM_EM_TABLES*SLOTS*FILL_W-1:0]     fill_slots,
+    input logic      [NUM_EM_TABLES*FILL_KEYS*INDEX_W-1:0] fill_hash
 );
 
   // Reset in the first cycle only
@@ -69,6 +81,46 @@ module ar_cuckoo_move_fv
   assign watched_table = shadow_table_q[0];
   assign watched_index = shadow_index_q[0];
   assign content_q = shadow_q[0];
+
+  // A slot of the table model keeps the key and index bits that the small
+  // sizes leave. Every slot write must fit (f_write_fits), so nothing is lost.
+  typedef struct packed {
+    leaf_res_t             result;
+    logic [INDEX_W-1:0]    partner_index;
+    logic [EM_TABLE_W-1:0] partner_table;
+    logic                  half;
+    logic                  wide;
+    logic [EM_CLASS_W-1:0] key_class;
+    logic                  valid;
+    logic [FILL_KEY_W-1:0] key;
+  } slot_t;
+
+  function automatic em_entry_t widen(slot_t slot);
+    widen = '0;
+    widen.key = EM_HALF_W'(slot.key);
+    widen.side.valid = slot.valid;
+    widen.side.key_class = slot.key_class;
+    widen.side.wide = slot.wide;
+    widen.side.half = slot.half;
+    widen.side.partner_table = slot.partner_table;
+    widen.side.partner_index = EM_LOG2'(slot.partner_index);
+    widen.side.result = slot.result;
+  endfunction
+
+  function automatic slot_t shrink(em_entry_t entry);
+    shrink.key = entry.key[FILL_KEY_W-1:0];
+    shrink.valid = entry.side.valid;
+    shrink.key_class = entry.side.key_class;
+    shrink.wide = entry.side.wide;
+    shrink.half = entry.side.half;
+    shrink.partner_table = entry.side.partner_table;
+    shrink.partner_index = entry.side.partner_index[INDEX_W-1:0];
+    shrink.result = entry.side.result;
+  endfunction
+
+  if (FILLED && (WIDE_KEYS || KEY_BITS > FILL_KEY_W)) begin : g_filled_sizes
+    $error("the table model takes single-width messages of at most 8 key bits");
+  end
 
   // Design under test
   ar_em_req_if req ();
@@ -128,10 +180,6 @@ module ar_cuckoo_move_fv
   assign req.aborted = 1'b0;
 
   assign lanes_ready = IDLE_LANES || op_ready;
-  assign stash.valid = stash_valid;
-  for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
-    assign stash.entry[index] = '0;
-  end
 
   ar_cuckoo_insert #(
       .TABLE_SHIFT(TABLE_SHIFT)
@@ -202,12 +250,128 @@ module ar_cuckoo_move_fv
   assume property (@(posedge clk) shadow_table_q[0] != shadow_table_q[1]
       || shadow_index_q[0] != shadow_index_q[1]);
 
-  // Quad reads answer in order with each shadowed slot as it was when the
-  // read was accepted, and every other slot free
+  // Table model. It is loaded in the first cycle with a free content that
+  // keeps the table's invariants, and takes every slot write as the lanes
+  // perform it. The hashes are a free function of the key's low bits, the
+  // same in every cycle, and a valid entry sits at its key's slot.
+  slot_t [NUM_EM_TABLES-1:0][SLOTS-1:0] fill;
+  logic [NUM_EM_TABLES-1:0][FILL_KEYS-1:0][INDEX_W-1:0] fill_index;
+  slot_t [NUM_EM_TABLES-1:0][SLOTS-1:0] table_q;
+  logic [NUM_EM_TABLES-1:0][FILL_KEYS-1:0][INDEX_W-1:0] hash_q;
+  slot_t [NUM_EM_TABLES-1:0] table_answer;
+
+  assign fill = fill_slots;
+  assign fill_index = fill_hash;
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      table_q <= fill;
+      hash_q  <= fill_index;
+    end else if (slot_write) begin
+      table_q[op.addr[EM_LOG2+:EM_TABLE_W]][op.addr[INDEX_W-1:0]] <= shrink(write_entry);
+    end
+  end
+
+  for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_answer
+    assign table_answer[t] = table_q[t][op.data[HASH_W*t+:INDEX_W]];
+  end
+
+  if (FILLED) begin : g_filled
+    for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_hash
+      a_hash :
+      assume property (@(posedge clk) first || u_dut.u_intake.hash_out[t]
+          == hash_q[t][u_dut.u_intake.hash_key[EM_SINGLE_LSB+:FILL_KEY_W]]);
+    end
+
+    // Invariants of the first content
+    for (genvar t = 0; t < NUM_EM_TABLES; t++) begin : g_fill_table
+      for (genvar i = 0; i < SLOTS; i++) begin : g_fill_slot
+        slot_t entry;
+        slot_t partner;
+        logic [FILL_KEY_W-1:0] high_key;
+        logic pair_good;
+        logic [NUM_EM_TABLES-1:0] twin;
+
+        assign entry = fill[t][i];
+        assign partner = fill[entry.partner_table][entry.partner_index];
+        assign high_key = entry.wide && entry.half ? partner.key : entry.key;
+
+        // A half's partner names it back, with the same class and the other half
+        assign pair_good = entry.partner_table != EM_TABLE_W'(t) && partner.valid
+            && partner.wide && partner.half != entry.half
+            && partner.key_class == entry.key_class
+            && partner.partner_table == EM_TABLE_W'(t) && partner.partner_index == INDEX_W'(i);
+
+        // The same key in another table: a single, or a pair found at its half 0
+        for (genvar u = 0; u < NUM_EM_TABLES; u++) begin : g_twin
+          slot_t other;
+          slot_t other_partner;
+
+          assign other = fill[u][fill_index[u][entry.key]];
+          assign other_partner = fill[other.partner_table][other.partner_index];
+          assign twin[u] = u != t && other.valid && other.wide == entry.wide
+              && (!other.wide || !other.half) && other.key_class == entry.key_class
+              && other.key == entry.key && (!entry.wide || other_partner.key == partner.key);
+        end
+
+        a_fill_placed :
+        assume property (@(posedge clk) !first || !entry.valid
+            || (fill_index[t][high_key] == INDEX_W'(i) && (!entry.wide || pair_good)));
+
+        a_fill_unique :
+        assume property (@(posedge clk) !first || !entry.valid || (entry.wide && entry.half)
+            || twin == '0);
+      end
+    end
+
+    // The shadowed slots start as the table does
+    a_fill_shadow :
+    assume property (@(posedge clk) !first
+        || (pick_content == widen(fill[pick_table][pick_index])
+        && pick_other_content == widen(fill[pick_other_table][pick_other_index])));
+
+    // Nothing is stashed after reset, and only the engine's own stash writes
+    // are kept, with the bits that single-width keys of this size use
+    logic [STASH_DEPTH-1:0][FILL_KEY_W-1:0] stash_key_q;
+    logic [STASH_DEPTH-1:0][EM_CLASS_W-1:0] stash_class_q;
+
+    always_ff @(posedge clk) begin
+      if (stash.wr_en) begin
+        stash_key_q[stash.wr_index] <= stash.wr_entry.key[EM_SINGLE_LSB+:FILL_KEY_W];
+        stash_class_q[stash.wr_index] <= stash.wr_entry.key_class;
+      end
+    end
+
+    assign stash.valid = '0;
+    for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
+      assign stash.entry[index] = '{
+          result: '0,
+          key_class: stash_class_q[index],
+          wide: 1'b0,
+          key: KEY_W'(stash_key_q[index]) << EM_SINGLE_LSB
+      };
+    end
+
+    // The table model keeps every write whole
+    f_write_fits :
+    assert property (@(posedge clk) !checking || !slot_write
+        || ((write_entry.key >> FILL_KEY_W) == '0
+        && (write_entry.side.partner_index >> INDEX_W) == '0));
+  end else begin : g_free_reads
+    assign stash.valid = stash_valid;
+    for (genvar index = 0; index < STASH_DEPTH; index++) begin : g_stash
+      assign stash.entry[index] = '0;
+    end
+  end
+
+  // Quad reads answer in order with the slots as they were when the read was
+  // accepted. Without the table model only the shadowed slots are kept, and
+  // every other slot reads as a free entry.
   logic [READS_W-1:0] reads_q;
   logic [READS_MAX-1:0][SHADOWS-1:0] read_hit_q;
   em_entry_t [READS_MAX-1:0][SHADOWS-1:0] read_content_q;
   logic [READS_W-1:0] reads_kept;
+  slot_t [READS_MAX-1:0][NUM_EM_TABLES-1:0] answer_q;
 
   assign emq.valid  = rst_n && (IDLE_LANES || emq_return) && reads_q != '0;
   assign reads_kept = reads_q - READS_W'(emq.valid);
@@ -215,8 +379,12 @@ module ar_cuckoo_move_fv
   always_comb begin
     emq.entry = emq_entry;
     emq.dbe   = emq_dbe;
-    for (int slot = 0; slot < SHADOWS; slot++) begin
-      if (read_hit_q[0][slot]) emq.entry[shadow_table_q[slot]] = read_content_q[0][slot];
+    if (FILLED) begin
+      for (int t = 0; t < NUM_EM_TABLES; t++) emq.entry[t] = widen(answer_q[0][t]);
+    end else begin
+      for (int slot = 0; slot < SHADOWS; slot++) begin
+        if (read_hit_q[0][slot]) emq.entry[shadow_table_q[slot]] = read_content_q[0][slot];
+      end
     end
   end
 
@@ -230,9 +398,11 @@ module ar_cuckoo_move_fv
       if (quad_read && READS_W'(index) == reads_kept) begin
         read_hit_q[index] <= shadow_read;
         read_content_q[index] <= shadow_q;
+        answer_q[index] <= table_answer;
       end else if (emq.valid && index + 1 < READS_MAX) begin
         read_hit_q[index] <= read_hit_q[index+1];
         read_content_q[index] <= read_content_q[index+1];
+        answer_q[index] <= answer_q[index+1];
       end
     end
   end
@@ -341,10 +511,16 @@ module ar_cuckoo_move_fv
     c_move_complete :
     cover property (@(posedge clk) checking && locked_q && copied_q && content_q.side.valid);
   end else begin : g_cover_replace
-    // A valid occupant of the watched slot is replaced by the next move
+    // A move of a path of two entries
+    c_move_two :
+    cover property (@(posedge clk) checking && slot_write
+        && u_dut.u_frontier.u_path.length_q == 2);
+
+    // The watched entry, already copied, is replaced by the next move. A
+    // partner relink rewrites its slot too, so it is left out here.
     c_move_replace :
     cover property (@(posedge clk) checking && watched_write && content_q.side.valid
-        && write_entry != content_q);
+        && write_entry != content_q && !relink_only && copied_now);
   end
 
   // The same for a double-width half, whose partner has also been relinked

@@ -12,10 +12,8 @@ FORMAL_RUNS := $(foreach file,$(FORMAL_FILES), \
   $(foreach task,$(call formal_tasks,$(file)),$(basename $(notdir $(file)))-$(task)))
 FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(file)),,$(file)))
 
-# The insert engine's cover of a replaced entry needs a walk of two moves and
-# far more depth than the other runs, so it has a target of its own
-FORMAL_SEPARATE := ar_cuckoo_move-replace
-FORMAL_MAIN_RUNS := $(filter-out $(FORMAL_SEPARATE),$(FORMAL_RUNS))
+# The insert engine's walk of two moves from a filled table, also run on its own
+FORMAL_REPLACE_RUNS := ar_cuckoo_move-replace ar_cuckoo_move-replace_cover
 
 .PHONY: formal formal-ci formal-cuckoo-replace
 
@@ -31,7 +29,7 @@ FORMAL_CI_RUNS := ar_tmem_wave-prove ar_frr_live-prove ar_lane_ctrl-release ar_l
 
 # Only a proof that ends in PASS counts. A failure, an undecided induction,
 # an error or a time-out each fail the target.
-formal: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_MAIN_RUNS))
+formal: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_RUNS))
 	@test -n '$(strip $(FORMAL_RUNS))' || { echo "formal: no proof in formal/"; exit 1; }
 	@test -z '$(strip $(FORMAL_UNTASKED))' || { echo "formal: no [tasks] in $(FORMAL_UNTASKED)"; exit 1; }
 	@passed=$$(cat $^ | grep -c ': PASS ' || true); total=$$(cat $^ | wc -l); \
@@ -44,8 +42,10 @@ formal-ci: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_CI_RUNS))
 	echo "formal-ci: $$passed of $$total proofs passed"; \
 	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
 
-formal-cuckoo-replace: $(FORMAL_DIR)/ar_cuckoo_move-replace.result
-	@grep -q ': PASS ' $< || { cat $<; exit 1; }
+formal-cuckoo-replace: $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_REPLACE_RUNS))
+	@passed=$$(cat $^ | grep -c ': PASS ' || true); total=$$(cat $^ | wc -l); \
+	echo "formal-cuckoo-replace: $$passed of $$total proofs passed"; \
+	if [ $$passed -ne $$total ]; then grep -v ': PASS ' $^; exit 1; fi
 
 # Each run writes one line, pass or not, so that every proof is reported
 $(FORMAL_DIR)/%.result: FORCE
