@@ -73,7 +73,8 @@ Results
 Both runs were made on commit 1f2cdd1, whose RTL is that of ``main`` at
 768b8c0, with the configuration registers of table memory in groups. Each
 run was started alone on the machine, but two formal proofs of another job
-(4 to 5 GB each) ran beside both.
+(4 to 5 GB each) ran beside both. Commit 1306a10 has the same RTL,
+constraints and synthesis settings, and neither target was run again on it.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +230,8 @@ The fast-reroute selector of lane 1 misses the clock by ideal clocks, by
    * - ``flow_crc[8]`` to 11 loads, and the first gate of a score
      - 331
      - 331
-   * - The two 8-bit adds of a score, built as full-adder chains
+   * - The two 8-bit adds of a score, built as full-adder chains although
+       the RTL gives them prefix carries
      - 1,983
      - 1,652
    * - The score compare into ``above_q[7]``
@@ -239,11 +241,14 @@ The fast-reroute selector of lane 1 misses the clock by ideal clocks, by
      - 2,322
      -
 
-The RTL of ``ar_frr_selector`` has not changed since commit 998eca5, where the
-same path met the clock by 82.6 ps in ``make synth-units``. The selector of
-lane 0 meets it by 29.6 ps on the same kind of path, and the layout estimate
-of the whole design meets it. The requirements ask for every failing path to
-be fixed in the RTL, so this one is open (see Not run and open).
+The path runs from register to register inside the selector. With the same
+selector RTL, ``make synth-units`` on commit 998eca5 had the worst path into
+these registers (from a member row) at +82.6 ps, so this path moves by more
+than 130 ps from one build to the next. The selector of lane 0, the same
+module, meets the clock into the same registers by 29.6 ps, and the layout
+estimate of the whole design meets it. The requirements ask for every
+failing path to be fixed in the RTL, so this one is open (see Not run and
+open).
 
 Insert engine and answer merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,7 +385,10 @@ commit log.
    * - ``ar_frr_selector``
      - The slots are scored where they sit in their rows and rotated into
        candidate order last. The flow's share of the CRC is formed a cycle
-       ahead. All 28 pairs of candidate scores are compared in the read
+       ahead. The 8-bit score adds are written with prefix carries and the
+       score compares as trees, because the plain operators were built as
+       ripples. Synthesis still maps the adds to full-adder chains (Late
+       path). All 28 pairs of candidate scores are compared in the read
        cycle, and the choice cycle picks the winner from the registered
        outcomes, ties and the case of no live candidate included.
    * - ``ar_live_map``
