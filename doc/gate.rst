@@ -34,8 +34,15 @@ checks a copy of the netlist in which ``dv/gate/restore_ports.py`` has put
 every missing input bit back, unconnected and at the RTL's width. An RTL that
 reads such a bit still fails the proof.
 
+A unit with an ``rst_n`` input is proved from a reset, with ``rst_n`` held low
+in both designs for the first cycle (``EQ_RESET_CYCLES``). Without it the
+checker may start the netlist in states that the RTL never reaches after a
+reset, and on the configuration registers of table memory it ended without
+relating the registers of the two designs.
+
 Each run writes ``build/equiv/<unit>.result`` with one line: PASS or FAIL,
-the unit, the exit code of the checker and the seconds taken. The logs are in
+the unit, the exit code of the checker, the seconds taken and the reset it
+named (``rst_n``, or ``none`` for a unit without that input). The logs are in
 ``build/equiv/<unit>/synth`` and ``build/equiv/<unit>/check``.
 
 Netlist simulation
@@ -83,9 +90,52 @@ on presented results also stays on for the whole test.
 Results
 -------
 
-Each unit, from ``make JOBS=1 equiv-units``, on the shared machine under
-heavy load. Cells and registers are those of the unit's own synthesis at full
-size, and the check time covers the reference and the proof.
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+From ``make JOBS=3 gate-sim`` on commit 1306a10, whose RTL is that of
+``main`` at 768b8c0, as on commit 1f2cdd1 of the full-size figures in
+``doc/timing.rst``. ``JOBS`` sets the threads of synthesis, and the
+simulation runs on one thread. The run shared the machine with the unit
+layouts, at a load of seven to eight of its eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Result
+   * - Netlist
+     - 1,644,726 cells, 331,683 of them registers and 2,084 RAM macros,
+       synthesized in 9 min 21 s. The layout estimate meets the clock with
+       97 ps to spare. Synthesis held 6.0 GB when it was looked at after
+       8 minutes.
+   * - Reset from x
+     - passed: control outputs known for 256 cycles after reset
+   * - ``top_smoke``
+     - passed (seed 1, harness seed 11903751): 3,050 results checked
+       against the model over 18,852 cycles, in 571 s of simulation. The
+       simulator held 3.0 GB at most, sampled once a minute.
+
+The macros are 124 fakeram7_2048x39, 64 fakeram7_256x256, 696
+fakeram_256x64, 1,040 fakeram_32x46, 100 fakeram_512x8, 32 fakeregfile_128x64
+and 28 fakeregfile_32x46.
+
+Synthesis replaced 1,917 register bits by constants at this size (such as
+``g_lane[0].u_acl.compare_stage[135]``), including bits that no reset sets,
+which it took to power up at their constant value. These bits therefore do
+not start from x in the simulation.
+
+Equivalence
+~~~~~~~~~~~
+
+Each unit, from ``make JOBS=1 equiv-units`` on the RTL of commit 77ec8a0,
+on the shared machine under heavy load. The RTL has changed since in the
+insert engine, the answer merge, the table memory and several units repaired
+for timing, and the target has not been run again, so these figures do not
+stand for the present tree. Cells and registers are those of the unit's own
+synthesis at full size, and the check time covers the reference and the
+proof.
 
 .. list-table::
    :header-rows: 1
@@ -202,16 +252,14 @@ size, and the check time covers the reference and the proof.
 
 ``ar_update_engine`` contains the insert engine, which is also proved on its
 own. The check of ``ar_table_mem`` ended at its time budget without relating
-the registers of the two designs. The checker suggests naming the reset
-(``rst_n`` low) in the job, because without it the netlist may start in a
-state that the RTL cannot reach. That was not tried in the time available.
-The layout proves the table memory by parts instead, each part on its own
-and the glue around them with every part as a black box (``doc/layout.rst``),
-so ``equiv-units`` still has no proof of the whole unit in one piece.
+the registers of the two designs. It ran before the check named the reset,
+and the whole unit has not been checked since. The layout proves the table
+memory by parts instead, each part on its own and the glue around them with
+every part as a black box (``doc/layout.rst``).
 
-The first proof of ``ar_live_map`` was stopped by hand after 26 minutes,
-when the machine ran out of memory. The unit was then run alone with
-``make JOBS=1 equiv-units EQUIV_UNITS=ar_live_map EQ_BUDGET_S=3300`` and
+The first proof of ``ar_live_map`` was stopped after 26 minutes, when the
+machine ran out of memory. Run alone with
+``make JOBS=1 equiv-units EQUIV_UNITS=ar_live_map EQ_BUDGET_S=3300``, it was
 proved equal after 51 minutes, close to that budget, so its budget must stay
 at an hour or more.
 
@@ -220,34 +268,12 @@ stages of the unit's own layout synthesis as hints. Those results are in
 ``doc/layout.rst``. ``make equiv-netlist EQUIV_TOP=<unit>
 EQUIV_NETLIST=<netlist>`` checks one netlist by hand.
 
-The netlist simulation, from ``make JOBS=2 gate-sim`` on the tree of commit
-134360a (RTL as on ``main`` at 998eca5), on the whole top at ``TABLE_SHIFT``
-4 and at the effort of ``make synth``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Item
-     - Result
-   * - Netlist
-     - 1,643,649 cells, 328,692 of them registers, in 45 minutes of
-       synthesis on 2 threads of the shared machine. The process held
-       4.7 GB when it was looked at halfway.
-   * - Reset from x
-     - passed: control outputs known for 256 cycles after reset
-   * - ``top_smoke``
-     - passed (harness seed from simulator seed 1): 3,050 results checked
-       against the model over 18,852 cycles, in 1,422 s of simulation
-
-An earlier netlist of this target was built at the lowest effort (1,684,512
-cells) and passed the same test. Two builds at the normal effort had been
-killed for memory at that time, while the machine was shared with other large
-runs. This one had enough memory left.
-
 Not run
 -------
 
-``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole, was
-not run. At 1.7 million cells it is far past what the checker takes in one
-piece, and the machine had no memory to spare.
+- ``make equiv-units`` on this tree. The unit figures above are from the RTL
+  of commit 77ec8a0.
+- ``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole. At
+  1.6 million cells it is far past what the checker takes in one piece.
+- Other top-level tests and seeds on the netlist. ``gate-sim`` runs
+  ``top_smoke`` with its first seed only.
