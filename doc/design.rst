@@ -679,12 +679,14 @@ their own pending register, write mux and read mux (``ar_tmem_cfg_regs``). The
 groups are the port bindings (256 x 5 bits), the profiles (16 x 3 x 512), the
 rule-set roots (16 x 512), and the small ones together with the line of key
 stages that tells each group when a key reads it (``ar_tmem_cfg_small``).
-Every group is a table operation target of its own, so only one read is
-outstanding at a time and the read data of the groups are simply ORed.
+The dispatcher sends one register read at a time, so at most one group reads
+in a cycle and the read data of the groups are simply ORed. The groups are
+modules of their own so that the layout can take each one as a part and its
+proof covers one group of registers with its muxes (``doc/layout.rst``).
 
 These tables are shallow and wide, and a key reads one entry of each in the
-cycle after its index is known: the binding by the ingress port as the key
-enters stage 1, the profile at stage 2 and the rule-set root at stage 3. With
+cycle after its index is known: the binding by the ingress port at
+stage 0, the profile at stage 2 and the rule-set root at stage 3. With
 flip-flops that read is one mux, and a wave write lands at the end of its due
 cycle while the key at that stage still reads the old value. A RAM macro
 would need its own read cycle in front of each of these stages, could not be
@@ -692,9 +694,8 @@ read and written in one cycle, and would be used badly. The ASAP7 macros
 have 32 rows or more, so the 16 profiles would fill at most half of each, for
 example six ``fakeram7_64x256`` at a quarter of their depth.
 
-The stash valid bits and the 16 ACL rule-set roots are written at stage 7 and
-stage 3. A stash valid-bit operation is a
-write to that register group, and its one-cycle report on ``stash_op`` is
+The stash valid bits are written at stage 7 and the 16 ACL rule-set roots at
+stage 3. A stash valid-bit operation is a write to that register group, and its one-cycle report on ``stash_op`` is
 simply the register's write enable, so the shared stash unit sees the change
 in the same cycle as our own copy.
 

@@ -2474,8 +2474,16 @@ operation queue behind earlier
 operations and returns the word as stored at the time it is performed, so
 software sees its own earlier writes to that lane. An indirect read of the
 protected pairs reads copy 0. A read of the port binding, profile, carve map,
-result configuration or fast-reroute configuration returns the register
-without error flags, and profile word 3 reads as zero.
+stash valid bits, ACL rule-set roots, result configuration or fast-reroute
+configuration returns the register without error flags, and profile word 3
+reads as zero.
+
+Unlike a message, an indirect read is not checked against the depth of its
+table. The register tables take only the address bits they need, so a read
+beyond the depth wraps (address 300 of table 1 reads port 44, address 17 of
+table 16 reads rule set 1), and tables 19 and 25 ignore the address.
+Software must keep the address of any other table within its depth, because
+such a read returns an unspecified word of the lane.
 
 A read of table 18 returns the hit count of rule ``addr`` in that lane in
 ``IND_DATA0`` (bits 31:0) and ``IND_DATA1`` (bits 47:32). With the clear bit

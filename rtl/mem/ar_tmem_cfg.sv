@@ -32,9 +32,15 @@ module ar_tmem_cfg
   localparam int unsigned ROOT_BITS = $clog2(NUM_RULE_SETS);
   localparam int unsigned SMALL_W = RESULT_CFG_W;
 
+  if (SMALL_W < CARVE_W || SMALL_W < FRR_CFG_W) begin : g_small_width_check
+    $error("the result word must be the widest of the small groups");
+  end
+
   // Port bindings
   logic [   BIND_W-1:0]                  bind_read;
   logic [NUM_PORTS-1:0][0:0][BIND_W-1:0] bind_words;
+  // Only the carve group uses its pending address and only the stash group
+  // reports its writes, so these outputs are left open here and below.
   // verilator lint_off UNUSEDSIGNAL
   logic [   PORT_W-1:0]                  bind_addr;
   logic                                  bind_write;

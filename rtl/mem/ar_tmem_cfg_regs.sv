@@ -37,6 +37,10 @@ module ar_tmem_cfg_regs
   localparam int unsigned WORD_BITS = ENTRY_WORDS > 1 ? $clog2(ENTRY_WORDS) : 0;
   localparam int unsigned WORD_MASK = (1 << WORD_BITS) - 1;
 
+  if (ENTRIES != 1 && ENTRIES << WORD_BITS != 1 << ADDR_BITS) begin : g_size_check
+    $error("the address must cover exactly the entries and their words");
+  end
+
   // A single-entry group ignores the address
   function automatic int unsigned entry_of(logic [ADDR_BITS-1:0] addr);
     return ENTRIES == 1 ? 0 : int'(addr) >> WORD_BITS;
@@ -49,8 +53,8 @@ module ar_tmem_cfg_regs
   // Pending operation
   logic              free;
   logic              go;
-  logic              pend_read;
-  logic [DATA_W-1:0] pend_data;
+  logic              pending_read;
+  logic [DATA_W-1:0] pending_data;
 
   assign free = !key_busy && !wave_en && !wave_hold;
 
@@ -68,20 +72,21 @@ module ar_tmem_cfg_regs
       .free         (free),
       .valid        (pending),
       .go           (go),
-      .read         (pend_read),
+      .read         (pending_read),
       .addr         (pending_addr),
-      .data         (pend_data)
+      .data         (pending_data)
   );
 
-  assign op_write = go && !pend_read;
-  assign op_read  = go && pend_read;
+  assign op_write = go && !pending_read;
+  assign op_read  = go && pending_read;
 
-  // Registers. A wave write never meets a pending one, the hold keeps them apart.
+  // Registers
+  // A wave write never meets a pending one, because free is low in a wave cycle.
   logic [ENTRY_WORDS-1:0][DATA_W-1:0] words_q[ENTRIES];
 
   assign write      = wave_en || op_write;
   assign write_addr = wave_en ? wave_addr : pending_addr;
-  assign write_data = wave_en ? wave_data : pend_data;
+  assign write_data = wave_en ? wave_data : pending_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

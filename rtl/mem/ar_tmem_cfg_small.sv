@@ -66,6 +66,8 @@ module ar_tmem_cfg_small
 
   // Carve map
   logic [   CARVE_W-1:0] carve_read;
+  // The carve map reports no writes, and the single-word groups below use
+  // neither their address nor their writes.
   // verilator lint_off UNUSEDSIGNAL
   logic                  carve_write;
   logic [CARVE_BITS-1:0] carve_write_addr;
@@ -175,11 +177,13 @@ module ar_tmem_cfg_small
       .words        (frr_word)
   );
 
+  // The reset word of zero is BOTH_DROP
   assign result_cfg = result_cfg_t'(result_word);
   assign both_down  = both_down_e'(frr_word);
 
   // Stash valid bits. The shared stash applies a change in the cycle we make it.
   logic                     stash_read;
+  // The shared stash keeps its own copy of the valid bits
   // verilator lint_off UNUSEDSIGNAL
   logic [  STASH_DEPTH-1:0] stash_bits;
   logic [STASH_INDEX_W-1:0] stash_addr;
