@@ -156,11 +156,12 @@ indices to the map and computes the eight scores with the slots where they
 sit in the rows, then rotates the results into candidate order and registers
 them. The rotation comes last because its select, the hashed slot, is
 registered a cycle ahead from the hash of the key at stage 42, while the
-member words come late. Cycle 44 decides: the alive flags, the hashed member,
-the highest score among the alive candidates (a three-level tree, earlier
-candidate on a tie) and the both-down policy. Each score compare in the tree
-merges bit pairs from the top, because synthesis builds ``>`` as a chain and
-three of them follow each other in front of the pair address. Only the chosen pair is read, at stage 45, and its primary
+member words come late. The two score additions fill most of that cycle,
+so the compares wait for cycle 44. It compares all 28 pairs of registered
+scores side by side and then decides: the alive flags, the hashed member, the
+highest score among the alive candidates (earlier candidate on a tie) and the
+both-down policy. Each compare merges bit pairs from the top, because
+synthesis builds ``>`` as a chain. Only the chosen pair is read, at stage 45, and its primary
 or backup adjacency index is registered in cycle 47 for the adjacency read at
 stage 48.
 

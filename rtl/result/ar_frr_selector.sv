@@ -1,10 +1,10 @@
 // Fast-reroute choice among the eight candidate slots of a key's hashed and
 // partner rows. In the cycle the member words arrive we read the slots' 16
 // liveness bits and compute their scores where they sit in the rows, then
-// rotate the results into candidate order, compare every pair of scores and
-// register the outcomes. One cycle later the hashed member is kept if alive,
-// otherwise the alive candidate with the highest score wins, and the
-// both-down policy covers the case of no alive candidate.
+// rotate the scores into candidate order and register them. One cycle later
+// we compare every pair of scores, keep the hashed member if alive, and
+// otherwise pick the alive candidate with the highest score. The both-down
+// policy covers the case of no alive candidate.
 module ar_frr_selector
   import ar_pkg::*;
 (
@@ -56,12 +56,8 @@ module ar_frr_selector
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_d;
   candidate_t   [FRR_CANDIDATES-1:0]             candidate_q;
   score_t       [FRR_CANDIDATES-1:0]             score_d;
-  // verilator lint_off UNUSEDSIGNAL
-  // Registered scores are read by the bound checker only
   score_t       [FRR_CANDIDATES-1:0]             score_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic         [         PAIRS-1:0]             above_d;
-  logic         [         PAIRS-1:0]             above_q;
+  logic         [         PAIRS-1:0]             higher;
   logic         [        SLOT_W-1:0]             first_slot;
   logic         [        SLOT_W-1:0]             first_slot_q;
 
@@ -96,7 +92,7 @@ module ar_frr_selector
   endfunction
 
   // a > b with the bits merged pairwise from the top, because synthesis builds
-  // the plain operator as a chain behind the score adds
+  // the plain operator as a chain
   function automatic logic above(score_t a, score_t b);
     score_t greater;
     score_t equal;
@@ -193,22 +189,21 @@ module ar_frr_selector
     end
   end
 
-  // Score compares
-  // The scores do not wait for the liveness reads, so every pair is compared
-  // here and the choice cycle is left with the alive flags.
-  always_comb begin
-    for (int high = 1; high < FRR_CANDIDATES; high++) begin
-      for (int low = 0; low < high; low++) begin
-        above_d[pair_index(high, low)] = above(score_d[high], score_d[low]);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     candidate_q  <= candidate_d;
     score_q      <= score_d;
-    above_q      <= above_d;
     first_slot_q <= first_slot;
+  end
+
+  // Score compares
+  // The two score adds fill the read cycle, so every pair is compared here,
+  // side by side with the alive flags.
+  always_comb begin
+    for (int high = 1; high < FRR_CANDIDATES; high++) begin
+      for (int low = 0; low < high; low++) begin
+        higher[pair_index(high, low)] = above(score_q[high], score_q[low]);
+      end
+    end
   end
 
   // Alive flags and the hashed member
@@ -230,10 +225,10 @@ module ar_frr_selector
     for (int k = 0; k < FRR_CANDIDATES; k++) begin
       win[k] = alive[k];
       for (int other = 0; other < k; other++) begin
-        if (alive[other] && !above_q[pair_index(k, other)]) win[k] = 1'b0;
+        if (alive[other] && !higher[pair_index(k, other)]) win[k] = 1'b0;
       end
       for (int other = k + 1; other < FRR_CANDIDATES; other++) begin
-        if (alive[other] && above_q[pair_index(other, k)]) win[k] = 1'b0;
+        if (alive[other] && higher[pair_index(other, k)]) win[k] = 1'b0;
       end
     end
     best = '0;
