@@ -469,7 +469,20 @@ pnr-ar_tmem_glue: $(PNR_DIR)/ar_tmem_glue/equivalence.pass
 pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
 	@cat $(call pnr_reports,$*)/signoff.txt $(PNR_DIR)/$*/equivalence/result
 
-$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
+# Each layout synthesis depends on the RTL files of its own module tree, so a
+# change in one unit does not make every layout out of date
+PNR_SOURCES := $(PNR_DIR)/sources.mk
+ifneq ($(filter pnr pnr-% $(PNR_DIR)/%,$(MAKECMDGOALS)),)
+-include $(PNR_SOURCES)
+endif
+
+$(PNR_SOURCES): $(RTL_LIST) $(RTL_SOURCES) scripts/unit_sources.py
+	@mkdir -p $(@D)
+	python3 scripts/unit_sources.py --list $(RTL_LIST) --dir $(PNR_DIR) \
+	  $(foreach unit,$(PNR_UNITS) $(PNR_PROOFS),$(unit)=$(call pnr_top,$(unit))) > $@.tmp
+	@mv $@.tmp $@
+
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
 	$(need_flow_home)
 	@rm -rf $(@D)/stages && mkdir -p $(@D)
 	$(call pnr_synth_command,$(call pnr_top,$*),$($*_PNR_PARAMETERS),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat,$(@D)/stages) \
