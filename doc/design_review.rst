@@ -8,7 +8,8 @@ S5 from the second, rows F1 to F8 from the review of the fast-reroute
 plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
 quad answer merge found after that review, and rows E8 to E12 come from the
-review of the checked repair.
+review of the checked repair. Row C1 comes from the review of the
+configuration registers after their split into groups.
 
 .. list-table::
    :header-rows: 1
@@ -481,3 +482,27 @@ review of the checked repair.
        step and per move (Waits of an insert).
      - ``top_em_insert_wait`` (walks of one step). No test measures the
        second read of a repair.
+   * - E17
+     - No completion bound was given for a batch whose inserts walk while
+       both lanes carry key bursts. A lane still performs its copy of a quad
+       read that the other lane answered, so each lane's own idle cycles pace
+       the batch.
+     - medium
+     - No change of the design. The bound counts, for each lane, the keyless
+       cycles that the engine's messages need, and is stated once under
+       Waits of an insert. Skipping the answered copies would shorten it
+       only in part, because most of the bound is engine time spent in the
+       short gaps between bursts.
+     - ``top_em_burst_both`` (overlapping and alternating bursts on both
+       lanes, several walking inserts per batch, every record checked
+       against the bound)
+   * - C1
+     - An indirect read beyond the depth of a register table was not
+       specified. The register groups take only the address bits they need,
+       so address 300 of the port bindings reads port 44, and the
+       single-word tables ignore the address.
+     - low
+     - The wrap is specified for the register tables under Indirect reads,
+       and software must keep reads of the other tables within their depth.
+     - ``table_mem`` (reads beyond the depth of each register table, words
+       of the single-word tables at other addresses, profile word 3)
