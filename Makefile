@@ -434,9 +434,11 @@ ar_em_stash_PNR_UTILIZATION ?= 25
 ar_live_map_PNR_UTILIZATION ?= 30
 
 # A unit can have its macros set by a script of its own (UNIT_PNR_MACRO_PLACEMENT,
-# such as syn/pnr/macro_rows.tcl) and its rows cut further from the macros
-# (UNIT_PNR_ROWS_HALO, x and y in um). None has either by default.
-PNR_MACRO_PLACEMENTS = $(sort $(foreach unit,$(PNR_UNITS),$($(unit)_PNR_MACRO_PLACEMENT)))
+# such as syn/pnr/macro_rows.tcl), its rows cut further from the macros
+# (UNIT_PNR_ROWS_HALO, x and y in um) and the layer above the macro pins
+# blocked behind them (UNIT_PNR_PIN_KEEPOUT=1, syn/pnr/macro_pin_keepout.tcl).
+PNR_PIN_KEEPOUT := syn/pnr/macro_pin_keepout.tcl
+pnr_unit_scripts = $($(1)_PNR_MACRO_PLACEMENT) $(if $($(1)_PNR_PIN_KEEPOUT),$(PNR_PIN_KEEPOUT))
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
@@ -478,8 +480,7 @@ $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
 	@mv $@.tmp $@
 
 # The macros that the netlist instantiates go to the flow with their views
-$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_FLOW_FILES) \
-  $(PNR_MACRO_PLACEMENTS)
+$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_FLOW_FILES)
 	$(need_flow_home)
 	@rm -f $@
 	@rm -rf $(addprefix $(call pnr_work,$*)/,results reports logs objects)
@@ -494,10 +495,14 @@ $(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HO
 	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS)) \
 	  $(if $($*_PNR_HALO),MACRO_PLACE_HALO="$($*_PNR_HALO)") \
 	  $(if $($*_PNR_MACRO_PLACEMENT),MACRO_PLACEMENT_TCL=$(abspath $($*_PNR_MACRO_PLACEMENT))) \
+	  $(if $($*_PNR_PIN_KEEPOUT),POST_PDN_TCL=$(abspath $(PNR_PIN_KEEPOUT))) \
 	  $(if $($*_PNR_ROWS_HALO),MACRO_ROWS_HALO_X=$(word 1,$($*_PNR_ROWS_HALO)) MACRO_ROWS_HALO_Y=$(or $(word 2,$($*_PNR_ROWS_HALO)),$(word 1,$($*_PNR_ROWS_HALO))))) \
 	  > $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
 	echo "flow $* $$(( $$(date +%s) - start )) s" > $@
+
+# A unit's own scripts are prerequisites of its layout only
+$(foreach unit,$(PNR_UNITS),$(eval $(PNR_DIR)/$(unit)/flow.done: $(call pnr_unit_scripts,$(unit))))
 
 $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/flow.done
 	@rm -f $@
