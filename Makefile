@@ -363,10 +363,16 @@ PNR_UNITS ?= ar_tmem_cfg_profile ar_update_engine ar_tmem_em ar_live_map ar_acl_
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
-# Table depths. 64 counters, which stay below the RAM macro threshold. At TABLE_SHIFT=3,
-# under the present port constraints, the router left hundreds of violations
-# at the pins of the counter macros.
-ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=7
+# Table depths. 1,024 counters in eight fakeregfile_128x64, the macros of the
+# chip. They are set in rows with each pin column facing a 6 um channel and
+# M5 blocked behind the pins, because the router otherwise dropped vias onto
+# the M5 tracks over the macro edge and grew M4 into the macro's supply
+# stripes. At 50 % the core has no room for two rows and their channels.
+ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
+ar_acl_count_PNR_UTILIZATION ?= 25
+ar_acl_count_PNR_MACRO_PLACEMENT ?= syn/pnr/macro_rows.tcl
+ar_acl_count_PNR_ROWS_HALO ?= 6 6
+ar_acl_count_PNR_PIN_KEEPOUT ?= 1
 
 # A liveness map of 1,024 bits, because the proof of the full map's netlist
 # takes most of an hour
