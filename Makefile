@@ -378,10 +378,14 @@ ar_acl_count_PNR_PIN_KEEPOUT ?= 1
 # takes most of an hour
 ar_live_map_PNR_PARAMETERS ?= TABLE_SHIFT=2
 
-# Operation queues of 4 entries, which stay below the RAM macro threshold.
-# The router could not reach the pins of the 128-deep queues' macros where
-# the macro placer set them facing another macro.
-ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=4
+# Operation queues of 128 entries as in the chip, nine fakeregfile_128x64
+# each, with the commit buffer's twelve fakeregfile_32x46. The macro placer
+# set many pin columns facing another macro, where the router could not
+# reach them, so the macros are set in rows as in the ACL counters.
+ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=128
+ar_update_engine_PNR_MACRO_PLACEMENT ?= syn/pnr/macro_rows.tcl
+ar_update_engine_PNR_ROWS_HALO ?= 6 6
+ar_update_engine_PNR_PIN_KEEPOUT ?= 1
 
 # The table memory is laid out part by part at TABLE_SHIFT 10, with each
 # part's parameters as ar_table_mem gives them at that depth. A part whose
