@@ -417,7 +417,8 @@ Unit tests
    * - ``table_mem``
      - Operation order per RAM, free-cycle service, fills, reads, wave writes
        never early or late, carve map, clearing after reset, single and double
-       errors injected on the stored word
+       errors injected on the stored word, profile word 3, reads past the depth
+       of the register tables and the single-word groups at any address
    * - ``secded``, ``ram_map``
      - The SECDED codec at every width in use, and the RAM wrappers' macro
        tiling against the behavioural array

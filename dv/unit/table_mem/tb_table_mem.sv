@@ -24,6 +24,8 @@ module tb_table_mem;
   localparam int unsigned MIN_QUAD_CHECKS = 100;
   localparam int unsigned MIN_COUNT_READS = 50;
   localparam int unsigned MIN_STASH_OPS = 100;
+  localparam int unsigned MIN_BEYOND_READS = 80;
+  localparam int unsigned MIN_BEYOND_WRITES = 40;
 `ifdef SYNTHESIS
   // Only the clean scrub runs there
   localparam int unsigned MIN_SCRUB_PASSES = 2;
@@ -60,6 +62,18 @@ module tb_table_mem;
 
   function automatic logic chance(int unsigned percent);
     return rand_below(100) < percent;
+  endfunction
+
+  // Profile word 3 and the addresses past a register's depth draw from a sequence of their
+  // own, so that they leave the rest of a seed's stimulus unchanged. The scrub race phase
+  // reaches its minimum of hits with little margin on some seeds.
+  logic [63:0] alias_state;
+
+  function automatic int unsigned alias_below(int unsigned limit);
+    alias_state ^= alias_state << 13;
+    alias_state ^= alias_state >> 7;
+    alias_state ^= alias_state << 17;
+    return int'(alias_state % 64'(limit));
   endfunction
 
   function automatic word_t rand_word();
@@ -152,6 +166,22 @@ module tb_table_mem;
 
   function automatic logic writable(table_e table_id);
     return table_words(table_id) > 0 && table_id != TBL_ACL_COUNT;
+  endfunction
+
+  // Register tables take only the address bits they need, so an address past the depth names
+  // the word it wraps to. The single-word groups ignore the address.
+  function automatic logic is_register(table_e table_id);
+    return table_id inside {TBL_PORT_BIND, TBL_PROFILE, TBL_CARVE, TBL_STASH, TBL_ACL_ROOT,
+                            TBL_RESULT_CFG, TBL_FRR_CFG};
+  endfunction
+
+  function automatic int unsigned stored_word(table_e table_id, int unsigned addr);
+    return is_register(table_id) ? addr % table_words(table_id) : addr;
+  endfunction
+
+  // Profile word 3, or a register address past the depth
+  function automatic logic beyond(table_e table_id, int unsigned addr);
+    return stored_word(table_id, addr) != addr || (table_id == TBL_PROFILE && addr % 4 == 3);
   endfunction
 
   function automatic word_t width_mask(table_e table_id);
@@ -468,6 +498,8 @@ module tb_table_mem;
   int unsigned            waves_done;
   int unsigned            fill_words;
   int unsigned            em_key_checks;
+  int unsigned            beyond_reads;
+  int unsigned            beyond_writes;
 
   // Traffic knobs, set by the phases
   int unsigned            key_percent;
@@ -520,6 +552,7 @@ module tb_table_mem;
     longint unsigned   sent;
     table_e            table_id;
     int unsigned       addr;
+    int unsigned       op_addr;
   } read_expect_t;
   read_expect_t read_expect    [$];
   logic         read_flags_sbe;
@@ -635,6 +668,26 @@ module tb_table_mem;
     return rand_below(words);
   endfunction
 
+  // Another address of the same register word, past the depth and up to the top of the
+  // address field
+  function automatic int unsigned alias_addr(table_e table_id, int unsigned addr);
+    int unsigned words;
+    int unsigned copies;
+    int unsigned copy;
+    words = table_words(table_id);
+    copies = (1 << ADDR_W) / words;
+    copy = alias_below(100) < 20 ? copies - 1 : 1 + alias_below(copies - 1);
+    return copy * words + addr % words;
+  endfunction
+
+  // Random data with bit 0 set, so that a write that lands always shows
+  function automatic word_t marked_word();
+    word_t value;
+    value = rand_word();
+    value[0] = 1'b1;
+    return value;
+  endfunction
+
   // Data above the word width is sent as noise, the unit must drop it
   function automatic word_t pick_data(table_e table_id);
     word_t value;
@@ -680,12 +733,16 @@ module tb_table_mem;
     roll = rand_below(100);
     // Exact-match writes come one at a time from the insert engine, never as fills
     if (roll < 50 || (roll < 68 && table_id == TBL_EM)) begin
+      if (table_id == TBL_PROFILE && alias_below(100) < 10) addr |= 3;
+      if (table_words(table_id) == 1 && alias_below(100) < 50) addr = alias_addr(table_id, addr);
       op_queue.push_back(make_op(OP_WRITE, table_id, addr, pick_data(table_id), 0));
     end else if (roll < 68) begin
       room = table_words(table_id) - addr;
       op_queue.push_back(
           make_op(OP_FILL, table_id, addr, pick_data(table_id), rand_below(room < 40 ? room : 40)));
     end else if (roll < 88) begin
+      if (table_id == TBL_PROFILE && alias_below(100) < 10) addr |= 3;
+      if (is_register(table_id) && alias_below(100) < 30) addr = alias_addr(table_id, addr);
       op_queue.push_back(make_op(OP_READ, table_id, addr, '0, 0));
     end else if (roll < 93) begin
       op_queue.push_back(make_quad());
@@ -699,34 +756,21 @@ module tb_table_mem;
     end
   endfunction
 
-  function automatic void queue_wave();
-    op_t writes[$];
+  // Stable sort by stage, as the update engine sends them, then the wave marks
+  function automatic void push_wave(op_t writes[$]);
     op_t item;
     int unsigned size;
-    table_e table_id;
-    if (chance(10)) begin
-      item = make_op(OP_NOP, TBL_VRF_BIND, 0, '0, 0);
-      writes.push_back(item);
-    end else begin
-      size = 1 + rand_below(chance(30) ? MAX_WAVE : 4);
-      for (int unsigned index = 0; index < size; index++) begin
-        table_id = pick_table();
-        while (!writable(table_id)) table_id = pick_table();
-        item = make_op(OP_WRITE, table_id, pick_addr(table_id, 85), pick_data(table_id), 0);
-        writes.push_back(item);
-      end
-      // Stable sort by stage, as the update engine sends them
-      for (int unsigned pass = 0; pass < size; pass++) begin
-        for (int unsigned index = 0; index + 1 < size; index++) begin
-          if (table_stage(
-                  writes[index].table_id, writes[index].addr
-              ) > table_stage(
-                  writes[index+1].table_id, writes[index+1].addr
-              )) begin
-            item = writes[index];
-            writes[index] = writes[index+1];
-            writes[index+1] = item;
-          end
+    size = writes.size();
+    for (int unsigned pass = 0; pass < size; pass++) begin
+      for (int unsigned index = 0; index + 1 < size; index++) begin
+        if (table_stage(
+                writes[index].table_id, writes[index].addr
+            ) > table_stage(
+                writes[index+1].table_id, writes[index+1].addr
+            )) begin
+          item = writes[index];
+          writes[index] = writes[index+1];
+          writes[index+1] = item;
         end
       end
     end
@@ -737,13 +781,38 @@ module tb_table_mem;
     end
   endfunction
 
+  function automatic void queue_wave();
+    op_t writes[$];
+    op_t item;
+    int unsigned size;
+    int unsigned addr;
+    table_e table_id;
+    if (chance(10)) begin
+      item = make_op(OP_NOP, TBL_VRF_BIND, 0, '0, 0);
+      writes.push_back(item);
+    end else begin
+      size = 1 + rand_below(chance(30) ? MAX_WAVE : 4);
+      for (int unsigned index = 0; index < size; index++) begin
+        table_id = pick_table();
+        while (!writable(table_id)) table_id = pick_table();
+        addr = pick_addr(table_id, 85);
+        if (table_id == TBL_PROFILE && alias_below(100) < 10) addr |= 3;
+        if (table_words(table_id) == 1 && alias_below(100) < 50) addr = alias_addr(table_id, addr);
+        item = make_op(OP_WRITE, table_id, addr, pick_data(table_id), 0);
+        writes.push_back(item);
+      end
+    end
+    push_wave(writes);
+  endfunction
+
   // Reference update when the unit takes an operation
   function automatic void taken(op_t item);
     word_t value;
     int unsigned addr;
     int cert;
     cert = groups_sent + 1;
-    addr = int'(item.addr);
+    addr = stored_word(item.table_id, int'(item.addr));
+    if (item.kind == OP_WRITE && beyond(item.table_id, int'(item.addr))) beyond_writes++;
     if (item.table_id == TBL_STASH && item.kind == OP_WRITE) stash_writes++;
     if (item.table_id == TBL_STASH && item.kind == OP_FILL && !item.wave)
       stash_writes += int'(item.count_m1) + 1;
@@ -770,7 +839,7 @@ module tb_table_mem;
             value = newest(item.table_id, addr);
           end
           read_expect.push_back('{item.rtag, value, read_flags_sbe, read_flags_dbe, cycle,
-                                item.table_id, addr});
+                                item.table_id, addr, int'(item.addr)});
         end
         OP_EMQUAD: begin
           quad_expect_t quad;
@@ -1179,12 +1248,16 @@ module tb_table_mem;
         end else begin
           expect_read = read_expect.pop_front();
           read_checks++;
+          if (beyond(expect_read.table_id, expect_read.op_addr)) beyond_reads++;
           if (rdret.ret.rtag !== expect_read.rtag || rdret.ret.sbe !== expect_read.sbe
               || rdret.ret.dbe !== expect_read.dbe
               || (!expect_read.dbe && rdret.ret.data !== expect_read.value))
             fail($sformatf(
-                 "read tag %0d: got tag %0d sbe %b dbe %b data %h, want sbe %b dbe %b data %h",
+                 {"read tag %0d of table %0d address %0d: got tag %0d sbe %b dbe %b data %h, ",
+                  "want sbe %b dbe %b data %h"},
                  expect_read.rtag,
+                 expect_read.table_id,
+                 expect_read.op_addr,
                  rdret.ret.rtag,
                  rdret.ret.sbe,
                  rdret.ret.dbe,
@@ -1729,6 +1802,78 @@ module tb_table_mem;
     quad_flips(index, data_bit, sbe_flags, dbe_flags);
   endtask
 
+  // Profile word 3, the single-word groups at other addresses, and reads past the depth of
+  // the register tables, all under keys
+  task automatic register_aliases();
+    op_t    writes[$];
+    op_t    item;
+    word_t  value;
+    table_e table_id;
+    int unsigned addr;
+    table_e single[2] = '{TBL_RESULT_CFG, TBL_FRR_CFG};
+    table_e wrapping[5] = '{TBL_PORT_BIND, TBL_PROFILE, TBL_CARVE, TBL_STASH, TBL_ACL_ROOT};
+
+    drain();
+    traffic_on = 1'b1;
+    waves_on = 1'b1;
+    key_percent = 70;
+    port_percent = 30;
+    op_percent = 70;
+
+    // Every profile gets words 0 to 2, then its word 3 is written, wave-written and read
+    for (int unsigned word = 0; word < NUM_PROFILES * 4; word++)
+      if (word % 4 != 3) op_queue.push_back(make_op(OP_WRITE, TBL_PROFILE, word, marked_word(), 0));
+    for (int unsigned profile = 0; profile < NUM_PROFILES; profile++) begin
+      addr = profile * 4 + 3;
+      op_queue.push_back(make_op(OP_WRITE, TBL_PROFILE, addr, marked_word(), 0));
+      writes = {};
+      writes.push_back(make_op(OP_WRITE, TBL_PROFILE, addr, marked_word(), 0));
+      push_wave(writes);
+      op_queue.push_back(make_op(OP_READ, TBL_PROFILE, addr, '0, 0));
+      op_queue.push_back(make_op(OP_READ, TBL_PROFILE, alias_addr(TBL_PROFILE, addr), '0, 0));
+    end
+    for (int unsigned word = 0; word < NUM_PROFILES * 4; word++)
+      op_queue.push_back(make_op(OP_READ, TBL_PROFILE, word, '0, 0));
+    while (op_queue.size() > 0 || op_valid_q || read_expect.size() > 0) step();
+
+    // Single-word groups at address 1 and beyond, each write changing the word
+    foreach (single[index]) begin
+      table_id = single[index];
+      value = newest(table_id, 0);
+      for (int unsigned round = 0; round < 4; round++) begin
+        value ^= word_t'(1 + rand_below((1 << table_bits(table_id)) - 1));
+        addr = round == 0 ? 1 : alias_addr(table_id, 0);
+        item = make_op(OP_WRITE, table_id, addr, value, 0);
+        if (round % 2 == 1) begin
+          writes = {};
+          writes.push_back(item);
+          push_wave(writes);
+        end else begin
+          op_queue.push_back(item);
+        end
+        op_queue.push_back(make_op(OP_READ, table_id, 0, '0, 0));
+        op_queue.push_back(make_op(OP_READ, table_id, 1, '0, 0));
+        op_queue.push_back(make_op(OP_READ, table_id, alias_addr(table_id, 0), '0, 0));
+      end
+    end
+
+    // Reads past the depth of words just written, the top of the address field among them
+    foreach (wrapping[index]) begin
+      table_id = wrapping[index];
+      for (int unsigned count = 0; count < 4; count++) begin
+        addr = pick_addr(table_id, 50);
+        op_queue.push_back(make_op(OP_WRITE, table_id, addr, marked_word(), 0));
+        op_queue.push_back(make_op(OP_READ, table_id, alias_addr(table_id, addr), '0, 0));
+      end
+      op_queue.push_back(make_op(OP_READ, table_id, (1 << ADDR_W) - 1, '0, 0));
+    end
+    op_queue.push_back(make_op(OP_WRITE, TBL_PORT_BIND, 44, marked_word(), 0));
+    op_queue.push_back(make_op(OP_READ, TBL_PORT_BIND, 300, '0, 0));
+    op_queue.push_back(make_op(OP_WRITE, TBL_ACL_ROOT, 1, marked_word(), 0));
+    op_queue.push_back(make_op(OP_READ, TBL_ACL_ROOT, 17, '0, 0));
+    drain();
+  endtask
+
   task automatic wait_passes(int unsigned count, longint unsigned limit);
     int unsigned target;
     longint unsigned start;
@@ -2146,6 +2291,7 @@ module tb_table_mem;
 
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     rng_state = {32'h7AB1_E3E3, seed} ^ 64'h9E37_79B9_7F4A_7C15;
+    alias_state = {seed, 32'h5BD1_E995} ^ 64'hD1B5_4A32_D192_ED03;
     $display("table_mem: seed %0d, TABLE_SHIFT %0d", seed, TABLE_SHIFT);
 
     cycle = 0;
@@ -2159,6 +2305,8 @@ module tb_table_mem;
     waves_done = 0;
     fill_words = 0;
     em_key_checks = 0;
+    beyond_reads = 0;
+    beyond_writes = 0;
     quad_checks = 0;
     count_reads_total = 0;
     stash_ops_total = 0;
@@ -2331,7 +2479,7 @@ module tb_table_mem;
     read_op(TBL_ADJ, int'(first_op.addr), 1'b0, 1'b0);
     op_percent = 70;
     feed(8000, 25);
-    drain();
+    register_aliases();
 
     // Verdict
     $display("table_mem: %0d key reads (%0d decided by a wave), %0d config samples, %0d reads,",
@@ -2346,6 +2494,8 @@ module tb_table_mem;
     $display("table_mem: %0d write-backs that waited, %0d reports of several errors,",
              write_back_waits, multi_reports);
     $display("table_mem: %0d reads of other words inside a scrub window", race_reads);
+    $display("table_mem: %0d reads and %0d writes of profile word 3 or past a register's depth",
+             beyond_reads, beyond_writes);
     if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
     if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
     if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
@@ -2356,6 +2506,8 @@ module tb_table_mem;
     if (fill_words < MIN_FILL_WORDS) fail("too few fill words");
     if (em_key_checks < MIN_EM_KEY_CHECKS) fail("too few exact-match key reads");
     if (quad_checks < MIN_QUAD_CHECKS) fail("too few quad reads");
+    if (beyond_reads < MIN_BEYOND_READS) fail("too few reads of word 3 or past the depth");
+    if (beyond_writes < MIN_BEYOND_WRITES) fail("too few writes of word 3 or past the depth");
     check_counts();
     count_reads_total += count_reads;
     stash_ops_total += stash_ops;
