@@ -546,11 +546,10 @@ every point that was never hit.
 The target fails when a test fails, when a cover point below has a count of
 zero, or when any unit stays below 90% of its lines or of its branches
 (``COVERAGE_MIN``). The summary is still written in each case.
-
-``COVERAGE_SEEDS=first`` runs only the first seed of each test, which is what
-fits in an evening on a shared machine. ``make coverage-summary`` merges the
-data files already in ``build/coverage`` without running anything, for
-instance after a run was stopped.
+``COVERAGE_SEEDS=first`` runs only the first seed of each test.
+``make coverage-summary`` merges the data files already in
+``build/coverage`` without running anything, for instance after a run was
+stopped or after a single test was run again.
 
 A unit is named after its top module and holds these files. A file goes to
 the first unit in the list that matches it.
@@ -591,28 +590,6 @@ the first unit in the list that matches it.
    * - ``ar_table_mem``
      - the rest of ``rtl/mem``
 
-A coverage build differs from a ``make test-verilator`` build in four ways,
-none of which changes what a test checks:
-
-* The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On the
-  loaded machine a top-level build at the default ``-Os``, and again at
-  ``-O1``, was still compiling after an hour, because Verilator puts the
-  whole top into three very large files. A test can name another level for
-  its build (``T_VERILATOR_OPT``). The two ``table_mem`` builds take
-  ``-O1``, because their runs are long beside the build.
-* A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
-  apart from the runs, and a run gets three times its test's limit
-  (``COVERAGE_TIMEOUT_FACTOR``).
-* The top-level builds add the cover modules (``dv/cover/cover.f``).
-* Data files of an earlier run are removed first.
-
-Tests that share sources and a top share one build, so the top-level tests
-need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
-
-``make test-verilator-ci`` keeps the Verilator build working in CI. It runs
-``top_smoke`` and every unit test, first seed each, without coverage and at
-``-O0``, in ``build/verilator-ci``.
-
 .. list-table:: Coverage exclusions (``dv/coverage_exclusions.txt``)
    :header-rows: 1
    :widths: 30 70
@@ -631,27 +608,58 @@ need two (``dv/top/tb.f`` and ``dv/top/tb_em.f``).
        ``TABLE_SHIFT`` while the design elaborates. Which of its branches
        run depends on the build's table sizes, not on a test.
 
-The whole ``make coverage`` has still not run to its end. The last run was
-``make JOBS=3 coverage COVERAGE_SEEDS=first`` on commit ``f494f95``, started
-on a machine at a load average of 15 to 25 and stopped after 56 minutes. Make
-started no run until it had started all 21 Verilator builds. It goes through
-the whole list of runs and starts what it can, which at first is only the
-builds, before it comes back to a run whose build has finished. The builds
-took 44 minutes, with the two top-level builds at
-17 and 18 minutes and the insert engine's at 20. In the 12 minutes left, 17 of
-the 95 first-seed runs passed and wrote data (``top_smoke``, ``top_random``,
-``top_reset``, the seven ``top_upd_*`` tests, ``top_rate``, ``top_indirect``,
-``top_ecc``, ``top_live``, ``top_carve``, ``top_frr_spread`` and
-``top_frr_bound``), each in 85 to 348 s. No run failed. Three were stopped
-unfinished and the other 75 had not started.
+Builds and runs
+~~~~~~~~~~~~~~~
 
-After the stop we ran ``table_mem_scrub_pass`` (seed 1) on the same build
-with the target's run command and coverage file, in 12 s, and merged the 18
-data files with ``make coverage-summary``. The figures below are therefore
-partial. A unit whose own tests did not run is short because of that, not
-because of a measured gap.
+Tests that share sources, top, C++ and optimisation level share one
+Verilator build, which gives 20 coverage builds. The top-level tests need two
+of them (``dv/top/tb.f`` and ``dv/top/tb_em.f``). The runs are listed build by
+build, so make starts the runs of a finished build before the builds further
+down the list. ``COVERAGE_BUILDS`` bounds the builds at a time, because build
+*i* of the list waits for build *i* - ``COVERAGE_BUILDS`` to end. By default
+it allows one build per 4 GB (``COVERAGE_BUILD_GB``) of the memory available
+when make starts. Without this order make started every build before any
+run, and a run on a shared machine had finished 17 of its 95 runs when it was
+stopped after 56 minutes.
 
-.. list-table:: Coverage of 18 first-seed runs, partial (``make coverage-summary``)
+A coverage build differs from a ``make test-verilator`` build in four ways,
+none of which changes what a test checks:
+
+* The generated C++ is compiled at ``-O0`` (``VERILATOR_OPT``). On a loaded
+  machine a top-level build at the default ``-Os``, and again at ``-O1``, was
+  still compiling after an hour, because Verilator puts the whole top into
+  three very large files. A test can name another level for its build
+  (``T_VERILATOR_OPT``). The two ``table_mem`` builds take ``-O1``, because
+  their runs are long beside the build.
+* A build has its own time limit (``VERILATOR_BUILD_TIMEOUT``, 3,600 s),
+  apart from the runs, and a run gets three times its test's limit
+  (``COVERAGE_TIMEOUT_FACTOR``).
+* The top-level builds add the cover modules (``dv/cover/cover.f``).
+* The data files of the runs to come are removed first, so that no figure
+  comes from an earlier run.
+
+``make test-verilator-ci`` keeps the Verilator build working in CI. It runs
+``top_smoke`` and every unit test, first seed each, without coverage and at
+``-O0``, in ``build/verilator-ci``.
+
+Two testbench choices come from Verilator 5.052. The ``acl`` testbench takes
+the width of a counter word from the package's code width, because Verilator
+sizes ``$bits`` of a port reached by a path into a RAM instance from the
+module's default parameters (64 bits where the word has 57), and flips drawn
+above bit 56 were lost. The ``csr`` testbench finds a counter from its
+register block and offset, because a loop over every lane and counter was
+unrolled at each inlined read and took the front end past 6 GB.
+
+Results
+~~~~~~~
+
+``make coverage COVERAGE_SEEDS=first JOBS=3 COVERAGE_BUILDS=2`` ran to its end
+on commit ``1306a10`` in 1 h 33 min. The machine was shared with a layout run,
+a synthesis and formal proofs, at a load average of 4 to 31 on 8 cores. All
+100 first-seed runs passed and wrote data. Every unit reached 90% of its lines
+and of its branches and every cover point was hit, so the target passed.
+
+.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10``
    :header-rows: 1
    :widths: 40 30 30
 
@@ -659,17 +667,17 @@ because of a measured gap.
      - Lines
      - Branches
    * - All units
-     - 648 of 727, 89.1%
-     - 875 of 1,018, 86.0%
+     - 709 of 721, 98.3%
+     - 1,026 of 1,036, 99.0%
    * - ``ar_top``
      - 1 of 1, 100%
      - 2 of 2, 100%
    * - ``ar_csr``
-     - 49 of 56, 87.5%
-     - 73 of 86, 84.9%
+     - 56 of 56, 100%
+     - 85 of 86, 98.8%
    * - ``ar_update_engine``
-     - 85 of 87, 97.7%
-     - 151 of 166, 91.0%
+     - 86 of 87, 98.9%
+     - 158 of 166, 95.2%
    * - ``ar_lane_ctrl``
      - 14 of 14, 100%
      - 44 of 44, 100%
@@ -683,35 +691,35 @@ because of a measured gap.
      - 19 of 19, 100%
      - 30 of 30, 100%
    * - ``ar_result_builder``
-     - 29 of 33, 87.9%
-     - 17 of 18, 94.4%
+     - 33 of 33, 100%
+     - 18 of 18, 100%
    * - ``ar_fib_resolver``
-     - 14 of 15, 93.3%
+     - 15 of 15, 100%
      - 28 of 28, 100%
    * - ``ar_frr_selector``
      - 33 of 33, 100%
      - 10 of 10, 100%
    * - ``ar_acl_pipe``
      - 33 of 33, 100%
-     - 29 of 30, 96.7%
+     - 30 of 30, 100%
    * - ``ar_acl_count``
      - 18 of 18, 100%
-     - 27 of 28, 96.4%
+     - 28 of 28, 100%
    * - ``ar_em_engine``
-     - 24 of 25, 96.0%
-     - 16 of 20, 80.0%
+     - 25 of 25, 100%
+     - 20 of 20, 100%
    * - ``ar_em_stash``
      - 4 of 4, 100%
-     - 4 of 6, 66.7%
+     - 6 of 6, 100%
    * - ``ar_emq_merge``
-     - 7 of 11, 63.6%
-     - 23 of 36, 63.9%
+     - 11 of 11, 100%
+     - 36 of 36, 100%
    * - ``ar_cuckoo_insert``
-     - 133 of 182, 73.1%
-     - 178 of 262, 67.9%
+     - 179 of 182, 98.4%
+     - 261 of 262, 99.6%
    * - ``ar_table_mem``
-     - 148 of 159, 93.1%
-     - 177 of 186, 95.2%
+     - 132 of 140, 94.3%
+     - 156 of 156, 100%
    * - ``ar_tmem_scrub``
      - 11 of 11, 100%
      - 20 of 20, 100%
@@ -719,56 +727,42 @@ because of a measured gap.
      - 5 of 5, 100%
      - 14 of 14, 100%
    * - RAM models
-     - 4 of 4, 100%
-     - 8 of 8, 100%
+     - 17 of 17, 100%
+     - 56 of 56, 100%
    * - Excluded
-     - 326 checker points (268 hit), 3 of ``ar_crc16``, 4 of ``ar_pkg``
+     - 330 checker points (297 hit), 3 of ``ar_crc16`` (none hit), 4 of
+       ``ar_pkg`` (3 hit)
      -
 
-Five of the twelve cover points have a count of zero, because the tests that
-hit them in the earlier run did not run: ``c_scrub_race`` and
-``c_scrub_write_back`` (``top_scrub_retry``), ``c_flap_in_commit``
-(``top_frr_policy``, stopped), ``c_insert_at_bound`` (``top_em_moves``) and
-``c_stash_full``. The other seven were hit.
+No point of the packages is left outside the ``ar_pkg`` exclusion, so they
+have no row. These are the 22 points that no run hit:
 
-``ar_tmem_scrub`` now reaches all 20 of its branches. ``table_mem_scrub_pass``
-runs one whole pass and the start of the next, so the walk moves from each RAM
-to the next and wraps after the last word of the last RAM. Its pause of
-70,000 cycles also holds the interval counter at its limit. The units below
-90% in the table (``ar_csr``, ``ar_result_builder``, ``ar_em_engine``,
-``ar_em_stash``, ``ar_emq_merge`` and ``ar_cuckoo_insert``) are the ones whose
-unit tests and exact-match top-level tests did not run. On the earlier tree
-(commit ``789b4ca``, 46 of 58 runs) every unit but ``ar_tmem_scrub`` was at
-90% or more, and ``ar_emq_merge`` was not a unit of its own yet. Whether the
-release tree meets the target is not known until a run reaches those tests.
+* Eight lines of the constant functions that build the Hsiao matrices in
+  ``ar_secded_enc`` and ``ar_secded_dec``, and the line and four branches of
+  ``words_log2`` in ``ar_upd_header_check``. They run only at elaboration,
+  where Verilator counts nothing.
+* The four ``if`` arms of ``beats_m1_max`` and ``write_stage`` in
+  ``ar_upd_header_check``, whose bodies are a ``return``. Verilator does not
+  count such an arm, although the runs take it. In ``top_acl`` the function
+  block of ``beats_m1_max`` counts 90,991 calls and its first ``else`` arm
+  87,515, so 3,476 calls returned on the first ``if`` arm (the ACL roots).
+* Two ``default`` arms of ``ar_cuckoo_plan`` for a limit message at a walk
+  decision, which cannot happen because a limit message never starts a
+  walk, and the ``default`` arm of the insert engine's state machine, which
+  only an encoding outside its 17 states reaches.
+* The insert engine holding its home read while its previous operation has
+  not been taken (``ar_cuckoo_insert.sv``, the ``else`` of
+  ``S_HOME_READ``). No run made the home read wait.
+* The saturation of the error counters in ``ar_csr_errors``, which takes
+  2\ :sup:`32` errors.
 
-On an earlier tree the ``acl`` unit test failed in Verilator,
-with wrong hit counter answers (a count of 41 where 24 was expected at cycle
-13,221 with coverage on, and a missing corrected-error flag at cycle 14,269
-without it), while the simulator's run of the same seed passed. The fault was
-in the testbench. It drew the bits to flip in a counter word up to ``$bits``
-of the counter RAM's read port, taken by a path into the RAM instance.
-Verilator 5.052 sizes such a path by the module's default parameters, so it
-gave 64 bits where the word has 57 (50 data and 7 check bits). A flip drawn at
-bit 57 or above was dropped, and the model still expected its corrected or
-uncorrectable flag. In the failing run the single flip of rule 4466 was drawn
-at bit 59, so its clear at cycle 14,269 came back without the flag. A double
-flip that loses one bit is corrected and keeps its count where the model
-restarts it, which fits the count seen with coverage on, though that build was
-not run again. The simulator gives the right width (with a warning about a
-path in a constant expression), so its runs lost no flip. The testbench now
-takes the width from the package's code width of the counter word, and all
-four seeds pass in Verilator (``make test-verilator TESTS=acl``), so ``acl``
-has left ``VERILATOR_KNOWN_FAIL``. The run above did not reach ``acl``.
-
-``make test-verilator-ci`` took 3,228 s with ``JOBS=2`` on the same loaded
-machine, most of it in the 18 builds. ``table_mem`` alone ran 756 s and
-``table_mem_macros`` 559 s. 25 of its 26 runs passed, and ``acl`` failed as
-above (since fixed). The ``csr`` unit test now builds. Its expected-value function looked
-up a counter by a loop over every lane and counter, which Verilator unrolled
-at each of the many inlined reads, and its front end grew past 6 GB. The
-counter is now found from its register block and offset, which brings the
-front end under 1 GB.
+The 20 builds took 20 s to 22 min each, the insert engine's the longest,
+and the two top-level builds 4.5 and 5 min. One compiler process of the
+insert engine's build was seen at 4.5 GB, a little above
+``COVERAGE_BUILD_GB``. The 53 top-level runs took 55 to 482 s each and 8,428 s
+in all, and the 47 unit runs 765 s in all. Because make starts runs ahead of
+later builds, most unit test builds began only as the top-level runs ran
+out, about 55 min into the run, and builds filled most of its last half hour.
 
 Cover points
 ------------
@@ -840,20 +834,69 @@ in the hardware, and the table says how.
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
 
-In the earlier run on commit ``789b4ca`` every point was hit. ``c_flap_in_commit`` comes from
-``top_frr_policy``, which flaps the primary link from the commit until 16
-cycles after the commit's last beat is taken. A flap queued once beside the
-commit was over before the parser passed the first wave operation to the
-lanes. ``c_scrub_race`` comes from the fourth round of ``top_scrub_retry``,
-which rewrites bursts of twelve damaged bindings around the place the
-corrected reports give for the walk (3 races in 300 write-backs).
-``c_insert_at_bound`` was hit once, in ``top_em_moves``. Before these
-changes the race point read a signal that the scrubber does not have, and
-the flap point kept only the last liveness event.
-
 Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
 coverage data.
+
+``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10`` hit every point.
+The counts below add both lanes and every instance.
+
+.. list-table:: Cover point counts of ``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10``
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Property
+     - Count
+     - Tests that hit it
+   * - ``c_v6_host_and_default``
+     - 334
+     - ``top_smoke``, ``top_random``, ``top_indirect``, ``top_rate``,
+       ``top_reset``
+   * - ``c_root_switch_under_keys``
+     - 124
+     - ``top_random``, ``top_acl_batch``, ``top_acl_carve``, ``top_live``,
+       ``top_acl``, ``top_carve`` and three more
+   * - ``c_insert_at_bound``
+     - 2
+     - ``top_em_moves``, ``top_em_burst_both``
+   * - ``c_both_down``
+     - 22,550
+     - ``top_acl``, ``top_frr_policy``, ``top_acl_batch`` and five more
+   * - ``c_flap_in_commit``
+     - 54
+     - ``top_frr_policy``
+   * - ``c_ecmp_64_to_1``
+     - 169
+     - ``top_reset``, ``top_frr_shrink``, ``top_upd_shrink``
+   * - ``c_acl_and_route_batch``
+     - 54
+     - ``top_acl``, ``top_acl_batch``, ``top_reset`` and seven more
+   * - ``c_stash_full``
+     - 3,987
+     - ``top_em_batch``
+   * - ``c_scrub_race``
+     - 3
+     - ``top_scrub_retry``
+   * - ``c_scrub_write_back``
+     - 300
+     - ``top_scrub_retry``
+   * - ``c_wave_of_16``
+     - 862
+     - ``top_reset_busy``, ``top_em_moves``, ``top_em_batch`` and 11 more
+   * - ``c_reset_under_traffic``
+     - 9
+     - ``top_reset``, ``top_reset_busy``, ``top_frr_events``, ``top_irq``
+
+Three points come from tests written for them. ``c_flap_in_commit`` comes
+from ``top_frr_policy``, which flaps the primary link from the commit until
+16 cycles after the commit's last beat is taken, because a flap queued once
+beside the commit was over before the parser passed the first wave operation
+to the lanes. ``c_scrub_race`` comes from the fourth round of
+``top_scrub_retry``, which rewrites bursts of twelve damaged bindings around
+the place the corrected reports give for the walk (3 races in 300
+write-backs). ``c_insert_at_bound`` needs an insert that uses its whole
+kick-out bound while both lanes hit, which ``top_em_moves`` and
+``top_em_burst_both`` reach once each.
 
 Other corners are driven by the named tests on purpose but not counted:
 
@@ -1022,13 +1065,12 @@ other rows were not run again on this tree and are given from earlier runs.
      - 39 in 19 builds
      - at most 6,456
      - about 260 less
-     - Before, 3,228 s of wall clock with ``JOBS=2`` on a loaded machine (see
-       Coverage). The two ``table_mem`` builds now take ``-O1``. Build and
-       first run took 428 s of CPU time against 566 s at ``-O0`` for
-       ``table_mem``, and 306 s against 430 s for ``table_mem_macros`` (``make
-       test-verilator VERILATOR_SEEDS=first`` with each ``VERILATOR_OPT``),
-       and their runs went from 428 s and 454 s to 65 s and 70 s. The ``acl``
-       run now passes
+     - Before, 3,228 s of wall clock with ``JOBS=2`` on a loaded machine.
+       The two ``table_mem`` builds now take ``-O1``. Build and first run
+       took 428 s of CPU time against 566 s at ``-O0`` for ``table_mem``, and
+       306 s against 430 s for ``table_mem_macros`` (``make test-verilator
+       VERILATOR_SEEDS=first`` with each ``VERILATOR_OPT``), and their runs
+       went from 428 s and 454 s to 65 s and 70 s. The ``acl`` run now passes
    * - ``mutants``
      - 77
      - not measured
