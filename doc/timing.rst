@@ -70,10 +70,12 @@ in its report and does not change its exit code.
 Results
 -------
 
-Both runs were made on commit 1f2cdd1, whose RTL is that of ``main`` at
-768b8c0, with the configuration registers of table memory in groups. Each
-run was started alone on the machine, but two formal proofs of another job
-(4 to 5 GB each) ran beside both.
+Both runs (``make JOBS=4 synth`` and ``make JOBS=4 synth-units``) were made
+on commit 16e144e, whose RTL is that of this tree. The machine was loaded at
+the time, with a layout run, a coverage run and formal proofs beside them.
+Each run averaged less than one busy core over its four threads (72 % for
+``make synth`` and 68 % for ``make synth-units``, CPU time over wall time),
+so the run times are longer than on a quiet machine.
 
 .. list-table::
    :header-rows: 1
@@ -83,32 +85,35 @@ run was started alone on the machine, but two formal proofs of another job
      - ``make synth``
      - ``make synth-units``
    * - Cells
-     - 1,705,885, of which 4,500 are macros
-     - 1,756,661
+     - 1,709,054, of which 4,500 are macros
+     - 1,759,190, of which 4,500 are macros
    * - Registers
-     - 333,639
-     - 334,767
+     - 333,711
+     - 334,839
    * - Area (um2)
-     - 12,374,449, of which the macros take 12,127,653 and the standard
-       cells 246,796
-     - 12,381,026
+     - 12,374,664, of which the macros take 12,127,653 and the standard
+       cells 247,011
+     - 12,381,261
    * - Setup slack, layout estimate
-     - +93 ps, met
-     - +127 ps, met
+     - +112 ps, met
+     - +131 ps, met
    * - Setup slack, ideal clocks
      - not reported
-     - -54.2 ps (total -93.0 ps), missed in ``g_lane[1].u_fib``
-   * - Latest path
-     - search column 1 of lane 0, from the segment select of the ACL read
-       port to ``g_lane[0].u_acl.addr_stage``
-     - flow CRC of the fast-reroute selector in lane 1 to its
-       ``above_q``
-   * - Run time, 8 threads
-     - 10 min 17 s
-     - 9 min 1 s
+     - +93.7 ps, met (total negative slack 0), in ``u_live``
+   * - Latest path, layout estimate
+     - search column 4 of lane 1, from the segment select of the ACL read
+       port to ``g_lane[1].u_acl.addr_stage``
+     - correction of a table memory read, from ``u_read.raw_q`` to
+       ``u_read.ret_q``
+   * - Worst path, ideal clocks
+     - not reported
+     - ``live_index`` input to ``u_live.change_q``
+   * - Run time, 4 threads
+     - 17 min 47 s
+     - 25 min 52 s
    * - Peak memory
-     - 6.7 GB
-     - 4.0 GB
+     - 5.9 GiB
+     - 3.6 GiB
 
 The macros are 3,424 fakeram7_2048x39, 864 fakeram_256x64, 32 fakeram_512x8,
 152 fakeregfile_128x64 and 28 fakeregfile_32x46.
@@ -116,9 +121,10 @@ The macros are 3,424 fakeram7_2048x39, 864 fakeram_256x64, 32 fakeram_512x8,
 Units
 ~~~~~
 
-Each unit, from ``make synth-units`` on commit 1f2cdd1. The slack is that of
+Each unit, from ``make synth-units`` on commit 16e144e. The slack is that of
 the worst path ending in the unit, by ideal clocks. Cells include the unit's
-macros. Where the two lanes differ, lane 0 comes first.
+macros. Where the two lanes differ, lane 0 comes first. Every unit meets the
+clock.
 
 .. list-table::
    :header-rows: 1
@@ -129,95 +135,104 @@ macros. Where the two lanes differ, lane 0 comes first.
      - Registers
      - Slack (ps)
      - Worst path (start to end)
-   * - ``g_lane[*].u_fib``
-     - 4,465, 4,575
-     - 1,359
-     - +29.6, -54.2
-     - lane 0: corrected read data of member copy 0 to the selector's
-       ``above_q``. Lane 1: the selector's ``flow_crc`` to ``above_q``
-   * - ``g_lane[*].u_lane_ctrl``
-     - 18,214, 18,202
-     - 5,016
-     - +608.7, +156.2
-     - ``stamp_now`` to the slip FIFO (lane 1: to the context FIFO)
+   * - ``u_live``
+     - 111,799
+     - 7,281
+     - +93.7
+     - ``live_index`` input through the read of the map to ``change_q``
    * - ``g_lane[*].u_table_mem``
-     - 519,918
+     - 519,956
      - 100,744
-     - +161.7
+     - +143.6
      - ``u_scrub.target_q`` through the write-back code to the pending
-       data of column 2, bank 2
+       data of the RAMs (the first is copy 0 of the rule table)
    * - ``g_lane[*].u_acl``
-     - 57,659
+     - 57,638
      - 14,450
-     - +184.3
+     - +161.5
      - column 1 segment select of the ACL read port to ``addr_stage``
+   * - ``g_lane[*].u_lane_ctrl``
+     - 18,114, 18,016
+     - 5,016
+     - +382.6, +206.6
+     - ``stamp_now`` (lane 1: the slip FIFO) to the context FIFO
    * - ``g_lane[*].u_lpm``
-     - 21,592, 21,647
+     - 21,604, 21,631
      - 7,220
-     - +193.3, +204.7
-     - column 3 segment select of the LPM read port to ``addr_stage``
-   * - ``g_lane[*].u_em``
-     - 36,354, 36,149
-     - 2,601
-     - +267.7, +353.4
-     - ``stash_match_q`` to ``stash_result_q``
+     - +256.8, +218.3
+     - segment select of the LPM read port, column 1 (lane 1: column 0),
+       to ``addr_stage``
    * - ``u_update``
-     - 151,988
+     - 151,724
      - 25,586
-     - +295.1
+     - +226.6
      - the insert engine's path below
    * - ``u_update/u_insert``
-     - 132,310
+     - 132,354
      - 20,723
-     - +295.1
-     - ``u_batch.u_pending.count`` to ``u_intake.u_counts.class_done_q``
+     - +226.6
+     - ``state_q`` to ``u_plan.plan_entry_q``
+   * - ``g_lane[*].u_em``
+     - 36,072, 36,050
+     - 2,601
+     - +257.9, +233.5
+     - ``stash_match_q`` to ``stash_result_q``
+   * - ``g_lane[*].u_fib``
+     - 4,532, 4,579
+     - 1,395
+     - +255.2, +318.9
+     - corrected read data of member copy 0 (lane 1: copy 1) to the
+       selector's ``score_q``
    * - ``g_lane[*].u_acl_count``
-     - 4,667, 4,727
+     - 4,684, 4,846
      - 536
-     - +323.0, +376.4
+     - +467.1, +403.8
      - ``forward_q`` to ``ret_count_q``
    * - ``u_csr``
-     - 18,089
+     - 18,403
      - 4,764
-     - +343.9
+     - +421.2
      - ``u_errors.sbe_count`` through its own add
-   * - ``u_live``
-     - 108,915
-     - 7,281
-     - +482.0
-     - ``live_index`` input to ``change_q``
    * - ``g_lane[*].u_key_builder``
-     - 35,892
+     - 35,897
      - 3,936
-     - +787.0
+     - +668.6
      - VRF binding read data to ``stage3``
    * - ``u_emq_merge``
-     - 14,345
+     - 14,318
      - 3,237
-     - +846.4
-     - ``state_q`` to ``kept_q``
+     - +818.6
+     - ``state_q`` to ``passed_q``
    * - ``u_stash``
-     - 61,780
+     - 61,796
      - 20,416
-     - +1,046.3
-     - wave buffer ``live_q`` of lane 1 to the stash valid bits
+     - +945.0
+     - the insert engine's ``state_q`` to the data of an entry
+       (``entry_q``)
    * - ``g_lane[*].u_result_builder``
-     - 1,999, 2,003
+     - 1,996, 2,032
      - 879
-     - +1,493.7, +1,540.2
-     - exact-match result (lane 1: ``carry_q``) to ``dec``
+     - +1,459.2, +1,450.0
+     - exact-match result to ``dec`` (lane 1: ``carry_q`` to
+       ``round_count_q``)
+
+The thinnest unit, ``u_live``, starts at an input port, so its path begins
+at the 470 ps input delay of the constraints. The event's index is decoded
+for the 4,096:1 read of the map, with the previous event forwarded, and the
+bit is compared with the event's state.
 
 Between the table memory and the LPM pipeline of lane 0, the worst path into
-the pipeline is the column path of the table (+193.3 ps), and the worst path
+the pipeline is the column path of the table (+256.8 ps), and the worst path
 back into table memory ends at the read-back select ``u_read.sel_q``
-(+772.4 ps).
+(+822.5 ps).
 
-Late path
-~~~~~~~~~
+Fast-reroute selector
+~~~~~~~~~~~~~~~~~~~~~
 
-The fast-reroute selector of lane 1 misses the clock by ideal clocks, by
-54.2 ps on ``above_q[7]`` and by 38.8 ps on ``above_q[0]``, both from
-``flow_crc[8]``. Its read cycle spends the time as follows.
+The worst path of each FIB resolver ends in the selector, at the registered
+scores (``score_q``), with +255.2 ps in lane 0 and +318.9 ps in lane 1 by
+ideal clocks. It starts at the corrected word of the lane's member copy and
+ends in the read cycle. Lane 0 spends the time as follows.
 
 .. list-table::
    :header-rows: 1
@@ -226,32 +241,34 @@ The fast-reroute selector of lane 1 misses the clock by ideal clocks, by
    * - Step
      - Arrival (ps)
      - Share (ps)
-   * - ``flow_crc[8]`` to 11 loads, and the first gate of a score
-     - 331
-     - 331
-   * - The two 8-bit adds of a score, built as full-adder chains
-     - 1,983
-     - 1,652
-   * - The score compare into ``above_q[7]``
-     - 2,376
-     - 393
+   * - ``corrected[76]`` of member copy 0, into the selector
+     - 163
+     - 163
+   * - The pair's share of the CRC and the two 8-bit adds of a score,
+       built as full-adder chains
+     - 1,937
+     - 1,774
+   * - The rotation into candidate order and the load of ``score_q[15]``
+     - 2,067
+     - 130
    * - Required
      - 2,322
      -
 
-The RTL of ``ar_frr_selector`` has not changed since commit 998eca5, where the
-same path met the clock by 82.6 ps in ``make synth-units``. The selector of
-lane 0 meets it by 29.6 ps on the same kind of path, and the layout estimate
-of the whole design meets it. The requirements ask for every failing path to
-be fixed in the RTL, so this one is open (see Not run and open).
+The adds take most of the cycle, so the scores are registered right after
+the rotation, and the 28 pair compares (``higher``) are made in the choice
+cycle from ``score_q``, beside the alive flags. The choice cycle's paths end
+in the resolver's stage registers, in the same unit, so they have at least
+the slack above. The selector is kept as a module in this run and has 2,002
+cells in lane 0 and 2,043 in lane 1, with 228 registers each.
 
 Insert engine and answer merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The worst path ending in the insert engine (``ar_cuckoo_insert``) has
-+295.1 ps by ideal clocks. It starts at the count of the pending list, leaves
-the engine for the update engine's batch-end logic and comes back as the
-batch end that copies the live class counts into ``class_done_q``.
++226.6 ps by ideal clocks, and it is also the worst path of ``u_update``. It
+stays inside the engine, from its state register ``state_q[4]`` to a bit of
+the entry that the plan writes to the pending list.
 
 .. list-table::
    :header-rows: 1
@@ -260,25 +277,26 @@ batch end that copies the live class counts into ``class_done_q``.
    * - Step
      - Arrival (ps)
      - Share (ps)
-   * - ``u_batch.u_pending.count[2]`` and its decode in the insert engine
-     - 265
-     - 265
-   * - Batch-end logic of the update engine, ending in two nets of 85 and
-       90 loads
-     - 1,434
-     - 1,169
-   * - Back in the insert engine, two nets of 69 and 68 loads and the load
-       mux of ``class_done_q[0]``
-     - 2,027
-     - 593
+   * - ``state_q[4]`` and its decode
+     - 313
+     - 313
+   * - Two nets of 38 and 50 loads and the gates behind them
+     - 935
+     - 622
+   * - Nets of 101 and 126 loads, then of 53 and 84 loads
+     - 1,926
+     - 991
+   * - The load mux of ``u_plan.plan_entry_q[92]``
+     - 2,115
+     - 189
    * - Required
-     - 2,322
+     - 2,341
      -
 
-The worst path ending in the answer merge (``ar_emq_merge``) has +846.4 ps.
-It runs from ``state_q[0]`` through the merge's decode (nets of 224 and 268
-loads) and the keep decision to the load of ``kept_q[3]``, and arrives at
-1,476 ps.
+The worst path ending in the answer merge (``ar_emq_merge``) has +818.6 ps.
+It runs from ``state_q[0]`` through the merge's decode (nets of 200 to 277
+loads) to the valid of the merged stream, then along the carry of the answer
+count into ``passed_q[7]``, and arrives at 1,523 ps.
 
 Search column
 ~~~~~~~~~~~~~
@@ -286,9 +304,9 @@ Search column
 A search column spends three cycles per key: the RAM takes the address, the
 wrapper registers the macro output, and the third cycle corrects the word,
 compares the key with the node's bounds and forms the next address. That third
-cycle is the latest path of the flat build, and in ``make synth-units`` on
-commit 1f2cdd1 it reaches 2,138 ps against 2,322 ps required in the ACL
-pipeline of lane 0, column 1.
+cycle is the latest path of the flat build (column 4 of lane 1 there). In
+``make synth-units`` it reaches 2,161 ps against 2,322 ps required in the
+ACL pipeline of both lanes, column 1.
 
 .. list-table::
    :header-rows: 1
@@ -304,12 +322,12 @@ pipeline of lane 0, column 1.
      - 464
      - 162
    * - SECDED syndrome over a 72-bit segment and correction of the bit
-     - 1,288
-     - 824
+     - 1,291
+     - 827
    * - Bound compares, the ones count of their results, and ``base | index``
        into ``addr_stage``
-     - 2,138
-     - 850
+     - 2,161
+     - 870
 
 The read port keeps the bank of each read as a one-hot register, with one
 copy per 72-bit SECDED segment (``segment_select_q``), so that each copy
@@ -380,9 +398,11 @@ commit log.
    * - ``ar_frr_selector``
      - The slots are scored where they sit in their rows and rotated into
        candidate order last. The flow's share of the CRC is formed a cycle
-       ahead. All 28 pairs of candidate scores are compared in the read
-       cycle, and the choice cycle picks the winner from the registered
-       outcomes, ties and the case of no live candidate included.
+       ahead. The scores are registered at the end of the read cycle
+       (``score_q``), and the choice cycle compares all 28 pairs of them
+       (``higher``) beside the alive flags and picks the winner, ties and
+       the case of no live candidate included. Each compare merges bit
+       pairs from the top.
    * - ``ar_live_map``
      - An event is compared with its bit when it is accepted, with the
        previous event forwarded.
@@ -399,13 +419,9 @@ commit log.
 Not run and open
 ----------------
 
-- The late selector path of lane 1 (-54.2 ps by ideal clocks in
-  ``make synth-units`` on commit 1f2cdd1) is not fixed. The selector is
-  also the thinnest unit of lane 0 (+29.6 ps), so the 8-bit score adds are
-  the place to work on.
 - ``make synth`` does not report slack by ideal clocks, so the flat build is
   judged by the layout estimate alone.
-- Equivalence of the repaired units on this tree (``make equiv-units``) was
-  not run. See ``doc/gate.rst``.
+- Equivalence of the units on this tree (``make equiv-units``) was not run.
+  See ``doc/gate.rst``.
 - Layout of the whole block. Units are laid out one by one
   (``doc/layout.rst``), and paths between units are timed only here.
