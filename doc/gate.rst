@@ -83,9 +83,12 @@ on presented results also stays on for the whole test.
 Results
 -------
 
-Each unit, from ``make JOBS=1 equiv-units``, on the shared machine under
-heavy load. Cells and registers are those of the unit's own synthesis at full
-size, and the check time covers the reference and the proof.
+Each unit, from ``make JOBS=1 equiv-units`` on an earlier tree, on the
+shared machine under heavy load. Cells and registers are those of the unit's
+own synthesis at full size, and the check time covers the reference and the
+proof. Several of these units have changed since, among them
+``ar_frr_selector``, ``ar_live_map``, ``ar_table_mem`` and
+``ar_cuckoo_insert``, and the proofs have not been repeated on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -220,9 +223,10 @@ stages of the unit's own layout synthesis as hints. Those results are in
 ``doc/layout.rst``. ``make equiv-netlist EQUIV_TOP=<unit>
 EQUIV_NETLIST=<netlist>`` checks one netlist by hand.
 
-The netlist simulation, from ``make JOBS=2 gate-sim`` on the tree of commit
-134360a (RTL as on ``main`` at 998eca5), on the whole top at ``TABLE_SHIFT``
-4 and at the effort of ``make synth``:
+The netlist simulation, from ``make JOBS=3 gate-sim`` on commit 16e144e,
+whose RTL is that of this tree, on the whole top at ``TABLE_SHIFT`` 4 and at
+the effort of ``make synth``, while the machine was loaded with other
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -231,23 +235,25 @@ The netlist simulation, from ``make JOBS=2 gate-sim`` on the tree of commit
    * - Item
      - Result
    * - Netlist
-     - 1,643,649 cells, 328,692 of them registers, in 45 minutes of
-       synthesis on 2 threads of the shared machine. The process held
-       4.7 GB when it was looked at halfway.
+     - 1,638,094 cells, 331,755 of them registers and 2,084 of them macros,
+       and the clock met with +83 ps by the layout estimate
+   * - Synthesis
+     - about 15 minutes on 3 threads, which is the run's 1,370 s less the
+       457 s of simulation. The peak memory was not recorded.
    * - Reset from x
-     - passed: control outputs known for 256 cycles after reset
+     - passed: ``ar_gate_reset_check: control outputs known for 256 cycles
+       after reset``
    * - ``top_smoke``
-     - passed (harness seed from simulator seed 1): 3,050 results checked
-       against the model over 18,852 cycles, in 1,422 s of simulation
+     - passed (harness seed 11903751 from simulator seed 1): 3,050 results
+       checked against the model over 18,852 cycles, in 457 s of simulation
 
-An earlier netlist of this target was built at the lowest effort (1,684,512
-cells) and passed the same test. Two builds at the normal effort had been
-killed for memory at that time, while the machine was shared with other large
-runs. This one had enough memory left.
+The macros at this size are 124 fakeram7_2048x39, 64 fakeram7_256x256, 696
+fakeram_256x64, 1,040 fakeram_32x46, 100 fakeram_512x8, 32
+fakeregfile_128x64 and 28 fakeregfile_32x46.
 
 Not run
 -------
 
 ``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole, was
-not run. At 1.7 million cells it is far past what the checker takes in one
-piece, and the machine had no memory to spare.
+not run. At 1.6 million cells it is far past what the checker takes in one
+piece. ``make equiv-units`` was not run on this tree (see above).
