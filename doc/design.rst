@@ -178,7 +178,9 @@ moves. The mix is a CRC, which is linear, followed by two 8-bit additions,
 which break the linearity. Because the CRC is linear, we split it into the
 CRC of ``{h, 0}``, formed and registered a cycle ahead from the hash, and
 the CRC of the pair alone, so only a 14-bit XOR tree follows the corrector. The additions
-carry through a prefix tree, because synthesis builds ``+`` as a ripple. A pure CRC score gives a winner that depends on
+are written with prefix carries, because synthesis builds ``+`` as a ripple,
+but synthesis still maps them to full-adder chains (``doc/timing.rst``), and
+the scores are registered before they are compared. A pure CRC score gives a winner that depends on
 the highest differing bit of the candidates' scores, and a few candidates
 then take most of the flows.
 
