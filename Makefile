@@ -363,19 +363,29 @@ PNR_UNITS ?= ar_tmem_cfg_profile ar_update_engine ar_tmem_em ar_live_map ar_acl_
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
-# Table depths. 64 counters, which stay below the RAM macro threshold. At TABLE_SHIFT=3,
-# under the present port constraints, the router left hundreds of violations
-# at the pins of the counter macros.
-ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=7
+# Table depths. 1,024 counters in eight fakeregfile_128x64, the macros of the
+# chip. They are set in rows with each pin column facing a 6 um channel and
+# M5 blocked behind the pins, because the router otherwise dropped vias onto
+# the M5 tracks over the macro edge and grew M4 into the macro's supply
+# stripes. At 50 % the core has no room for two rows and their channels.
+ar_acl_count_PNR_PARAMETERS ?= TABLE_SHIFT=3
+ar_acl_count_PNR_UTILIZATION ?= 25
+ar_acl_count_PNR_MACRO_PLACEMENT ?= syn/pnr/macro_rows.tcl
+ar_acl_count_PNR_ROWS_HALO ?= 6 6
+ar_acl_count_PNR_PIN_KEEPOUT ?= 1
 
 # A liveness map of 1,024 bits, because the proof of the full map's netlist
 # takes most of an hour
 ar_live_map_PNR_PARAMETERS ?= TABLE_SHIFT=2
 
-# Operation queues of 4 entries, which stay below the RAM macro threshold.
-# The router could not reach the pins of the 128-deep queues' macros where
-# the macro placer set them facing another macro.
-ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=4
+# Operation queues of 128 entries as in the chip, nine fakeregfile_128x64
+# each, with the commit buffer's twelve fakeregfile_32x46. The macro placer
+# set many pin columns facing another macro, where the router could not
+# reach them, so the macros are set in rows as in the ACL counters.
+ar_update_engine_PNR_PARAMETERS ?= OP_QUEUE_DEPTH=128
+ar_update_engine_PNR_MACRO_PLACEMENT ?= syn/pnr/macro_rows.tcl
+ar_update_engine_PNR_ROWS_HALO ?= 6 6
+ar_update_engine_PNR_PIN_KEEPOUT ?= 1
 
 # The table memory is laid out part by part at TABLE_SHIFT 10, with each
 # part's parameters as ar_table_mem gives them at that depth. A part whose
@@ -434,9 +444,11 @@ ar_em_stash_PNR_UTILIZATION ?= 25
 ar_live_map_PNR_UTILIZATION ?= 30
 
 # A unit can have its macros set by a script of its own (UNIT_PNR_MACRO_PLACEMENT,
-# such as syn/pnr/macro_rows.tcl) and its rows cut further from the macros
-# (UNIT_PNR_ROWS_HALO, x and y in um). None has either by default.
-PNR_MACRO_PLACEMENTS = $(sort $(foreach unit,$(PNR_UNITS),$($(unit)_PNR_MACRO_PLACEMENT)))
+# such as syn/pnr/macro_rows.tcl), its rows cut further from the macros
+# (UNIT_PNR_ROWS_HALO, x and y in um) and the layer above the macro pins
+# blocked behind them (UNIT_PNR_PIN_KEEPOUT=1, syn/pnr/macro_pin_keepout.tcl).
+PNR_PIN_KEEPOUT := syn/pnr/macro_pin_keepout.tcl
+pnr_unit_scripts = $($(1)_PNR_MACRO_PLACEMENT) $(if $($(1)_PNR_PIN_KEEPOUT),$(PNR_PIN_KEEPOUT))
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
@@ -469,7 +481,20 @@ pnr-ar_tmem_glue: $(PNR_DIR)/ar_tmem_glue/equivalence.pass
 pnr-%: $(PNR_DIR)/%/signoff.pass $(PNR_DIR)/%/equivalence.pass
 	@cat $(call pnr_reports,$*)/signoff.txt $(PNR_DIR)/$*/equivalence/result
 
-$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
+# Each layout synthesis depends on the RTL files of its own module tree, so a
+# change in one unit does not make every layout out of date
+PNR_SOURCES := $(PNR_DIR)/sources.mk
+ifneq ($(filter pnr pnr-% $(PNR_DIR)/%,$(MAKECMDGOALS)),)
+-include $(PNR_SOURCES)
+endif
+
+$(PNR_SOURCES): $(RTL_LIST) $(RTL_SOURCES) scripts/unit_sources.py
+	@mkdir -p $(@D)
+	python3 scripts/unit_sources.py --list $(RTL_LIST) --dir $(PNR_DIR) \
+	  $(foreach unit,$(PNR_UNITS) $(PNR_PROOFS),$(unit)=$(call pnr_top,$(unit))) > $@.tmp
+	@mv $@.tmp $@
+
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(PNR_SDC)
 	$(need_flow_home)
 	@rm -rf $(@D)/stages && mkdir -p $(@D)
 	$(call pnr_synth_command,$(call pnr_top,$*),$($*_PNR_PARAMETERS),$(SYNTH_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(RAM_MACROS),$(RTL_LIST),$@.tmp,$(@D)/netlist.stat,$(@D)/stages) \
@@ -478,8 +503,7 @@ $(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(RTL_SOURCES) $(PNR_SDC)
 	@mv $@.tmp $@
 
 # The macros that the netlist instantiates go to the flow with their views
-$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_FLOW_FILES) \
-  $(PNR_MACRO_PLACEMENTS)
+$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HOOKS) $(PNR_FLOW_FILES)
 	$(need_flow_home)
 	@rm -f $@
 	@rm -rf $(addprefix $(call pnr_work,$*)/,results reports logs objects)
@@ -494,10 +518,14 @@ $(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/netlist.v $(PNR_CONFIG) $(PNR_SDC) $(PNR_HO
 	  PNR_PIN_TRACKS=$(or $($*_PNR_PIN_TRACKS),$(PNR_PIN_TRACKS)) \
 	  $(if $($*_PNR_HALO),MACRO_PLACE_HALO="$($*_PNR_HALO)") \
 	  $(if $($*_PNR_MACRO_PLACEMENT),MACRO_PLACEMENT_TCL=$(abspath $($*_PNR_MACRO_PLACEMENT))) \
+	  $(if $($*_PNR_PIN_KEEPOUT),POST_PDN_TCL=$(abspath $(PNR_PIN_KEEPOUT))) \
 	  $(if $($*_PNR_ROWS_HALO),MACRO_ROWS_HALO_X=$(word 1,$($*_PNR_ROWS_HALO)) MACRO_ROWS_HALO_Y=$(or $(word 2,$($*_PNR_ROWS_HALO)),$(word 1,$($*_PNR_ROWS_HALO))))) \
 	  > $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; echo "pnr: the flow stopped on $*, see $(call pnr_work,$*)/flow.log"; exit 1; }; \
 	echo "flow $* $$(( $$(date +%s) - start )) s" > $@
+
+# A unit's own scripts are prerequisites of its layout only
+$(foreach unit,$(PNR_UNITS),$(eval $(PNR_DIR)/$(unit)/flow.done: $(call pnr_unit_scripts,$(unit))))
 
 $(PNR_DIR)/%/signoff.pass: $(PNR_DIR)/%/flow.done
 	@rm -f $@

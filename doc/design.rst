@@ -156,11 +156,12 @@ indices to the map and computes the eight scores with the slots where they
 sit in the rows, then rotates the results into candidate order and registers
 them. The rotation comes last because its select, the hashed slot, is
 registered a cycle ahead from the hash of the key at stage 42, while the
-member words come late. Cycle 44 decides: the alive flags, the hashed member,
-the highest score among the alive candidates (a three-level tree, earlier
-candidate on a tie) and the both-down policy. Each score compare in the tree
-merges bit pairs from the top, because synthesis builds ``>`` as a chain and
-three of them follow each other in front of the pair address. Only the chosen pair is read, at stage 45, and its primary
+member words come late. The two score additions fill most of that cycle,
+so the compares wait for cycle 44. It compares all 28 pairs of registered
+scores side by side and then decides: the alive flags, the hashed member, the
+highest score among the alive candidates (earlier candidate on a tie) and the
+both-down policy. Each compare merges bit pairs from the top, because
+synthesis builds ``>`` as a chain. Only the chosen pair is read, at stage 45, and its primary
 or backup adjacency index is registered in cycle 47 for the adjacency read at
 stage 48.
 
@@ -177,7 +178,9 @@ moves. The mix is a CRC, which is linear, followed by two 8-bit additions,
 which break the linearity. Because the CRC is linear, we split it into the
 CRC of ``{h, 0}``, formed and registered a cycle ahead from the hash, and
 the CRC of the pair alone, so only a 14-bit XOR tree follows the corrector. The additions
-carry through a prefix tree, because synthesis builds ``+`` as a ripple. A pure CRC score gives a winner that depends on
+are written with prefix carries, because synthesis builds ``+`` as a ripple,
+but synthesis still maps them to full-adder chains (``doc/timing.rst``), and
+the scores are registered before they are compared. A pure CRC score gives a winner that depends on
 the highest differing bit of the candidates' scores, and a few candidates
 then take most of the flows.
 
@@ -679,12 +682,14 @@ their own pending register, write mux and read mux (``ar_tmem_cfg_regs``). The
 groups are the port bindings (256 x 5 bits), the profiles (16 x 3 x 512), the
 rule-set roots (16 x 512), and the small ones together with the line of key
 stages that tells each group when a key reads it (``ar_tmem_cfg_small``).
-Every group is a table operation target of its own, so only one read is
-outstanding at a time and the read data of the groups are simply ORed.
+The dispatcher sends one register read at a time, so at most one group reads
+in a cycle and the read data of the groups are simply ORed. The groups are
+modules of their own so that the layout can take each one as a part and its
+proof covers one group of registers with its muxes (``doc/layout.rst``).
 
 These tables are shallow and wide, and a key reads one entry of each in the
-cycle after its index is known: the binding by the ingress port as the key
-enters stage 1, the profile at stage 2 and the rule-set root at stage 3. With
+cycle after its index is known: the binding by the ingress port at
+stage 0, the profile at stage 2 and the rule-set root at stage 3. With
 flip-flops that read is one mux, and a wave write lands at the end of its due
 cycle while the key at that stage still reads the old value. A RAM macro
 would need its own read cycle in front of each of these stages, could not be
@@ -692,9 +697,8 @@ read and written in one cycle, and would be used badly. The ASAP7 macros
 have 32 rows or more, so the 16 profiles would fill at most half of each, for
 example six ``fakeram7_64x256`` at a quarter of their depth.
 
-The stash valid bits and the 16 ACL rule-set roots are written at stage 7 and
-stage 3. A stash valid-bit operation is a
-write to that register group, and its one-cycle report on ``stash_op`` is
+The stash valid bits are written at stage 7 and the 16 ACL rule-set roots at
+stage 3. A stash valid-bit operation is a write to that register group, and its one-cycle report on ``stash_op`` is
 simply the register's write enable, so the shared stash unit sees the change
 in the same cycle as our own copy.
 

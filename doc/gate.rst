@@ -93,11 +93,11 @@ Results
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-From ``make JOBS=3 gate-sim`` on commit 1306a10, whose RTL is that of
-``main`` at 768b8c0, as on commit 1f2cdd1 of the full-size figures in
-``doc/timing.rst``. ``JOBS`` sets the threads of synthesis, and the
-simulation runs on one thread. The run shared the machine with the unit
-layouts, at a load of seven to eight of its eight cores.
+From ``make JOBS=3 gate-sim`` on commit 16e144e, whose RTL is that of this
+tree, on the whole top at ``TABLE_SHIFT`` 4 and at the effort of
+``make synth``. ``JOBS`` sets the threads of synthesis, and the simulation
+runs on one thread. The machine was loaded with layouts, coverage and formal
+runs at the time.
 
 .. list-table::
    :header-rows: 1
@@ -106,36 +106,36 @@ layouts, at a load of seven to eight of its eight cores.
    * - Item
      - Result
    * - Netlist
-     - 1,644,726 cells, 331,683 of them registers and 2,084 RAM macros,
-       synthesized in 9 min 21 s. The layout estimate meets the clock with
-       97 ps to spare. Synthesis held 6.0 GB when it was looked at after
-       8 minutes.
+     - 1,638,094 cells, 331,755 of them registers and 2,084 of them macros.
+       The layout estimate meets the clock with 83 ps to spare.
+   * - Synthesis
+     - about 15 minutes on 3 threads, which is the run's 1,370 s less the
+       457 s of simulation. The peak memory was not recorded.
    * - Reset from x
      - passed: control outputs known for 256 cycles after reset
    * - ``top_smoke``
-     - passed (seed 1, harness seed 11903751): 3,050 results checked
-       against the model over 18,852 cycles, in 571 s of simulation. The
-       simulator held 3.0 GB at most, sampled once a minute.
+     - passed (harness seed 11903751 from simulator seed 1): 3,050 results
+       checked against the model over 18,852 cycles, in 457 s of simulation
 
-The macros are 124 fakeram7_2048x39, 64 fakeram7_256x256, 696
-fakeram_256x64, 1,040 fakeram_32x46, 100 fakeram_512x8, 32 fakeregfile_128x64
-and 28 fakeregfile_32x46.
+The macros at this size are 124 fakeram7_2048x39, 64 fakeram7_256x256, 696
+fakeram_256x64, 1,040 fakeram_32x46, 100 fakeram_512x8, 32
+fakeregfile_128x64 and 28 fakeregfile_32x46.
 
-Synthesis replaced 1,917 register bits by constants at this size (such as
+Synthesis replaces register bits that never change by constants at this size
+(1,917 of them in the netlist of commit 1306a10, such as
 ``g_lane[0].u_acl.compare_stage[135]``), including bits that no reset sets,
-which it took to power up at their constant value. These bits therefore do
+which it takes to power up at their constant value. These bits therefore do
 not start from x in the simulation.
 
 Equivalence
 ~~~~~~~~~~~
 
-Each unit, from ``make JOBS=1 equiv-units`` on the RTL of commit 77ec8a0,
-on the shared machine under heavy load. The RTL has changed since in the
-insert engine, the answer merge, the table memory and several units repaired
-for timing, and the target has not been run again, so these figures do not
-stand for the present tree. Cells and registers are those of the unit's own
-synthesis at full size, and the check time covers the reference and the
-proof.
+Each unit, from ``make JOBS=1 equiv-units`` on the RTL of commit 77ec8a0, on
+the shared machine under heavy load. Cells and registers are those of the
+unit's own synthesis at full size, and the check time covers the reference
+and the proof. Several of these units have changed since, among them
+``ar_frr_selector``, ``ar_live_map``, ``ar_table_mem`` and
+``ar_cuckoo_insert``, and the proofs have not been repeated on this tree.
 
 .. list-table::
    :header-rows: 1
