@@ -409,7 +409,7 @@ pnr_top = $(or $($(1)_PNR_TOP),$(1))
 # their ports: the read-back path and the scrubber take the read data of
 # every RAM of the lane (29,439 and 29,117 pins), the profiles drive 24,576
 # bits of the configuration interface and the rule-set roots 8,192, and the
-# FIB tables have 8,693 pins.
+# FIB tables have 7,400 pins.
 ar_tmem_read_PNR_UTILIZATION ?= 1.3
 ar_tmem_scrub_PNR_UTILIZATION ?= 1.4
 ar_tmem_cfg_profile_PNR_UTILIZATION ?= 5
