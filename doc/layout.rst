@@ -28,6 +28,12 @@ any row fails. ``make pnr-UNIT`` runs one of them, for example
 files land in ``build/pnr/UNIT``. Which tool runs each step is listed in
 ``tools/README.rst``.
 
+A unit's synthesis depends on the RTL files of its own module tree, which
+``scripts/unit_sources.py`` finds from the file list, together with every
+package and interface. A change in one unit therefore redoes only the layouts
+that contain it. A change of a unit's settings in the Makefile is not tracked,
+so its folder in ``build/pnr`` must be removed to lay it out again.
+
 Flow
 ----
 
@@ -213,14 +219,15 @@ table of a unit by 2 to that power, down to 16 rows.
      - Setting
      - Why
    * - ``ar_update_engine``
-     - ``OP_QUEUE_DEPTH=4``
-     - Each of the two operation queues holds 4 operations in flip-flops
-       instead of 128 in nine ``fakeregfile_128x64`` (see "Register-file
-       macros"). The commit buffer keeps its twelve ``fakeregfile_32x46``.
+     - macros in rows, M5 keepout
+     - The chip's two 128-deep operation queues, nine ``fakeregfile_128x64``
+       each, and the twelve ``fakeregfile_32x46`` of the commit buffer, set
+       by ``syn/pnr/macro_rows.tcl`` (see "Register-file macros")
    * - ``ar_acl_count``
-     - ``TABLE_SHIFT=7``
-     - 64 counters in flip-flops instead of 8,192 in 64
-       ``fakeregfile_128x64`` (see "Register-file macros")
+     - ``TABLE_SHIFT=3``, 25 %, macros in rows, M5 keepout
+     - 1,024 counters in eight ``fakeregfile_128x64``, the macro of the chip,
+       instead of 8,192 in 64. At 50 % the core is about 70 um wide, too
+       small for two rows of macros with their channels.
    * - ``ar_live_map``
      - ``TABLE_SHIFT=2``, 30 %
      - A map of 1,024 bits instead of 4,096, because the proof of the full
@@ -255,20 +262,97 @@ signal wires at the pins and the stripes, and extraction then refuses the
 layout. At full size the eighteen queue macros of ``ar_update_engine`` kept
 883 violations with a 2 um halo and 1,682 with 10 um, and the 64 counter
 macros of ``ar_acl_count`` kept 10,081 with 2 um, nearly all at their pin
-columns. The queues and the counters are therefore laid out at the depths
-above, where the RAM wrappers build them from flip-flops. The lane
+columns (``make pnr-UNIT`` on the tree of commit 39e7111). The lane
 controller, with three ``fakeregfile_128x64`` and eight ``fakeregfile_32x46``,
-routes clean with a 2 um halo, and kept 388 violations at its pins with the
-platform's default of 10 um, so the halo is 2 um for every unit. These
-violation counts come from ``make pnr-UNIT`` at full size on the tree of
-commit 39e7111, with ``UNIT_PNR_HALO='10 10'`` for the 10 um runs.
+routes clean with the 2 um halo that every unit has.
 
-.. macros-results
+The ACL counters and the update engine are therefore laid out with their
+register-file macros placed by a script of their own. The counters run at
+``TABLE_SHIFT=3``, which gives 1,024 counters in eight ``fakeregfile_128x64``, the macro of the chip. The update
+engine runs with the chip's 128-deep operation queues, nine
+``fakeregfile_128x64`` each, next to the twelve ``fakeregfile_32x46`` of its
+commit buffer. Both units replace the macro placer with
+``syn/pnr/macro_rows.tcl``. It sets the macros in rows of back-to-back pairs
+with every pin column facing a 6 um channel, and the cell rows are cut back by
+the same 6 um (``UNIT_PNR_MACRO_PLACEMENT``, ``UNIT_PNR_ROWS_HALO``). The
+counters get a 25 % core, because at 50 % the core would be about 70 um wide,
+too small for two rows with their channels.
 
-The full-size queues and counters with their macros set in rows of
-back-to-back pairs, each pin column facing a free channel
-(``syn/pnr/macro_rows.tcl``), are being tried, and their results will be
-given here.
+The rows alone did not clear the counters. The first run left 56 router
+violations at three of the eight macros, all of them on M4 at the pin column.
+At every faulty pin the router had dropped a via from M5 onto a track over the
+macro edge, either on the pin itself or 32 nm inside it, and then grown the M4
+inward to its minimum area, into the macro's supply stripes. Clean pins had
+their via outside it. M5 is free over the macro, because its obstruction
+covers only M1 to M4. ``syn/pnr/macro_pin_keepout.tcl`` therefore blocks M5
+over the 76 nm strip between each pin column and the macro's M4 obstruction
+(``UNIT_PNR_PIN_KEEPOUT=1``), so every via to a pin lands outside the macro.
+The blockage is made after the power grid, because the grid would otherwise
+cut its M5 stripes there. The router then lists a few shorts on M5 among
+supplies and blockages and leaves them out of its count, since a blockage is
+no metal. In the counters there are 2, exactly where an M5 supply stripe
+crosses a blocked strip. In the update engine there are 5, of which that
+explains 3. The final report removes the blockages before the sign-off check,
+which finds no violation in either unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 16 7 10 8 7 9 9
+
+   * - Unit
+     - Depth
+     - Macros
+     - Placement
+     - DRC
+     - Routed nets
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Proof
+     - Result
+   * - ``ar_acl_count``
+     - ``TABLE_SHIFT=3``
+     - 8 ``fakeregfile_128x64``
+     - rows, 6 um channels
+     - 56
+     - not measured
+     - not measured
+     - not measured
+     - not run
+     - miss, extraction refused the layout (``RCX-0577``)
+   * - ``ar_acl_count``
+     - ``TABLE_SHIFT=3``
+     - 8 ``fakeregfile_128x64``
+     - rows, 6 um channels, M5 keepout
+     - 0
+     - 4,129, none unrouted
+     - 1,174.8
+     - 16.7
+     - proved (5 s)
+     - pass
+   * - ``ar_update_engine``
+     - ``OP_QUEUE_DEPTH=128``
+     - 18 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``
+     - rows, 6 um channels, M5 keepout
+     - 0
+     - 215,381, none unrouted
+     - 510.2
+     - 17.3
+     - proved (222 s)
+     - pass
+
+The first row was run on the tree of commit 1306a10 with ``make
+pnr-ar_acl_count ar_acl_count_PNR_PARAMETERS=TABLE_SHIFT=3
+ar_acl_count_PNR_UTILIZATION=25
+ar_acl_count_PNR_MACRO_PLACEMENT=syn/pnr/macro_rows.tcl
+ar_acl_count_PNR_ROWS_HALO='6 6'``. Its DRC figure is the router's count after
+its last pass. The other two rows are ``make pnr-ar_acl_count`` and ``make
+pnr-ar_update_engine`` on the tree of commit 7ac6d3a, where these settings are
+the defaults. Each of the two passes had first been run on the tree of commit
+e5a5665 with the same settings given on the command line, and gave the same
+sign-off figures.
+
+Two questions are still open. The counters were not tried at full size (64
+macros), and the lane controller still has its macros set by the macro placer.
 
 Table memory
 ------------
