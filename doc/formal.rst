@@ -280,37 +280,66 @@ Make-before-break moves
 ``ar_cuckoo_move_fv`` runs ``ar_cuckoo_insert`` at ``TABLE_SHIFT`` = 10, so
 each exact-match table has 16 slots. ``KEY_BITS`` = 4 leaves only the low 4
 bits of a single-width key's 160 compared bits free, and ``WIDE_KEYS`` = 0
-keeps double-width keys out of the messages. The harness keeps a shadow of two
-slots, both picked by the solver with free initial contents: the watched slot
-and the slot that its entry is copied to. The shadow follows the operation
-stream as the lanes perform it, in acceptance order, and a quad read returns
-each shadowed slot as it was when the read was accepted. Every other slot
-reads as a free entry. The first copy of the watched entry is assumed to land
-in the second shadowed slot. This loses no trace, because a copy to any other
-slot is the same trace with the other pick, and it keeps the engine from being
-told that its own copy has gone.
+keeps double-width keys out of the messages. The messages are inserts of free
+single-width keys and classes in one batch that never ends, so no commit,
+abort or landing takes place. The four slot indices of the hash unit are cut
+to free values. The moves must be safe whatever slots the hashes name, and
+the CRCs over 296-bit keys had held the run below 15 cycles after ten minutes.
 
-The messages are inserts of free single-width keys and classes in one batch
-that never ends, so no commit, abort or landing takes place, and the stash
-entries read as zero. The ECC flags of quad reads and the stash valid bits are
-free. The entries that quad reads return are free too, so a walk meets
-double-width halves as well, and the engine moves a half when its partner read
-names it back. The four slot indices of the hash unit are cut to free values
-in every cycle. The moves must be safe whatever slots the hashes name, and the
-CRCs over 296-bit keys had held the run below 15 cycles after ten minutes.
+The harness keeps a shadow of two slots, both picked by the solver: the
+watched slot and the slot that its entry is copied to. The shadow follows the
+operation stream as the lanes perform it, in acceptance order. The first copy
+of the watched entry is assumed to land in the second shadowed slot. This
+loses no trace, because a copy to any other slot is the same trace with the
+other pick, and it keeps the engine from being told that its own copy has
+gone.
 
-The proofs (``single`` and ``moves``) and their covers (``single_cover`` and
-``moves_cover``) run with idle lanes (``IDLE_LANES`` = 1) at a kick-out bound
-of 1 (``KICK_MAX`` = 1). Idle
+Quad reads are answered in one of two ways, and the ECC flags of the answers
+are free in both.
+
+* With free slots (``single``, ``moves`` and ``bmc``), a quad read returns
+  each shadowed slot as it was when the read was accepted, and every other
+  slot as a free entry. The slot indices are free in every cycle, and the
+  stash valid bits are free with entries that read as zero. A walk meets
+  double-width halves as well, and the engine moves a half when its partner
+  read names it back. A free answer only adds behaviour, so a pass covers
+  every trace in which the lanes answer consistently.
+* With a filled table (``FILLED`` = 1, ``replace`` and ``replace_cover``),
+  a quad read returns all four slots from a model of the 64 slots, which
+  takes every slot write as the lanes perform it. The model is loaded in the
+  first cycle with a free content, the stash starts empty, and the slot
+  indices become a free function of the key's 4 bits that stays the same for
+  the run (``a_hash``). The content is constrained only by the table's own
+  invariants, listed below, so the first insert can start a walk of two
+  moves without earlier messages that fill the table.
+
+The invariants of the first content are these (``a_fill_placed`` and
+``a_fill_unique``):
+
+* Every valid single sits at its key's slot in its table, and so does every
+  valid half, at the slot of its pair's key.
+* A half's partner is a valid double-width half in another table, of the same
+  class, with the other ``half`` value, and its link names the half back.
+* No key is held twice. A single or a pair has no copy of the same width,
+  class and key at its key's slot in another table.
+
+The model keeps 4 key bits and 4 index bits of a slot, and ``f_write_fits``
+checks that every slot write fits in them. A pair's key is hashed by the bits
+of its half 0 alone, which is narrower than the real hash of the joined key.
+This does not touch single-width moves, and the half moves are covered by
+``moves`` with free slots.
+
+All tasks run with idle lanes (``IDLE_LANES`` = 1), except ``bmc``. Idle
 lanes take every operation at once and answer every quad read in the cycle
-after it was accepted. This is a legal environment, because a lane without key
-traffic and with nothing queued performs a quad read in its first free cycle
-(see Waits of an insert in the interface specification), and the engine may
-not count on a longer wait. With ``op_ready`` free and reads answered at any
-time, the cover run had not reached a completed move after 16 minutes, while
-with idle lanes it reaches all three covers in 426 s. At bound 1 every
-walk moves one entry, a single or a half with its partner's relink, which is
-the step that every longer path is made of.
+after it was accepted. This is a legal environment, because a lane without
+key traffic and with nothing queued performs a quad read in its first free
+cycle (see Waits of an insert in the interface specification), and the
+engine may not count on a longer wait. With ``op_ready`` free and reads
+answered at any time, the cover run had not reached a completed move after
+16 minutes, so the deeper tasks take idle lanes. ``single`` and ``moves`` run
+at a kick-out bound of 1 (``KICK_MAX`` = 1), where every walk moves one
+entry, a single or a half with its partner's relink. ``replace`` takes any
+bound up to 2, so a walk moves one or two entries.
 
 A publish is only listed by the engine. It reaches the lanes in the commit
 wave, and the update parser starts a commit only while the engine reports
@@ -318,7 +347,9 @@ wave, and the update parser starts a commit only while the engine reports
 therefore be listed while the move that copies the old entry away still waits
 in that register, and ``f_move_one_owner`` accepts that case. In a path of
 one move the old slot is overwritten only by that publish, so
-``f_move_one_owner`` is the make-before-break rule for it.
+``f_move_one_owner`` is the make-before-break rule for it. In a path of two
+moves the first move's old slot is overwritten by the second move, and
+``f_move_before_break`` is the rule for that write.
 
 .. list-table:: Insert engine properties
    :header-rows: 1
@@ -348,8 +379,13 @@ one move the old slot is overwritten only by that publish, so
      - ``a_move_dest_unlocked``
    * - ``f_move_locked_unmoved``
      - Once the watched slot is listed, no move that takes its entry from it
-       is loaded into the operation register.
+       is loaded into the operation register. It is checked at the load
+       because the move that empties the slot may still wait there when the
+       publish is listed.
      - ``a_move_source_unlocked``
+   * - ``f_write_fits``
+     - With a filled table, every slot write fits in the model's slot.
+     - None, a check of the harness
    * - ``c_move_publish``
      - Cover: a publish is listed for the watched slot while it holds another
        valid key.
@@ -363,30 +399,48 @@ one move the old slot is overwritten only by that publish, so
        half, which has been accepted at the other shadowed slot, its partner
        has been relinked to that slot, and the watched slot has been listed.
      - None
+   * - ``c_move_two``
+     - Cover: a move of a path of two entries is accepted.
+     - None
    * - ``c_move_replace``
-     - Cover: a move replaces a valid entry in the watched slot, which needs
-       a walk of two moves.
+     - Cover: a move replaces the valid entry of the watched slot after that
+       entry was copied to the other shadowed slot. A partner relink does not
+       count.
      - None
 
-``moves`` is bounded at 29, so it covers every trace of the first 29 cycles
-(steps 0 to 28). ``moves_cover`` reaches ``c_move_publish`` in step 19,
-``c_move_complete`` in step 20 and ``c_move_half`` in step 28, so the bounded
-proof includes the shortest completed single-width move and the shortest
-completed half move, and every other trace of that length. It says nothing
-about later messages or about walks of two moves or more, and at bound 1
-``f_move_before_break`` is checked only on partner relinks. ``single`` is the
-same proof bounded at 21, with ``single_cover`` for the first two covers. It
-still includes the shortest completed single-width move (step 20) and is short
-enough for CI.
+A bounded run checks every property in steps 0 to its depth less one, and a
+cover run stops at the first step that reaches each cover. The covers show
+how far a bounded run reaches. At bound 1, ``moves_cover`` reaches
+``c_move_publish`` in step 19, ``c_move_complete`` in step 20 and
+``c_move_half`` in step 28, so ``moves`` at depth 29 includes the shortest
+completed single-width move and the shortest completed half move, and every
+other trace of that length. ``single`` is the same proof at depth 21, which
+still includes the shortest completed single-width move and is short enough
+for CI. At bound 1 ``f_move_before_break`` meets only partner relinks.
 
-``bmc`` is the older bounded run with free lanes (free ``op_ready`` and quad
-read answers up to four deep) at kick-out bounds up to 2, bounded at 22. Its
-environment is wider, but the earlier cover run with free lanes reached only
+With the filled table, ``replace_cover`` reaches ``c_move_two`` in step 27
+and ``c_move_replace`` in step 28, so ``replace`` at depth 29 includes the
+shortest walk of two moves, and ``f_move_before_break`` is proved on the move
+that replaces the entry that the previous move copied, for every trace of
+that length.
+
+For example, in the trace of ``c_move_replace`` the table holds key 0 at
+index 8 of table 3, key 1 at index 7 of table 1, key 10 at index 0 of table 2
+and a pair at index 0 of tables 3 and 0. Key 11, whose slots are index 0 in
+tables 0 to 2 and index 8 in table 3, is taken in cycle 1 at bound 2. Its home
+read returns uncorrectable errors in tables 0 to 2, so only key 0 can move.
+The first walk step reads key 0's slots and finds key 1 at its slot in table
+1, and the second reads key 1's slots and finds index 6 of table 3 free. Key 1
+is written there in cycle 26 (the second shadowed slot), and key 0 is written
+over key 1's old slot in cycle 27 (the watched slot), which is the replace. A
+clocked property samples the cycle before its step, so the run reports the
+cover in step 28. The solver uses the free ECC flags to keep each walk step to
+one member, which is legal and keeps the walk short.
+
+``bmc`` runs with free lanes (free ``op_ready`` and quad read answers up to
+four deep) at kick-out bounds up to 2 and free slots, at depth 22. Its
+environment is wider, but with free lanes the covers reached only
 ``c_move_publish`` (step 19) within that depth and no completed move.
-``replace`` covers ``c_move_replace`` with idle lanes at bound 2. It had not
-been reached in 25 steps when we stopped it, so ``f_move_before_break`` on a
-move that replaces the entry that the previous move copied is shown by the
-simulation twins only.
 
 The simulation twins check the engine's own view of the same rules in every
 test (each move writes the slot that the previous move emptied, and no move
@@ -616,18 +670,21 @@ The insert engine proof is bounded, runs at small sizes and covers
 single-width inserts within one open batch. Commits, aborts, deletes,
 repairs, double-width messages and the landing locks are left to the
 simulation twins, the insert engine unit test and the cuckoo move models
-(``doc/cuckoo_model.rst``). Sixteen distinct keys and a kick-out bound of 1
-are assumptions of the ``single`` and ``moves`` tasks (``a_key_small``,
-``a_kick_small``, ``a_wide_keys``), so they say nothing about walks of two
-moves or more, and ``bmc`` allows bound 2 at a smaller depth. Idle lanes are
-a narrower environment than free ones. A lane that is slow to take an
-operation or to answer a read only delays the engine in the proof's terms,
-but such traces are checked only up to depth 22 by ``bmc`` and otherwise by
-the simulation twins. Two facts that the proof leans on are outside it: the
-update parser starts a commit only on ``req.idle``, and a lane performs the
-commit wave after the ordinary operations queued before it. Slots outside the
-two-slot shadow read as free values. That only adds behaviour, so a pass still
-covers every trace in which the lanes answer consistently.
+(``doc/cuckoo_model.rst``). Sixteen distinct keys are an assumption of every
+task (``a_key_small``, ``a_wide_keys``). The kick-out bound is at most 1 in
+``single`` and ``moves`` and at most 2 in ``replace`` and ``bmc``
+(``a_kick_small``), so walks of three moves or more, and a second walk after
+the first, are checked only by the simulation twins. The shortest replace
+needs the first message of the run, taken in cycle 1, so ``replace`` does not
+see a walk of two moves that starts from slots that an earlier message of the
+batch moved or listed.
+
+Idle lanes are a narrower environment than free ones. A lane that is slow to
+take an operation or to answer a read only delays the engine in the proof's
+terms, but such traces are checked only up to depth 22 by ``bmc`` and
+otherwise by the simulation twins. Two facts that the proof leans on are
+outside it: the update parser starts a commit only on ``req.idle``, and a lane
+performs the commit wave after the ordinary operations queued before it.
 
 Reset is applied in the first cycle only. A reset in the middle of traffic is
 covered by the reset tests in simulation.
@@ -646,16 +703,15 @@ are not compared.
 Running
 -------
 
-``make formal`` runs every task of every ``formal/*.sby`` file except the
-insert engine's ``replace`` cover, each in its own folder under
-``build/formal``, and prints one line per run. The target fails unless every
-run ends in PASS, so a failed, undecided or timed-out proof
-(``FORMAL_TIMEOUT``, 3600 s by default) fails it. ``make formal-ci`` runs the
-CI set (see Runs) with a limit of 1,800 s per run (``FORMAL_CI_TIMEOUT``) and
-fails in the same way.
+``make formal`` runs every task of every ``formal/*.sby`` file, 19 runs,
+each in its own folder under ``build/formal``, and prints one line per run.
+The target fails unless every run ends in PASS, so a failed, undecided or
+timed-out proof (``FORMAL_TIMEOUT``, 3600 s by default) fails it. ``make
+formal-ci`` runs the CI set (see Runs) with a limit of 1,800 s per run
+(``FORMAL_CI_TIMEOUT``) and fails in the same way. ``make
+formal-cuckoo-replace`` runs the insert engine's ``replace`` and
+``replace_cover`` tasks alone, which ``make formal`` also includes.
 
-The ``replace`` cover has a target of its own, ``make
-formal-cuckoo-replace``, which is outside ``make formal`` and outside CI, and
-fails until it ends in PASS. Until then ``c_move_replace`` has not been
-reached, so ``f_move_before_break`` has not been shown on a move that
-replaces the entry that the previous move copied.
+make runs as many proofs at a time as the machine has cores, unless ``-j``
+says otherwise. The solver of a deep insert engine run holds about 4 GB, so
+on a shared machine ``make -j 1`` keeps those runs from going side by side.
