@@ -132,10 +132,10 @@ elaboration check. make starts jobs in the order of its goals, so the
 longest runs go first, and the C++ of the tests is compiled once into a
 library that every run loads. `.ci/run` installs what it needs and calls the
 same command. The other seeds of the top-level tests (`make test` runs them
-all), the lane FIFO proofs at depths 64 and 128 and the insert engine's
-half-move proof (`make formal`) are left out of CI to keep it within its
-time on two cores. Tests in `KNOWN_FAIL` run and are reported without
-failing the command; each is in the known issues below.
+all), the lane FIFO proofs at depths 64 and 128, the walk phase proof and
+the insert engine's deeper proofs (`make formal`) are left out of CI to keep
+it within its time on two cores. Tests in `KNOWN_FAIL` run and are reported
+without failing the command; each is in the known issues below.
 
 These targets run outside CI:
 
@@ -143,7 +143,7 @@ These targets run outside CI:
 | --- | --- |
 | `make test-verilator` | The same tests in Verilator |
 | `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
-| `make formal`, `make formal-cuckoo-replace` | Every formal proof, and the insert engine's cover of a replaced entry, which runs apart (`doc/formal.rst`) |
+| `make formal`, `make formal-cuckoo-replace` | Every formal proof, and the insert engine's walk of two moves from a filled table on its own (`doc/formal.rst`) |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
 | `make pnr`, `make pnr-UNIT` | Layout unit by unit, and the table memory part by part, each synthesized alone at full size or at the reduced depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
@@ -196,8 +196,9 @@ leave the logic as it was.
 | Layout unit by unit, slow and fast corners, port delays from a register of the unit at each corner | `make pnr-UNIT` | 15 of 16 units pass (routed, no DRC, setup met at WC and hold at BC, routed netlist proved equal): `ar_em_stash` (+1293.6 / +18.4 ps), `ar_update_engine` (`OP_QUEUE_DEPTH` 4, +412.6 / +14.7), `ar_live_map` (`TABLE_SHIFT` 2, +492.8 / +21.2), `ar_cuckoo_insert` (+380.0 / +12.5), `ar_emq_merge` (+785.1 / +31.5), `ar_em_engine` (+397.8 / +10.3), `ar_acl_pipe` (+77.4 / +13.1), `ar_acl_count` (`TABLE_SHIFT` 7), `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lane_ctrl`, `ar_lpm_pipe` and `ar_key_builder`. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10: 12 pass, and `ar_tmem_cfg` routes clean and meets timing but has no proof (Known issues, `doc/layout.rst`) |
 | Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, RTL of commit 998eca5 | `make gate-sim` | `top_smoke` passes on the 1,643,649-cell netlist, and started from X every control output is known after reset |
 | Mutants, commit 59a8dd2 | `make mutants` | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set, commit 59a8dd2 | `make formal-ci` | 11 of 11 passed: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
-| Insert engine half moves | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,660 s; the covers reached in 426 s, the completed half move in step 28 |
+| Formal proofs, CI set, commit 1306a10 | `make formal-ci` | 11 of 11 passed in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
+| Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
+| Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
 | Coverage, this tree before the last merges (commit f494f95), partial | `make coverage` with `COVERAGE_SEEDS=first`, 17 of 95 runs, and `table_mem_scrub_pass` | 89.1% of line points and 86.0% of branch points; `ar_tmem_scrub` at 100% of lines and branches; six units below 90% because their tests did not run; 7 of 12 cover points hit |
 | Coverage, commit 789b4ca | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
 | Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on this tree; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
@@ -215,7 +216,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Synthesis of this tree | `make synth` on this tree was stopped by the machine's memory limit while layouts and tests ran beside it, and `make synth-units` was not run, so the full-size figures are from commit 998eca5. The insert engine and the answer merge changed since; both units meet the clock in their own layouts. |
 | Equivalence and netlist simulation | Beyond `ar_tmem_cfg`, the netlist of the whole block (`make equiv-gate`) has not been proved. `make gate-sim` ran on the RTL of commit 998eca5. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The bound for batches whose inserts walk (`doc/interface.rst`, Waits of an insert) holds only when a lane starts a burst after the other has caught up, and no bound is given for a walk under bursts on both lanes at once. `top_em_insert_wait` checks walks of one step and one move only. |
-| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes at kick-out bound 1, so every walk moves one entry. `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, 1,660 s, `make formal` only) a completed half move in step 28. The cover of a move that replaces the entry the previous move copied (`make formal-cuckoo-replace`) was not reached in 25 steps, so that case is checked only by the simulation twin `a_move_before_break`. |
+| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, `make formal` only) a completed half move in step 28. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 28, and `f_move_before_break` holds on it. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
 | Orphan halves and class counts | A key whose half was cleared while unreadable in both lanes still counts against its class until its orphan half is repaired, also if the key is inserted again, so a class limit can refuse an insert in between (`doc/interface.rst`, Repairs). This is reasoned from the specification and not tested. |
 | Read order in `top_em_ecc_walk` | The test assumes that the engine issues a walk step's reads in the table order of the occupants, which the specification does not state. A different order would make the test weaker, not fail it. |
