@@ -1,8 +1,8 @@
 Layout
 ======
 
-At full size the block is 1,705,885 cells, 4,500 of them RAM macros
-(``make synth`` on commit 1f2cdd1, see ``doc/timing.rst``). That is far more
+At full size the block is 1,709,054 cells, 4,500 of them RAM macros
+(``make synth`` on commit 16e144e, see ``doc/timing.rst``). That is far more
 than the flow takes in one piece, so we lay it out unit by unit. Each unit that
 ``ar_top`` instantiates is synthesized with itself as top and then placed and
 routed by the stock flow. The insert engine, which sits inside the update
@@ -524,15 +524,20 @@ Each part meets its own port budgets, and the whole path is timed by
 Results
 -------
 
-Every figure below comes from one run of ``make -k -j3 PNR_CORES=2 pnr`` on
-the tree of commit 1306a10 of ``main``, whose RTL has not changed since
-commit 768b8c0. The run synthesized, laid out and proved 31 units and parts
-and proved the glue, and all 32 rows pass. It took 1 h 41 min of wall time
-(6,060 s), with three jobs at a time on two threads each. The machine has 8
-cores and was shared with other long runs, and its load average went from 7
-to 31 (16 at the median), so the times are longer than on a quiet machine.
-The flows of ``ar_tmem_cfg_profile`` and ``ar_update_engine`` took the most
-memory, 3.2 GB at their peak.
+Every figure below comes from ``make -k -j3 PNR_CORES=2 pnr`` on this tree.
+The run was made in two steps in one build folder. The first laid out and
+proved all 31 units and parts and proved the glue on the tree of commit
+1306a10, in 1 h 41 min of wall time (6,060 s), with three jobs at a time on
+two threads each, on a machine of 8 cores shared with other long runs (load
+average 7 to 31, 16 at the median). The second ran on the tree of commit
+c318f20, whose RTL, Makefile and layout files are those of this tree. It
+redid the nine rows whose inputs had changed since, in 21 minutes: the
+fast-reroute selector and the FIB resolver (the selector's compares moved a
+cycle), the four configuration register parts and the glue (comments, size
+checks and names), and the ACL counters and the update engine with their
+register-file macros. make found every other row up to date, and all 32 rows
+pass. The flows of ``ar_tmem_cfg_profile`` and ``ar_update_engine`` took the
+most memory, 3.2 GB at their peak.
 
 Slack is in ps at 2,352 ps, setup at the slow corner and hold at the fast
 corner. The total negative slack of every unit is 0. Cells count every
@@ -555,15 +560,33 @@ net and no violation left by the router.
      - Routed nets
      - Proof
      - Flow (s)
-   * - ``ar_update_engine``
-     - ``OP_QUEUE_DEPTH=4``
-     - 206,119 (12)
-     - 435.0
-     - 14.5
+   * - ``ar_tmem_cfg_profile``
+     - ``ADDR_BITS=6`` ``ENTRIES=16`` ``ENTRY_WORDS=3`` ``DATA_W=512``
+     - 132,183 (0)
+     - 298.6
+     - 17.0
      - 0
-     - 226,966
-     - proved, from reset (231 s)
-     - 913
+     - 133,255
+     - proved, from reset rst_n (39 s)
+     - 692
+   * - ``ar_update_engine``
+     - ``OP_QUEUE_DEPTH=128``
+     - 193,417 (30)
+     - 510.2
+     - 17.3
+     - 0
+     - 215,381
+     - proved, from reset rst_n (145 s)
+     - 668
+   * - ``ar_tmem_em``
+     - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=199`` ``SHARED_FREE=1`` ``COPY_LSB=14``
+     - 73,459 (0)
+     - 567.2
+     - 10.7
+     - 0
+     - 74,296
+     - proved, from reset rst_n (51 s)
+     - 242
    * - ``ar_live_map``
      - ``TABLE_SHIFT=2``
      - 42,764 (0)
@@ -571,7 +594,7 @@ net and no violation left by the router.
      - 21.2
      - 0
      - 43,121
-     - proved, from reset (38 s)
+     - proved, from reset rst_n (38 s)
      - 333
    * - ``ar_acl_pipe``
      - full
@@ -580,7 +603,7 @@ net and no violation left by the router.
      - 13.1
      - 0
      - 86,233
-     - proved, from reset (52 s)
+     - proved, from reset rst_n (52 s)
      - 582
    * - ``ar_cuckoo_insert``
      - full
@@ -589,8 +612,17 @@ net and no violation left by the router.
      - 12.5
      - 0
      - 188,836
-     - proved, from reset (183 s)
+     - proved, from reset rst_n (183 s)
      - 1590
+   * - ``ar_tmem_scrub``
+     - ``TABLE_SHIFT=10``
+     - 61,594 (0)
+     - 365.9
+     - 36.1
+     - 0
+     - 89,936
+     - proved, from reset rst_n (118 s)
+     - 791
    * - ``ar_em_stash``
      - full
      - 88,081 (0)
@@ -598,7 +630,7 @@ net and no violation left by the router.
      - 18.4
      - 0
      - 88,423
-     - proved, from reset (38 s)
+     - proved, from reset rst_n (38 s)
      - 637
    * - ``ar_key_builder``
      - full
@@ -607,8 +639,17 @@ net and no violation left by the router.
      - 10.7
      - 0
      - 81,531
-     - proved, from reset (46 s)
+     - proved, from reset rst_n (46 s)
      - 1470
+   * - ``ar_tmem_cfg_root``
+     - ``ADDR_BITS=4`` ``ENTRIES=16`` ``ENTRY_WORDS=1`` ``DATA_W=512``
+     - 44,038 (0)
+     - 772.1
+     - 17.6
+     - 0
+     - 45,107
+     - proved, from reset rst_n (22 s)
+     - 210
    * - ``ar_em_engine``
      - full
      - 60,671 (0)
@@ -616,116 +657,8 @@ net and no violation left by the router.
      - 10.3
      - 0
      - 82,182
-     - proved, from reset (17 s)
+     - proved, from reset rst_n (17 s)
      - 1318
-   * - ``ar_lane_ctrl``
-     - full
-     - 20,548 (11)
-     - 512.6
-     - 24.4
-     - 0
-     - 21,620
-     - proved, from reset (15 s)
-     - 346
-   * - ``ar_emq_merge``
-     - full
-     - 16,851 (0)
-     - 785.1
-     - 31.5
-     - 0
-     - 18,456
-     - proved, from reset (12 s)
-     - 222
-   * - ``ar_frr_selector``
-     - full
-     - 2,213 (0)
-     - 315.8
-     - 10.6
-     - 0
-     - 2,645
-     - proved, no reset input (4 s)
-     - 124
-   * - ``ar_lpm_pipe``
-     - full
-     - 29,587 (0)
-     - 162.5
-     - 10.4
-     - 0
-     - 34,450
-     - proved, from reset (15 s)
-     - 213
-   * - ``ar_csr``
-     - full
-     - 19,701 (0)
-     - 952.0
-     - 13.3
-     - 0
-     - 21,204
-     - proved, from reset (13 s)
-     - 170
-   * - ``ar_acl_count``
-     - ``TABLE_SHIFT=7``
-     - 16,514 (0)
-     - 1071.1
-     - 27.8
-     - 0
-     - 16,534
-     - proved, from reset (10 s)
-     - 174
-   * - ``ar_result_builder``
-     - full
-     - 2,690 (0)
-     - 1012.4
-     - 15.0
-     - 0
-     - 2,822
-     - proved, from reset (7 s)
-     - 102
-   * - ``ar_fib_resolver``
-     - full
-     - 5,142 (0)
-     - 255.9
-     - 13.5
-     - 0
-     - 5,767
-     - proved, from reset (8 s)
-     - 111
-   * - ``ar_tmem_cfg_profile``
-     - ``ADDR_BITS=6 ENTRIES=16 ENTRY_WORDS=3 DATA_W=512``
-     - 132,183 (0)
-     - 298.6
-     - 17.0
-     - 0
-     - 133,255
-     - proved, from reset (79 s)
-     - 858
-   * - ``ar_tmem_em``
-     - ``COPIES=4 DEPTH_LOG2=4 DATA_W=199 SHARED_FREE=1 COPY_LSB=14``
-     - 73,459 (0)
-     - 567.2
-     - 10.7
-     - 0
-     - 74,296
-     - proved, from reset (51 s)
-     - 242
-   * - ``ar_tmem_scrub``
-     - ``TABLE_SHIFT=10``
-     - 61,594 (0)
-     - 365.9
-     - 36.1
-     - 0
-     - 89,936
-     - proved, from reset (118 s)
-     - 791
-   * - ``ar_tmem_cfg_root``
-     - ``ADDR_BITS=4 ENTRIES=16 ENTRY_WORDS=1 DATA_W=512``
-     - 44,038 (0)
-     - 772.1
-     - 17.6
-     - 0
-     - 45,107
-     - proved, from reset (23 s)
-     - 826
    * - ``ar_tmem_quad``
      - ``DEPTH_LOG2=4``
      - 8,351 (0)
@@ -733,7 +666,7 @@ net and no violation left by the router.
      - 22.9
      - 0
      - 9,295
-     - proved, from reset (5 s)
+     - proved, from reset rst_n (5 s)
      - 383
    * - ``ar_tmem_wave``
      - full
@@ -742,7 +675,7 @@ net and no violation left by the router.
      - 25.7
      - 0
      - 44,128
-     - proved, from reset (25 s)
+     - proved, from reset rst_n (25 s)
      - 976
    * - ``ar_tmem_read``
      - full
@@ -751,7 +684,7 @@ net and no violation left by the router.
      - 19.5
      - 0
      - 90,953
-     - proved, from reset (42 s)
+     - proved, from reset rst_n (42 s)
      - 1431
    * - ``ar_tmem_report``
      - ``NUM_SOURCES=39``
@@ -760,16 +693,16 @@ net and no violation left by the router.
      - 34.8
      - 0
      - 3,140
-     - proved, from reset (5 s)
+     - proved, from reset rst_n (5 s)
      - 255
    * - ``ar_tmem_rule``
-     - ``COPIES=4 DEPTH_LOG2=4 DATA_W=371``
+     - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=371``
      - 29,380 (40)
      - 560.6
      - 9.9
      - 0
      - 32,417
-     - proved, from reset (19 s)
+     - proved, from reset rst_n (19 s)
      - 562
    * - ``ar_tmem_fib``
      - ``TABLE_SHIFT=10``
@@ -778,7 +711,7 @@ net and no violation left by the router.
      - 11.4
      - 0
      - 52,033
-     - proved, from reset (35 s)
+     - proved, from reset rst_n (35 s)
      - 639
    * - ``ar_tmem_cfg_small``
      - full
@@ -787,8 +720,8 @@ net and no violation left by the router.
      - 24.8
      - 0
      - 1,661
-     - proved, from reset (3 s)
-     - 149
+     - proved, from reset rst_n (3 s)
+     - 67
    * - ``ar_tmem_dispatch``
      - ``TABLE_SHIFT=10``
      - 7,221 (0)
@@ -796,7 +729,7 @@ net and no violation left by the router.
      - 18.9
      - 0
      - 7,855
-     - proved, from reset (10 s)
+     - proved, from reset rst_n (10 s)
      - 259
    * - ``ar_tmem_column``
      - ``ROWS=4``
@@ -805,44 +738,116 @@ net and no violation left by the router.
      - 15.3
      - 0
      - 35,716
-     - proved, from reset (19 s)
+     - proved, from reset rst_n (19 s)
      - 410
+   * - ``ar_lane_ctrl``
+     - full
+     - 20,548 (11)
+     - 512.6
+     - 24.4
+     - 0
+     - 21,620
+     - proved, from reset rst_n (15 s)
+     - 346
    * - ``ar_tmem_root``
-     - ``DEPTH_LOG2=12 DATA_W=512``
+     - ``DEPTH_LOG2=12`` ``DATA_W=512``
      - 15,480 (30)
      - 446.7
      - 11.0
      - 0
      - 18,442
-     - proved, from reset (8 s)
+     - proved, from reset rst_n (8 s)
      - 310
+   * - ``ar_emq_merge``
+     - full
+     - 16,851 (0)
+     - 785.1
+     - 31.5
+     - 0
+     - 18,456
+     - proved, from reset rst_n (12 s)
+     - 222
    * - ``ar_tmem_cfg_bind``
-     - ``ADDR_BITS=8 ENTRIES=256 ENTRY_WORDS=1 DATA_W=5``
+     - ``ADDR_BITS=8`` ``ENTRIES=256`` ``ENTRY_WORDS=1`` ``DATA_W=5``
      - 6,926 (0)
      - 891.4
      - 21.4
      - 0
      - 6,988
-     - proved, from reset (6 s)
-     - 150
+     - proved, from reset rst_n (4 s)
+     - 81
    * - ``ar_tmem_bind``
-     - ``DEPTH_LOG2=12 DATA_W=5``
+     - ``DEPTH_LOG2=12`` ``DATA_W=5``
      - 1,296 (16)
      - 826.1
      - 16.9
      - 0
      - 1,502
-     - proved, from reset (3 s)
+     - proved, from reset rst_n (3 s)
      - 199
+   * - ``ar_frr_selector``
+     - full
+     - 2,136 (0)
+     - 397.0
+     - 16.6
+     - 0
+     - 2,576
+     - proved, no reset input (3 s)
+     - 71
+   * - ``ar_lpm_pipe``
+     - full
+     - 29,587 (0)
+     - 162.5
+     - 10.4
+     - 0
+     - 34,450
+     - proved, from reset rst_n (15 s)
+     - 213
+   * - ``ar_csr``
+     - full
+     - 19,701 (0)
+     - 952.0
+     - 13.3
+     - 0
+     - 21,204
+     - proved, from reset rst_n (13 s)
+     - 170
+   * - ``ar_acl_count``
+     - ``TABLE_SHIFT=3``
+     - 3,653 (8)
+     - 1174.8
+     - 16.7
+     - 0
+     - 4,129
+     - proved, from reset rst_n (3 s)
+     - 99
+   * - ``ar_result_builder``
+     - full
+     - 2,690 (0)
+     - 1012.4
+     - 15.0
+     - 0
+     - 2,822
+     - proved, from reset rst_n (7 s)
+     - 102
+   * - ``ar_fib_resolver``
+     - full
+     - 5,205 (0)
+     - 349.1
+     - 11.7
+     - 0
+     - 5,821
+     - proved, from reset rst_n (7 s)
+     - 76
    * - ``ar_tmem_glue``
      - ``TABLE_SHIFT=10``
      - not laid out
-     -
-     -
-     -
-     -
-     - proved, from reset (21 s)
-     -
+     - -
+     - -
+     - -
+     - -
+     - proved, from reset rst_n (16 s)
+     - -
 
 The fast-reroute selector has no reset input, so its proof names none and
 lets the RTL start in whatever state matches the netlist. The lowest setup
@@ -862,8 +867,8 @@ What the layout does not cover
   glue, are timed only by ``make synth`` on the whole block. Each unit meets
   its own port budgets of a fifth of the period.
 * The glue of the table memory is proved but not laid out.
-* The update engine's operation queues and the ACL counters are laid out at
-  reduced depth without their register-file macros, and the liveness map at
-  1,024 bits (see "Unit settings").
+* The ACL counters are laid out at 1,024 counters in eight register-file
+  macros, not at the 8,192 counters and 64 macros of the chip, and the
+  liveness map at 1,024 bits (see "Unit settings").
 * The table memory is laid out at ``TABLE_SHIFT`` 10 only, and never at full
   size.
