@@ -10,8 +10,9 @@ limits what it says. The insert engine proof is bounded, and its depth is
 given with it. Each property also exists as a concurrent assertion in a bound
 checker, which every simulation runs. The exceptions are the inductive
 invariants, which are lemmas of the proofs, and the insert engine's
-``f_idle_drained``, as the tables below say. The twins are in ``rtl/check``
-and in the ``formal/ar_*_sva.sv`` modules, which ``rtl/ar_top_chk.f`` lists.
+``f_idle_drained`` and ``f_write_fits``, as the tables below say. The twins
+are in ``rtl/check`` and in the ``formal/ar_*_sva.sv`` modules, which
+``rtl/ar_top_chk.f`` lists.
 
 A harness (``formal/ar_*_fv.sv``) instantiates one unit, drives its inputs from
 free values under the interface contract, and states each property as a
@@ -505,159 +506,133 @@ invariants are lemmas of the proofs, so they have no simulation twins.
 Runs
 ----
 
+Every run uses the ``smtbmc`` engine with Bitwuzla, which closed the
+inductions where Yices and ABC's ``pdr`` had not finished after ten minutes.
 The depth of each run is stated in its ``.sby`` file. For a k-induction it is
-the length of the induction step and bounds nothing. The earlier times were
-taken on a machine shared with other jobs. The last column is ``make
-formal-ci`` on this tree with six proofs at a time on an otherwise idle
-machine of 8 cores, which took 9 min 8 s of wall clock.
+the length of the induction step and bounds nothing.
 
-.. list-table:: Proof runs
+The results below are from commit 1306a10, on a machine of 8 cores shared
+with layout, synthesis and coverage runs at a load average of 15 to 30. Each
+time is the wall clock of one run as its result line gives it, with the CPU
+time of its processes, as SymbiYosys reports it, in parentheses. ``make
+formal-ci`` ran its eleven runs eight at a time (make's default on this
+machine) and took 1,506 s of wall clock.
+The other runs were made one at a time with ``make -j 1`` and their result
+targets (``build/formal/RUN.result``), which are the targets that ``make
+formal`` and ``make formal-cuckoo-replace`` are built from.
+
+.. list-table:: Proof runs on commit 1306a10
    :header-rows: 1
-   :widths: 26 24 14 12 24
+   :widths: 26 26 14 34
 
    * - Run
      - Sizes
      - Depth
-     - Earlier run (s)
-     - ``formal-ci`` on this tree (s)
+     - Result and time (s)
    * - ``ar_lane_ctrl-issue``
      - Package sizes
      - 3
-     - 18
-     - PASS, 18
+     - PASS, 145 (30), ``formal-ci``
    * - ``ar_lane_ctrl-context``
      - Package sizes
      - 3
-     - 329
-     - PASS, 459
+     - PASS, 1,366 (596), ``formal-ci``
    * - ``ar_lane_ctrl-mark``
      - Package sizes
      - 3
-     - 61
-     - PASS, 82
+     - PASS, 536 (116), ``formal-ci``
    * - ``ar_lane_ctrl-release``
      - Package sizes
      - 3
-     - 381
-     - PASS, 548
-   * - ``ar_lane_fifo-depth4``, ``-depth32``, ``-depth64``, ``-depth128``
-     - Depth 4, 32, 64 and 128, two data bits
+     - PASS, 1,497 (720), ``formal-ci``
+   * - ``ar_lane_fifo-depth4``, ``-depth32``
+     - Depth 4 and 32, two data bits
      - 3
-     - 2, 5, 27, 139
-     - PASS, 2, 5, 30, 187
+     - PASS, 9 and 53 (1 and 8), ``formal-ci``
+   * - ``ar_lane_fifo-depth64``, ``-depth128``
+     - Depth 64 and 128, two data bits
+     - 3
+     - PASS, 44 and 282 (42 and 280), own result targets
    * - ``ar_tmem_wave-prove``
      - Package sizes, any stage up to 63
      - 4
-     - 378
-     - PASS, 481
+     - PASS, 1,396 (621), ``formal-ci``
    * - ``ar_frr_live-prove``
      - Package sizes (4,096 map bits, 16 reads per lane)
      - 2
-     - 489
-     - PASS, 152
+     - PASS, 701 (220), ``formal-ci``
    * - ``ar_frr_log-prove``
      - Depth 64, one picked bit of the 45-bit entry
      - 3
-     - 62
-     - PASS, 44
+     - PASS, 383 (79), ``formal-ci``
    * - ``ar_cuckoo_phase-prove``
      - ``TABLE_SHIFT`` = 10, package sizes otherwise
      - 4
-     - 61
-     - Not run in ``formal-ci``
+     - PASS, 39 (37), own result target
    * - ``ar_cuckoo_move-single``
-     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound 1, idle lanes
+     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound 1, idle lanes, free
+       slots
      - Bounded at 21
-     - 
-     - PASS, 417 s (326 s of CPU)
+     - PASS, 930 (293), ``formal-ci``
    * - ``ar_cuckoo_move-single_cover``
      - As ``-single``
      - Cover to 21
-     - 
-     - PASS, 283 s (272 s of CPU). ``c_move_publish`` in step 19,
+     - PASS, 703 (251), ``formal-ci``. ``c_move_publish`` in step 19,
        ``c_move_complete`` in step 20
    * - ``ar_cuckoo_move-moves``
      - As ``-single``
      - Bounded at 29
-     - 
-     - Not run in ``formal-ci``. By hand: PASS, 1,660 s (1,428 s of
-       CPU)
+     - PASS, 1,368 (1,376), own result target
    * - ``ar_cuckoo_move-moves_cover``
      - As ``-single``
      - Cover to 29
-     - 
-     - Not run in ``formal-ci``. By hand: PASS, 426 s (384 s of CPU).
-       ``c_move_publish`` in step 19, ``c_move_complete`` in step 20,
-       ``c_move_half`` in step 28
+     - PASS, 461 (463), own result target. ``c_move_publish`` in step 19,
+       ``c_move_complete`` in step 20, ``c_move_half`` in step 28
    * - ``ar_cuckoo_move-bmc``
-     - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound up to 2, free lanes
+     - As ``-single``, kick-out bound up to 2, free lanes
      - Bounded at 22
-     - 1090 at depth 20 and full size
-     - Not run in ``formal-ci``, and not run again since the harness
-       changed. Before: PASS, 1,190 s (361 s of CPU) at a load average near
-       35
+     - PASS, 416 (423), own result target
    * - ``ar_cuckoo_move-replace``
-     - As ``-single``, kick-out bound up to 2
-     - Cover to 40
-     - Free lanes, before half moves were merged: not reached in 25 steps
-       (stopped after 26 min)
-     - Own target. By hand: not reached in 25 steps (stopped in step 26
-       after 14 min)
+     - As ``-single``, kick-out bound up to 2, filled table
+     - Bounded at 29
+     - PASS, 1,849 (1,748), ``formal-cuckoo-replace``
+   * - ``ar_cuckoo_move-replace_cover``
+     - As ``-replace``
+     - Cover to 29
+     - PASS, 752 (744), ``formal-cuckoo-replace``. ``c_move_two`` in step
+       27, ``c_move_replace`` in step 28
+
+We checked each induction harness against planted faults (a stage-0 write
+left undelivered, a write booked one cycle late, a slack limit one cycle
+loose, the epoch stepped at the first slot, a result ripening a cycle early,
+a FIFO stage overfilled, a failover log that reports full one entry early, a
+log push for every event whether or not it changes its bit), and every one
+failed its proof.
 
 CI set
 ~~~~~~
 
-``make formal-ci`` runs nine of the eleven k-inductions, longest first, then
-the insert engine's ``single`` and ``single_cover`` tasks. The lane FIFO runs
-at depths 64 and 128, which repeat the proof of depths 4 and 32 on a larger
-FIFO, stay in ``make formal`` to keep CI within its time on two cores. So do
-the insert engine's ``moves`` and ``moves_cover`` tasks, which add the half
-moves and took 2,086 s together, and its older ``bmc`` task. In the earlier
-runs the eleven k-inductions took 1,891 s together, and the longest took 489 s, so
-with four runs at a time the work is about 500 s per run slot, which leaves
-room within half an hour beside the tests on a machine that is not
-overloaded.
+``make formal-ci`` runs nine of the twelve k-inductions, longest first, then
+the insert engine's ``single`` and ``single_cover`` tasks, and it is part of
+the test command that CI runs. The lane FIFO runs at depths 64 and 128 repeat
+the proof of depths 4 and 32 on a larger FIFO and stay in ``make formal`` to
+keep CI within its time on two cores. So do the insert engine's ``moves``,
+``bmc`` and ``replace`` tasks with their covers, which took 4,846 s together,
+and the walk phase proof.
 
-The set passed on the tree before the insert engine's tasks changed, and it
-is part of the test command that CI runs. The insert engine's new tasks were
-then run on their own, one at a time, on a machine with a load average of
-about 25 on 8 cores, and the other nine proofs were not run again. A run under heavy load (a load average of 35 to 70 on 8 cores, two
-proofs at a time) took 7,984 s and three proofs reached the limit of 3,600 s
-without an answer, so the limit of 1,800 s per proof assumes that the proofs
-get their own cores, as make's job slots give them. A proof that runs out of
-time is unproved and fails the target.
-The lane, FIFO and wave runs go in parallel, and together they took 383 s of
-wall-clock time on a machine shared with other jobs. The failover and insert
-engine runs were timed one at a time, beside other jobs.
+The limit of 1,800 s per run assumes that each proof gets a core of its own,
+as make's job slots give it. On this tree, with eight runs at a time on a
+shared machine, the longest took 1,497 s. An earlier run under a load average
+of 35 to 70 left three proofs at the then limit of 3,600 s without an answer.
+A proof that runs out of time is unproved and fails the target.
 
-All runs use the ``smtbmc`` engine with Bitwuzla, which closed the inductions
-where Yices and ABC's ``pdr`` had not finished after ten minutes. Boolector on
-``ar_lane_ctrl-release`` at the same depth passed the base case but had no
-answer for the induction step after 30 minutes of wall clock, in which the
-loaded machine gave the solver only a few minutes of CPU time. That says
-little either way, and Bitwuzla stays. We checked
-each induction harness against planted faults (a stage-0 write left
-undelivered, a write booked one cycle late, a slack limit one cycle loose, the
-epoch stepped at the first slot, a result ripening a cycle early, a FIFO stage
-overfilled, a failover log that reports full one entry early, a log push for
-every event whether or not it changes its bit), and every one failed its
-proof.
-
-The earlier harness failed ``f_move_one_owner`` in cycle 19, and the trace
-showed a harness case, not an engine fault. A single-width insert found its
-four slots full, with only the entry in table 0 movable (all four home indices
-were 0). The walk read that entry's slots in cycle 11 and found slot 1 of
-table 1 free in cycle 15. In cycle 17 (``S_MOVE``) the engine loaded the move
-of the table 0 entry to table 1, slot 1 into its operation register, and in
-cycle 18 (``S_APPLY``) it listed the new key for table 0, slot 0. ``op_ready``
-was low from cycle 17 on, so the move had not been accepted when the publish
-was listed, and the old property counted only accepted copies. The listing
-writes nothing to the lanes, and the commit that sends it waits for
-``req.idle``, so the copy is always sent first. The property now accepts a
-copy that waits in the operation register, and ``f_idle_drained`` covers the
-wait. The same trace, one cycle on, failed ``f_move_locked_unmoved`` when the
-waiting move was accepted after the listing, so that property is now checked
-where a move is loaded, as its twin ``a_move_source_unlocked`` is.
+``make formal`` was not run as one command on this tree, but each of its 19
+runs passed above. The eight runs outside the CI set took 5,211 s one at a
+time, 2,601 s of it in the two replace runs, so ``make formal`` run as here
+(the CI set eight at a time, then the rest one by one) takes about 6,700 s on
+this machine under this load. With make's default of one run per core the
+deep insert engine runs go side by side, and the solver of ``replace_cover``
+alone held about 4 GB.
 
 What is left out
 ----------------
@@ -713,5 +688,5 @@ formal-cuckoo-replace`` runs the insert engine's ``replace`` and
 ``replace_cover`` tasks alone, which ``make formal`` also includes.
 
 make runs as many proofs at a time as the machine has cores, unless ``-j``
-says otherwise. The solver of a deep insert engine run holds about 4 GB, so
+says otherwise. The solver of a deep insert engine run holds up to 4 GB, so
 on a shared machine ``make -j 1`` keeps those runs from going side by side.
