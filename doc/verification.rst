@@ -655,12 +655,15 @@ Results
 ~~~~~~~
 
 ``make coverage COVERAGE_SEEDS=first JOBS=3 COVERAGE_BUILDS=2`` ran to its end
-on commit ``1306a10`` in 1 h 33 min. The machine was shared with a layout run,
-a synthesis and formal proofs, at a load average of 4 to 31 on 8 cores. All
-100 first-seed runs passed and wrote data. Every unit reached 90% of its lines
-and of its branches and every cover point was hit, so the target passed.
+on commit ``e538bb1``, whose RTL, tests and Makefile rules are those of this
+tree, in 1 h 28 min. The machine was shared with layouts and with the test
+command for part of that time. All 100 first-seed runs passed and wrote data.
+Every unit reached 90% of its lines and of its branches and every cover point
+was hit, so the target passed. An earlier run on commit ``1306a10``, before
+the selector's compares moved a cycle and before the new ``table_mem``
+cases, gave the same figures in 1 h 33 min.
 
-.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10``
+.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1``
    :header-rows: 1
    :widths: 40 30 30
 
@@ -839,10 +842,10 @@ Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
 coverage data.
 
-``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10`` hit every point.
+``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1`` hit every point.
 The counts below add both lanes and every instance.
 
-.. list-table:: Cover point counts of ``make coverage COVERAGE_SEEDS=first`` on commit ``1306a10``
+.. list-table:: Cover point counts of ``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1``
    :header-rows: 1
    :widths: 34 12 54
 
