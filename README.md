@@ -40,13 +40,15 @@ effect atomically in each lane between two keys.
 
 ## Features
 
-Release 1.0 is not declared yet. Every feature of it is built and checked
-against the reference model by the top-level tests (`top_*`), at the reduced
-table sizes of the test command unless a full-size run is named, and no data
-loss or hang is known. What holds the release back is the layout: one part
-of the table memory has no proof of its routed netlist, so `make pnr` does
-not pass on every unit. The full-size synthesis and the coverage run were not
-completed on this tree either (Known issues).
+This tree is release 1.0. Every feature of it is built and checked against
+the reference model by the top-level tests (`top_*`), at the reduced table
+sizes of the test command unless a full-size run is named, and no data loss
+or hang is known. `make pnr` passes on every unit and part, with the table
+memory laid out part by part and the depths that `doc/layout.rst` gives, the
+target of `make coverage` is met, and `make synth` and `make gate-sim` ran on
+the RTL of this tree (Measured results). The known issues below list what
+the release does not cover, among them the glue of the table memory, which
+is proved but not laid out.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -110,7 +112,7 @@ completed on this tree either (Known issues).
 | `formal/` | Formal proofs with their harnesses |
 | `syn/` | Clock constraints of the full design, and the layout's config, SDC and scripts (`syn/pnr/`) |
 | `sw/` | Register header for software |
-| `scripts/` | Test runner, test summary and coverage summary |
+| `scripts/` | Test runner, test summary, coverage summary, and the RTL files of each layout |
 | `tools/` | Everything specific to the team's synthesis, router, simulator and equivalence tools |
 
 ## Building and testing
@@ -159,14 +161,16 @@ Tool versions and the tool behind each step are in `tools/README.rst`.
 
 Each figure names the make target that measured it and the tree it was
 measured on. "This tree" is the commit that carries this README. Commit
-998eca5 is the tree before the latest exact-match and layout changes; its RTL
-differs from this tree only in the insert engine, the quad answer merge, the
-completion record's bit 30, and two layout depth parameters whose defaults
-leave the logic as it was.
+16e144e has the RTL, constraints and synthesis settings of this tree. Commit
+1306a10 differs from this tree in the RTL only in the fast-reroute selector,
+whose pair compares moved from the read cycle into the choice cycle, and in
+comments, checks and names of the configuration registers. Commit 998eca5 is
+an older tree, before the latest exact-match, layout and configuration
+register changes.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, all eight cores, commit 59a8dd2 (this tree but for `table_mem_scrub_pass`, the reset in the layout proof jobs and documents) | `.ci/run` | passes in 34 min 27 s (2,067 s) with layouts running beside it: 159 simulator runs, 11 of 11 proofs, 47 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
+| The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (this tree but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
 | The test command restricted to two cores | `.ci/run` | Not measured on a quiet machine. A two-core run of commit 6399fcf, pinned to two cores that other jobs were also using, was stopped after 63 minutes while still in its Verilator step. On commit d2089df it took 69 min 37 s, and the CPU time saved since (below) puts this tree near 71 minutes, an estimate only |
 | CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result, this tree (first seeds) |
@@ -186,21 +190,21 @@ leave the logic as it was.
 | Repairs of a damaged pair in both orders, beside a walk's move in the same and the next batch, and repairs that keep a readable entry, seeds 1 and 2 | `make test` (`top_em_repair_stale`, `_order`, `_moved`, `_locked`, `_keep`) | all pass, with bits 29 and 30 and the class counts checked; a key published by a walk in a slot damaged earlier survives a repair of that slot |
 | Slots damaged in lane 1 behind a quad read flagged in lane 0, seeds 1 and 2 | `make test` (`top_em_ecc_walk`) | used and moved by the walk, bit 29 clear |
 | Records of insert batches under 256-key bursts on one lane, seeds 1 and 2 | `make test` (`top_em_insert_wait`) | every record within the bounds of `doc/interface.rst` (Waits of an insert): 14 to 22 cycles inside it at worst for batches that move nothing, and 45 cycles inside it for batches whose inserts walk one step |
+| Records of walking insert batches under bursts on both lanes at 0.7 keys per cycle, seeds 1 and 2 | `make test` (`top_em_burst_both`) | every record within the bound of `doc/interface.rst` (Waits of an insert). The worst batch took 811 of the 2,585 cycles its bound allows (seed 1) and 827 of 2,230 (seed 2), with 77,439 and 102,392 results checked |
 | Walks that move a double-width half, every moving key looked up in both lanes, seeds 1 and 2 | `make test` (`top_em_half_*`) | all nine pass; the four bound-2 tests reach the two-move path once two inserts have moved the walk pointer to table 2 |
 | Exact-match fill at the first failed insert, single-width random keys, default kick-out bound, commit 998eca5 | `make em-fill` | 92.77% of 65,536 slots (60,860 keys), stash 64 of 64 when the first insert failed (target 90%) |
 | Exact-match fill at the first failed insert, double-width and mixed keys, commit 998eca5 | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
 | LPM capacity at full size, one VRF, commit 998eca5 | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
-| Full-size synthesis at 425 MHz, slow corner, commit 998eca5 | `make synth` | met with +130 ps by the layout estimate, 1,700,267 cells, 330,632 registers. The run on this tree was stopped by the machine's memory limit while other jobs ran |
-| The same with every unit kept as a module, commit 998eca5 | `make synth-units` | met with +74 ps by the layout estimate, 1,745,917 cells, 331,957 registers; by ideal clocks every unit meets the clock, the worst at +82.6 ps |
-| Layout unit by unit, slow and fast corners, port delays from a register of the unit at each corner | `make pnr-UNIT` | 15 of 16 units pass (routed, no DRC, setup met at WC and hold at BC, routed netlist proved equal): `ar_em_stash` (+1293.6 / +18.4 ps), `ar_update_engine` (`OP_QUEUE_DEPTH` 4, +412.6 / +14.7), `ar_live_map` (`TABLE_SHIFT` 2, +492.8 / +21.2), `ar_cuckoo_insert` (+380.0 / +12.5), `ar_emq_merge` (+785.1 / +31.5), `ar_em_engine` (+397.8 / +10.3), `ar_acl_pipe` (+77.4 / +13.1), `ar_acl_count` (`TABLE_SHIFT` 7), `ar_frr_selector`, `ar_result_builder`, `ar_fib_resolver`, `ar_csr`, `ar_lane_ctrl`, `ar_lpm_pipe` and `ar_key_builder`. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10: 12 pass, and `ar_tmem_cfg` routes clean and meets timing but has no proof (Known issues, `doc/layout.rst`) |
-| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, RTL of commit 998eca5 | `make gate-sim` | `top_smoke` passes on the 1,643,649-cell netlist, and started from X every control output is known after reset |
-| Mutants, commit 59a8dd2 | `make mutants` | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set, commit 1306a10 | `make formal-ci` | 11 of 11 passed in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
+| Full-size synthesis at 425 MHz, slow corner, commit 16e144e | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
+| The same with every unit kept as a module, commit 16e144e | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
+| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, this tree | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
+| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
+| Mutants, commit ceff736 | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
 | Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
-| Coverage, this tree before the last merges (commit f494f95), partial | `make coverage` with `COVERAGE_SEEDS=first`, 17 of 95 runs, and `table_mem_scrub_pass` | 89.1% of line points and 86.0% of branch points; `ar_tmem_scrub` at 100% of lines and branches; six units below 90% because their tests did not run; 7 of 12 cover points hit |
-| Coverage, commit 789b4ca | `make coverage` with `COVERAGE_SEEDS=first`, 46 of 58 runs | 97.7% of line points and 97.5% of branch points; every unit at 90% or more but `ar_tmem_scrub` branches (80.0%); 12 of 12 test-plan cover points hit |
+| Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of this tree) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
 | Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on this tree; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
 Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
@@ -210,12 +214,11 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Layout of the table memory | `make pnr` fails on one part. The table memory is laid out in 13 parts at `TABLE_SHIFT` 10 with its glue proved around them as black boxes but not laid out, because it does not fit the flow in one piece. `ar_tmem_cfg` routes clean and meets both corners, but the proof of its routed netlist gave no answer within 1,500 s, with and without a reset named, so the table memory as a whole is not proved. The parts other than `ar_tmem_cfg` were laid out with the earlier port constraints on one virtual clock, and only `ar_tmem_report` was proved again from a reset. Two attempts were made (`doc/layout.rst`). |
-| Layout depths | The router does not reach the pins of `fakeregfile_128x64` reliably where the macro placer sets them facing another macro, so the update engine's operation queues (`OP_QUEUE_DEPTH` 4) and the ACL counters (`TABLE_SHIFT` 7) are laid out without macros, and the liveness map at 1,024 bits to let its proof finish. Paths between units and between table memory parts are timed only by `make synth`. |
-| Timing margin | On commit 998eca5, by ideal clocks every unit meets the clock in `make synth-units`, the worst at +82.6 ps (a member row into the fast-reroute selector's compare registers), with the insert engine's move pointer into its plan registers at +96.5 ps. These are below the 150 ps margin once asked for, which the routed results have replaced. |
-| Synthesis of this tree | `make synth` on this tree was stopped by the machine's memory limit while layouts and tests ran beside it, and `make synth-units` was not run, so the full-size figures are from commit 998eca5. The insert engine and the answer merge changed since; both units meet the clock in their own layouts. |
-| Equivalence and netlist simulation | Beyond `ar_tmem_cfg`, the netlist of the whole block (`make equiv-gate`) has not been proved. `make gate-sim` ran on the RTL of commit 998eca5. |
-| Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it, so a batch under a key burst on either lane completes only after the burst. The bound for batches whose inserts walk (`doc/interface.rst`, Waits of an insert) holds only when a lane starts a burst after the other has caught up, and no bound is given for a walk under bursts on both lanes at once. `top_em_insert_wait` checks walks of one step and one move only. |
+| Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
+| Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
+| Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
+| Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
+| Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it. Under bursts on both lanes a batch of walking inserts is therefore bounded by each lane's own idle cycles, for one insert walking ten steps at kick-out bound 10 by cycle a + 12,068 (28.4 us), and for two such inserts by a + 50,692 (119 us), counted from the first beat of the batch's first exact-match message (`doc/interface.rst`, Waits of an insert). `top_em_burst_both` checks every record against the bound, and its worst batches took about a third of theirs. |
 | Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, `make formal` only) a completed half move in step 28. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 28, and `f_move_before_break` holds on it. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
 | Orphan halves and class counts | A key whose half was cleared while unreadable in both lanes still counts against its class until its orphan half is repaired, also if the key is inserted again, so a class limit can refuse an insert in between (`doc/interface.rst`, Repairs). This is reasoned from the specification and not tested. |
@@ -226,7 +229,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
-| Coverage | `make coverage` did not finish on this tree. With `COVERAGE_SEEDS=first` it ran 17 of its 95 runs in 56 minutes, because make starts all 21 Verilator coverage builds (44 minutes) before any run. On those runs six units whose own tests did not run are below 90% and five of the twelve cover points are unhit, so the target is not shown. `ar_tmem_scrub` now reaches 20 of 20 branches. |
+| Scrub race minimum in `table_mem` | The unit test asks for at least 10 scrub races per seed, and seed 1 reaches exactly 10, so a change of the random sequence or a new seed can fail the test without a design fault. |
 | CI time on two cores | The test command has not been timed on two cores of a quiet machine on this tree (Measured results). |
-| Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. |
+| Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. The pin column scan of `syn/pnr/macro_pin_keepout.tcl` repeats that of `syn/pnr/macro_rows.tcl`. |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
