@@ -171,7 +171,7 @@ register changes.
 | Figure | Target | Value |
 | --- | --- | --- |
 | The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (this tree but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
-| The test command restricted to two cores | `.ci/run` | Not measured on a quiet machine. A two-core run of commit 6399fcf, pinned to two cores that other jobs were also using, was stopped after 63 minutes while still in its Verilator step. On commit d2089df it took 69 min 37 s, and the CPU time saved since (below) puts this tree near 71 minutes, an estimate only |
+| The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (this tree but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
 | CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result, this tree (first seeds) |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256, commit 998eca5 | `make test` (`top_rate`) | none |
@@ -230,6 +230,6 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
 | Scrub race minimum in `table_mem` | The unit test asks for at least 10 scrub races per seed, and seed 1 reaches exactly 10, so a change of the random sequence or a new seed can fail the test without a design fault. |
-| CI time on two cores | The test command has not been timed on two cores of a quiet machine on this tree (Measured results). |
+| CI time on two cores | The test command took 78 min 36 s on two otherwise idle cores (Measured results), over the 75 minutes asked for. The formal CI set and the Verilator builds take about half of it. |
 | Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. The pin column scan of `syn/pnr/macro_pin_keepout.tcl` repeats that of `syn/pnr/macro_rows.tcl`. |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
