@@ -18,6 +18,7 @@ rtl/if/ar_stash_if.sv
 rtl/if/ar_em_req_if.sv
 rtl/if/ar_count_if.sv
 rtl/if/ar_fo_if.sv
+rtl/if/ar_rpf_if.sv
 rtl/mem/ar_ram_pkg.sv
 rtl/mem/ar_ram_tile_read.sv
 rtl/mem/ar_ram_sp.sv

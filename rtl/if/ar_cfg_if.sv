@@ -3,7 +3,7 @@ interface ar_cfg_if;
   import ar_pkg::*;
   bind_t                            port_bind[NUM_PORTS];
   profile_t                         profile[NUM_PROFILES];
-  logic [NUM_COLS-1:0][NUM_BANKS-1:0] carve;
+  owner_e [NUM_COLS-1:0][NUM_BANKS-1:0] carve;
   result_cfg_t                      result_cfg;
   both_down_e                       both_down;
   logic [NODE_W-1:0]                acl_root[NUM_RULE_SETS];

@@ -28,6 +28,8 @@ interface ar_stat_if;
   logic [NUM_LANES-1:0] acl_hit;
   logic [NUM_LANES-1:0] failover;
   logic [NUM_LANES-1:0] scrub_pass;
+  logic [NUM_LANES-1:0] rpf_checked;
+  logic [NUM_LANES-1:0] rpf_failed;
   // exact-match insert engine
   logic        em_insert_ok;
   logic        em_insert_fail;
@@ -50,7 +52,8 @@ interface ar_stat_if;
               input upd_error_hdr, input ecc_sbe, input ecc_dbe, input ecc_table, input ecc_addr,
               input key_accepted, input result_sent, input wave_slot, input default_answer,
               input error_punt, input result_status, input result_reason, input em_hit,
-              input stash_hit, input acl_hit, input failover, input scrub_pass, input em_insert_ok,
+              input stash_hit, input acl_hit, input failover, input scrub_pass, input rpf_checked,
+              input rpf_failed, input em_insert_ok,
               input em_insert_fail, input em_delete, input stash_used, input init_done,
               output kick_bound, output scrub_interval, output ind_valid, input ind_ready,
               output ind_lane, output ind_table, output ind_addr, output ind_clear);
@@ -63,5 +66,6 @@ interface ar_stat_if;
               output key_accepted, output result_sent, output wave_slot, output default_answer,
               output error_punt, output result_status, output result_reason, output em_hit,
               output stash_hit, output acl_hit, output failover, output scrub_pass,
+              output rpf_checked, output rpf_failed,
               input scrub_interval);
 endinterface

@@ -164,6 +164,9 @@ package ar_tmem_pkg;
       TBL_STASH: return STAGE_W'(ST_STASH);
       TBL_ACL_ROOT: return STAGE_W'(ST_ACL_ROOT);
       TBL_ACL_RULE: return STAGE_W'(ST_ACL_RULE);
+      TBL_RPF_ROOT4, TBL_RPF_ROOT6: return STAGE_W'(ST_ROOT);
+      TBL_RPF_MAP: return STAGE_W'(ST_RPF_MAP);
+      TBL_RPF_SET: return STAGE_W'(ST_RPF_SET);
       default: return '0;
     endcase
   endfunction

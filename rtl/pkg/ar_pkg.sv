@@ -47,6 +47,9 @@ package ar_pkg;
   localparam int unsigned ST_PAIR = 45;
   localparam int unsigned ST_ADJ = 48;
   localparam int unsigned ST_RESULT = 51;
+  localparam int unsigned ST_RPF_MAP = 30;
+  localparam int unsigned ST_RPF_SET = 33;
+  localparam int unsigned ST_RPF_VERDICT = ST_RESULT - 1;
   localparam int unsigned ST_LAST_READ = ST_ADJ;
   localparam int unsigned RAM_RD_LAT = 2;
 
@@ -76,6 +79,8 @@ package ar_pkg;
   localparam int unsigned PAIR_COPIES = 1;
   localparam int unsigned MEMBER_COPIES = 2;
   localparam int unsigned MIN_TABLE_LOG2 = 4;
+  localparam int unsigned RPF_MAP_LOG2 = PATH_LOG2;
+  localparam int unsigned RPF_SET_LOG2 = 12;
 
   // Depth reduction for tests: big tables shrink by 2**shift, never below 16 words
   function automatic int unsigned scaled_log2(int unsigned full_log2, int unsigned shift);
@@ -112,7 +117,11 @@ package ar_pkg;
     TBL_PAIR       = 5'd23,
     TBL_ADJ        = 5'd24,
     TBL_FRR_CFG    = 5'd25,
-    TBL_EM_LIMIT   = 5'd26
+    TBL_EM_LIMIT   = 5'd26,
+    TBL_RPF_ROOT4  = 5'd27,
+    TBL_RPF_ROOT6  = 5'd28,
+    TBL_RPF_MAP    = 5'd29,
+    TBL_RPF_SET    = 5'd30
   } table_e;
 
   localparam int unsigned PROFILE_WORDS = 3;
@@ -185,8 +194,26 @@ package ar_pkg;
     SRC_ACL  = 2'd3
   } source_e;
 
+  // Reverse-path check settings of a profile; code 3 of mode reads as off, of action as drop
+  typedef enum logic [1:0] {
+    RPF_OFF    = 2'd0,
+    RPF_LOOSE  = 2'd1,
+    RPF_STRICT = 2'd2
+  } rpf_mode_e;
+
+  typedef enum logic [1:0] {
+    RPF_DROP = 2'd0,
+    RPF_PUNT = 2'd1,
+    RPF_MARK = 2'd2
+  } rpf_action_e;
+
   typedef struct packed {
-    logic [44:0]                         spare;
+    logic [29:0]                         spare;
+    logic [3:0]                          rpf_queue;
+    rpf_action_e                         rpf_action;
+    logic                                rpf_allow_default;
+    rpf_mode_e                           rpf_mode;
+    logic [BYTE_SEL_W-1:0]               rpf_offset;
     source_e [2:0]                       precedence;
     logic [3:0]                          acl_set;
     logic                                acl_en;
@@ -336,8 +363,36 @@ package ar_pkg;
     RSN_BAD_MEMBER  = 4'd8,
     RSN_BOTH_DOWN   = 4'd9,
     RSN_ECC         = 4'd10,
-    RSN_EM_DROP     = 4'd11
+    RSN_EM_DROP     = 4'd11,
+    RSN_RPF_DROP    = 4'd12,
+    RSN_RPF_PUNT    = 4'd13
   } reason_e;
+
+  typedef enum logic [1:0] {
+    VERDICT_NONE  = 2'd0,
+    VERDICT_PASS  = 2'd1,
+    VERDICT_FAIL  = 2'd2,
+    VERDICT_ERROR = 2'd3
+  } rpf_verdict_e;
+
+  // RPF map entry of a path list, and the set of ingress ports a source may arrive from
+  localparam int unsigned RPF_SET_INDEX_W = RPF_SET_LOG2;
+
+  typedef struct packed {
+    logic                       valid;
+    logic                       default_route;
+    logic [RPF_SET_INDEX_W-1:0] set;
+  } rpf_map_t;
+
+  localparam int unsigned RPF_SET_W = NUM_PORTS;
+
+  // Carve map: one owner per bank of a column
+  typedef enum logic [1:0] {
+    OWNER_LPM  = 2'd0,
+    OWNER_ACL  = 2'd1,
+    OWNER_RPF  = 2'd2,
+    OWNER_NONE = 2'd3
+  } owner_e;
 
   localparam int unsigned QUEUE_W = 4;
   localparam int unsigned ADJ_W = 14;
@@ -489,6 +544,7 @@ package ar_pkg;
     acl_action_e             acl_action;
     logic [MEMBER_IDX_W-1:0] member;
     logic                    backup;
+    rpf_verdict_e            rpf_verdict;
   } result_t;
 
   // Pipeline bundles between units
@@ -514,6 +570,13 @@ package ar_pkg;
     logic                 acl_en;
     logic [3:0]           acl_set;
     logic [KEY_W-1:0]     acl_key;
+    logic                 rpf_en;
+    rpf_mode_e            rpf_mode;
+    logic                 rpf_allow_default;
+    rpf_action_e          rpf_action;
+    logic [QUEUE_W-1:0]   rpf_queue;
+    logic [PORT_W-1:0]    rpf_port;
+    logic [127:0]         rpf_key;
     logic                 dbe;
   } kb_keys_t;
 
@@ -569,7 +632,7 @@ package ar_pkg;
 
   // Table word widths in data bits
   localparam int unsigned BIND_W = $bits(bind_t);
-  localparam int unsigned CARVE_W = NUM_BANKS;
+  localparam int unsigned CARVE_W = 2 * NUM_BANKS;
   localparam int unsigned PATH_W = $bits(path_t);
   localparam int unsigned GROUP_W = $bits(group_t);
   localparam int unsigned MEMBER_W = MEMBER_SLOTS * $bits(member_slot_t);
@@ -580,8 +643,9 @@ package ar_pkg;
   localparam int unsigned EM_ENTRY_W = $bits(em_entry_t);
   localparam int unsigned STASH_ENTRY_W = $bits(stash_entry_t);
   localparam int unsigned ACL_RULE_W = $bits(acl_rule_t);
+  localparam int unsigned RPF_MAP_W = $bits(rpf_map_t);
 
-  // Table errors a lane can find in one cycle, as a count (39 reads at most)
+  // Table errors a lane can find in one cycle, as a count (51 reads at most)
   localparam int unsigned ECC_COUNT_W = 6;
 
   // Completion records

@@ -33,6 +33,7 @@ module ar_top
     output logic [NUM_LANES-1:0][             1:0] res_acl_action,
     output logic [NUM_LANES-1:0][MEMBER_IDX_W-1:0] res_member,
     output logic [NUM_LANES-1:0]                   res_backup,
+    output logic [NUM_LANES-1:0][             1:0] res_rpf_verdict,
 
     // update stream
     input  logic             upd_tvalid,
@@ -246,6 +247,7 @@ module ar_top
     assign res_acl_action[lane] = res_data.acl_action;
     assign res_member[lane]     = res_data.member;
     assign res_backup[lane]     = res_data.backup;
+    assign res_rpf_verdict[lane] = res_data.rpf_verdict;
 
 
     ar_table_mem #(

@@ -36,7 +36,7 @@ package ar_upd_pkg;
 
   // Tables that write, burst and fill may name
   function automatic logic table_writable(logic [TABLE_W-1:0] id);
-    return id <= TBL_CARVE || (id >= TBL_RESULT_CFG && id <= TBL_EM_LIMIT);
+    return id <= TBL_CARVE || (id >= TBL_RESULT_CFG && id <= TBL_RPF_SET);
   endfunction
 
   function automatic int unsigned table_depth_log2(logic [TABLE_W-1:0] id, int unsigned shift);
@@ -53,6 +53,10 @@ package ar_upd_pkg;
       TBL_PAIR:      return scaled_log2(PAIR_LOG2, shift);
       TBL_ADJ:       return scaled_log2(ADJ_LOG2, shift);
       TBL_EM_LIMIT:  return EM_CLASS_W;
+      TBL_RPF_ROOT4: return ROOT_LOG2;
+      TBL_RPF_ROOT6: return ROOT_LOG2;
+      TBL_RPF_MAP:   return scaled_log2(RPF_MAP_LOG2, shift);
+      TBL_RPF_SET:   return scaled_log2(RPF_SET_LOG2, shift);
       default: begin
         if (id >= TBL_COL1 && id <= TBL_COL8)
           return scaled_log2(COL_ROWS_LOG2[3'(id-TBL_COL1)], shift) + BANK_W;
@@ -61,9 +65,12 @@ package ar_upd_pkg;
     endcase
   endfunction
 
-  // Node-sized tables take up to eight beats, member rows three, every other table one
+  // Node-sized tables take up to eight beats, RPF sets four, member rows three, every other
+  // table one
   function automatic logic [BEAT_W-1:0] table_beats_m1_max(logic [TABLE_W-1:0] id);
     if (id >= TBL_PROFILE && id <= TBL_COL8) return BEAT_W'(BEATS_MAX - 1);
+    if (id == TBL_RPF_ROOT4 || id == TBL_RPF_ROOT6) return BEAT_W'(BEATS_MAX - 1);
+    if (id == TBL_RPF_SET) return BEAT_W'((RPF_SET_W + UPD_W - 1) / UPD_W - 1);
     if (id == TBL_MEMBER) return BEAT_W'((MEMBER_W + UPD_W - 1) / UPD_W - 1);
     return '0;
   endfunction
@@ -87,6 +94,10 @@ package ar_upd_pkg;
       TBL_PAIR:       return STAGE_W'(ST_PAIR);
       TBL_ADJ:        return STAGE_W'(ST_ADJ);
       TBL_FRR_CFG:    return STAGE_W'(ST_FRR_CFG);
+      TBL_RPF_ROOT4:  return STAGE_W'(ST_ROOT);
+      TBL_RPF_ROOT6:  return STAGE_W'(ST_ROOT);
+      TBL_RPF_MAP:    return STAGE_W'(ST_RPF_MAP);
+      TBL_RPF_SET:    return STAGE_W'(ST_RPF_SET);
       default: begin
         if (id >= TBL_COL1 && id <= TBL_COL8) return STAGE_W'(col_stage(32'(id - TBL_COL1)));
         return '0;
