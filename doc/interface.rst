@@ -128,6 +128,10 @@ for example ``key_hdr[1]`` is lane 1's header vector.
      - out
      - 1
      - The backup adjacency of the member was used
+   * - ``res_rpf_verdict[l]``
+     - out
+     - 2
+     - Verdict of the reverse-path check (see Reverse-path check)
    * - ``upd_tvalid``
      - in
      - 1
@@ -230,6 +234,8 @@ The profile builds three keys from the header:
   ``em_sel[j]`` and sits at key bits ``[295-8j -: 8]``. The key is then ANDed
   with the 296-bit ``em_mask``.
 * The ACL key is built the same way from ``acl_sel`` and ``acl_mask``.
+* The RPF address is built like the LPM address from ``rpf_offset`` (see
+  Reverse-path check).
 
 All hashes are CRC-16 without reflection, with a zero initial value and no
 final XOR, over the message taken most significant bit first. With the message
@@ -546,7 +552,8 @@ are 1 to 8. The compiler keeps each child block aligned to a power of two at
 least as large as the block, because the index is ORed into the base and not
 added. A child past column 8 ends the walk with a miss. Column addresses and
 banks work as for LPM nodes (see Search tables). A read of a bank that the
-carve map gives to the LPM returns zeros, which is an empty instruction.
+carve map does not give to the ACL returns zeros, which is an empty
+instruction.
 
 A leaf's valid candidates are read and checked. Its invalid candidates are
 ignored, and a leaf without valid candidates is a miss. When several
@@ -805,6 +812,110 @@ Each lane pulses its failover statistic once for every forward result whose
 walk used a backup adjacency or chose a candidate other than the hashed
 member.
 
+Reverse-path check
+~~~~~~~~~~~~~~~~~~
+
+The reverse-path check looks up the key's source address in a second set of
+range trees, the RPF trees, and checks that the route found for the source
+could carry traffic arriving on the key's ingress port. It runs beside the
+destination lookup in the same cycles, so every key still takes one cycle of
+its lane and its result still comes 72 cycles after the key, with the check
+on or off.
+
+The profile's ``rpf_mode`` turns the check on. With mode off (0, or the
+reserved code 3) the key makes no RPF column, map or set read, its verdict is
+"not checked", and its result is as if the check did not exist. With mode
+loose (1) or strict (2):
+
+#. The RPF address is taken from the header exactly as the LPM address, but
+   starting at header byte ``rpf_offset``: 4 bytes (IPv4) or 16 bytes (IPv6),
+   the first byte most significant, bytes past the end reading as zero. The
+   family is the profile's ``lpm_v6``, also when ``lpm_en`` is 0.
+#. The address is looked up in the RPF tree of the key's VRF and family.
+   Its root is the VRF's word in the RPF IPv4 root table (27) or RPF IPv6 root
+   table (28), and its other nodes sit in the search-column banks that the
+   carve map gives to RPF use. Nodes have the format of Search tables and are
+   walked by the same rules, so the answer is the interval result of the
+   address, or a miss. A read of a bank not owned by RPF returns an empty node,
+   which ends the walk with a miss.
+#. A miss, drop or receive result fails the check.
+#. A path result with value ``p`` reads entry ``p`` of the RPF map (table
+   29). The entry holds ``valid``, a ``default`` flag and an RPF set index
+   ``s``. The check fails when ``valid`` is 0, or when ``default`` is 1 and
+   the profile's ``rpf_allow_default`` is 0. Otherwise the loose check
+   passes.
+#. The strict check also reads entry ``s`` of the RPF set table (table 30),
+   a 256-bit mask of ingress ports, and passes only when bit ``key_port`` of
+   the mask is 1.
+
+The map and set indices use as many low bits as the table's depth needs, like
+the other FIB indices. A path-list index names both the FIB walk of a
+destination and the RPF map entry of a source, so rewriting path-list entry
+``p`` and RPF map entry ``p`` in one commit moves the forwarding and the check
+of every prefix that uses ``p`` at the same epoch. Software gives the default
+route a path list of its own, so that only its map entry carries the
+``default`` flag. For example, with map entry 7 = {valid 1, default 0, set 3}
+and bit 5 of set 3 set, a key from port 5 whose source lies in a prefix with
+path result 7 passes both modes, and the same key from port 6 passes loose and
+fails strict.
+
+The reads made for the check are both RPF root words of the key's VRF, the RPF
+column nodes its walk visits, the map entry (only for a path result) and the
+set entry (only in strict mode, and only when the map entry is readable,
+valid, and not a ``default`` entry that the profile disallows). Only keys with
+the check on make these reads, except the two RPF root words, which are read
+for every key because the profile is not yet known at stage 0. An
+uncorrectable error in a read made for the check gives the verdict error. An
+error in an RPF root word of a key with the check off is counted and logged
+like any other (see Error reports) but does not change that key's result.
+
+.. list-table:: RPF verdicts (``res_rpf_verdict``)
+   :header-rows: 1
+
+   * - Verdict
+     - Code
+     - Meaning
+   * - Not checked
+     - 0
+     - The profile's mode is off
+   * - Passed
+     - 1
+     - The check passed
+   * - Failed
+     - 2
+     - The check failed
+   * - Error
+     - 3
+     - A read made for the check was uncorrectable
+
+The verdict is applied to the result after the precedence merge, the default
+unit and the FIB walk, in this order:
+
+#. A result that is an error punt because of any other table read stays an
+   error punt. A verdict of error also makes the result an error punt (status
+   3, reason 10).
+#. Otherwise a result with status drop keeps its status, reason and fields.
+#. Otherwise a failed check takes the profile's ``rpf_action``. Drop (0, or
+   the reserved code 3) gives status drop with reason RPF drop (12). Punt (1)
+   gives status CPU with reason RPF punt (13) and queue ``rpf_queue``. In both
+   cases the adjacency index, adjacency word, member and backup fields are
+   zero, and the source, path and ACL fields keep the values of the result
+   before the check. Mark (2) leaves the result as it was.
+#. A passed check, or a key with the check off, leaves the result as it was.
+
+So a forward result, a CPU result of any reason (receive, ACL CPU, default
+unit, both down) and an ACL redirect all take the action of a failed check,
+while an ACL deny, a route drop or a walk that failed keeps its drop. Every
+result carries its verdict in ``res_rpf_verdict``, error punts included. The
+failover statistic counts only results that stay forward. Because the
+round-robin count of the default unit advances at the merge, before the
+verdict is known, a key that the default unit answers in round-robin mode
+advances the count also when an RPF error later makes its result an error
+punt.
+
+Each lane counts keys checked (verdict passed, failed or error) and keys
+failed (verdict failed) in lane counters B.
+
 Results
 ~~~~~~~
 
@@ -851,15 +962,19 @@ Results
      - 10
    * - Exact-match drop
      - 11
+   * - RPF drop
+     - 12
+   * - RPF punt
+     - 13
 
 Source codes are 0 for the default unit or an error punt, 1 for LPM, 2 for
 exact match and 3 for ACL. A result field that its outcome does not set is
 zero. When any table read made for the key returns an uncorrectable error, the
 result is an error punt (status 3, reason 10) and every field other than the
-tag, epoch, status and reason is zero. The reads made for a key are its VRF's
+tag, epoch, status, reason and RPF verdict is zero. The reads made for a key are its VRF's
 binding and both its IPv4 and IPv6 root words (whatever its profile, and also
-with LPM disabled), the column nodes its walk visits, and the FIB words its
-walk uses.
+with LPM disabled), the column nodes its walk visits, the FIB words its
+walk uses, and the reads made for its reverse-path check.
 
 Updates
 -------
@@ -1573,10 +1688,11 @@ banks of its per-bank rows, each scaled the same way.
    * - 13
      - Carve map
      - 8
-     - 4
+     - 8
      - as column
-     - Word ``c`` is column ``c + 1``. Bit ``b`` set gives bank ``b`` to the
-       ACL. Word ``c`` is read at column ``c + 1``'s stage.
+     - Word ``c`` is column ``c + 1``. Bits ``2b+1:2b`` name the owner of
+       bank ``b``: 0 destination LPM, 1 ACL, 2 RPF, 3 none. Word ``c`` is
+       read at column ``c + 1``'s stage.
    * - 14
      - Exact match
      - 4 x 16,384 (scaled)
@@ -1659,6 +1775,31 @@ banks of its per-bank rows, each scaled the same way.
      - 18
      - 
      - Held by the insert engine, not by the lanes (see Exact-match updates)
+   * - 27
+     - RPF IPv4 root
+     - 4,096
+     - 512
+     - 0
+     - Root node of each VRF's IPv4 RPF tree
+   * - 28
+     - RPF IPv6 root
+     - 4,096
+     - 512
+     - 0
+     - Root node of each VRF's IPv6 RPF tree
+   * - 29
+     - RPF map
+     - 65,536 (scaled)
+     - 14
+     - 30
+     - One entry per path list: ``{valid, default, set[11:0]}``, valid in bit
+       13
+   * - 30
+     - RPF sets
+     - 4,096 (scaled)
+     - 256
+     - 33
+     - Ingress port mask, bit ``p`` for port ``p``
 
 The stage is the cycle after a key enters the lookup pipeline in which that
 table is read, and a commit's in-place write to the table lands in the same
@@ -1714,6 +1855,16 @@ Profile words (table 2), fields from bit 0:
      - ``acl_set``
    * - 466:461
      - ``precedence[2:0]``, 2 bits each, ``precedence[0]`` at bits 462:461
+   * - 472:467
+     - ``rpf_offset``
+   * - 474:473
+     - ``rpf_mode``: 0 off, 1 loose, 2 strict, 3 as off
+   * - 475
+     - ``rpf_allow_default``
+   * - 477:476
+     - ``rpf_action``: 0 drop, 1 punt, 2 mark, 3 as drop
+   * - 481:478
+     - ``rpf_queue``
 
 Profile word 1 holds ``em_mask`` in bits 295:0, ``ecmp_bytes`` in bits
 335:296 and ``cpu_bytes`` in bits 375:336. Profile word 2 holds ``acl_mask``
@@ -1724,7 +1875,8 @@ Search tables
 
 This part is needed only to build node images. Each VRF and family has a
 range tree. Its root is the VRF's word in the root table, and its other nodes
-sit in the search columns. A node word is 512 bits:
+sit in the search columns. RPF trees have the same format, with their roots in
+tables 27 and 28. A node word is 512 bits:
 
 .. list-table:: Node word
    :header-rows: 1
@@ -1753,13 +1905,24 @@ A node compares the address with its first ``count`` boundaries (at most 3 for
 IPv6), and the interval index ``i`` is the number of those boundaries that are
 less than or equal to the address. A leaf answers with result ``i``. An
 internal node continues at column address ``base | i`` in the column ``1 +
-skip`` after its own (the root is column 0). An empty node, a carved-away bank
-(which reads as an empty node), an internal node whose next column is past
+skip`` after its own (the root is column 0). An empty node, a bank that the
+carve map does not give to the tree's owner (which reads as an empty node), an internal node whose next column is past
 column 8, and a disabled LPM all answer miss. A node of kind 3 answers miss as
 an empty node does, and an IPv6 node compares at most its first three
 boundaries, also when ``count`` is larger. A column address selects bank
 ``addr[R+1:R]`` and row ``addr[R-1:0]``, where ``R`` is the log2 of the
-column's rows per bank, and higher address bits are ignored. Likewise an
+column's rows per bank, and higher address bits are ignored.
+
+Each bank of a column has one owner in the carve map. The destination walk
+reads only banks owned by the destination LPM (0), the ACL program only banks
+owned by the ACL (1) and the RPF walk only banks owned by RPF (2), so the
+three walks of one key never read the same bank. A bank owned by none (3) is
+read by no walk. A carve word is written at its column's stage like a node, so
+a carve change made by a commit takes effect at the commit's epoch. Software
+must give a bank to another owner only when no node of the old owner that is
+reachable at that epoch lies in it, and must fill it for the new owner before
+any node reachable by the new owner points into it. Node images can then be
+moved between owners while keys run. Likewise an
 index into the path list, groups, member rows, pairs or adjacencies uses only
 as many low bits as the table's depth needs.
 
@@ -1882,7 +2045,7 @@ a read sees every earlier write of the same lane. Every read port presents
 its address in cycle ``S`` and sees the corrected word with its ``sbe`` and
 ``dbe`` flags in cycle ``S + 2``.
 
-.. list-table:: Read ports added for the exact-match engine, the ACL and the selector
+.. list-table:: Read ports added for the exact-match engine, the ACL, the selector and the reverse-path check
    :header-rows: 1
    :widths: 22 12 66
 
@@ -1901,6 +2064,19 @@ its address in cycle ``S`` and sees the corrected word with its ``sbe`` and
    * - ``cfg.acl_root[s]``
      - 3
      - Root word of rule set ``s``, a register
+   * - ``rpf_root4_rd``, ``rpf_root6_rd``
+     - 0
+     - RPF root words of the key's VRF (tables 27 and 28)
+   * - ``rpf_col_rd[c]``, c = 0 to 7
+     - as column ``c + 1``
+     - RPF node of column ``c + 1``, an empty node from a bank not owned by
+       RPF
+   * - ``rpf_map_rd``
+     - 30
+     - RPF map entry (table 29)
+   * - ``rpf_set_rd``
+     - 33
+     - RPF set (table 30)
 
 Tables kept in copies (rules, member rows, protected pairs) get every write
 in every copy, and an indirect read returns copy 0.
@@ -1958,14 +2134,16 @@ Error reports
 Every read with check bits that finds an error is counted, however many are
 found in one cycle. Each lane reports per cycle on ``ecc_*`` the number of its
 reads that found a corrected error (``ecc_sbe``) and the number that found an
-uncorrectable one (``ecc_dbe``), both 0 to 39, together with the table and
+uncorrectable one (``ecc_dbe``), both 0 to 51, together with the table and
 address of one of them. That one is the first uncorrectable error in the
 order below, or the first corrected error when none is uncorrectable:
 
-#. VRF binding, IPv4 root, IPv6 root
-#. Search columns 1 to 8, the LPM read before the ACL read
+#. VRF binding, IPv4 root, IPv6 root, RPF IPv4 root, RPF IPv6 root
+#. Search columns 1 to 8, in each column the LPM read, then the ACL read, then
+   the RPF read
 #. Exact-match tables 0 to 3, ACL rule copies 0 to 3
-#. Path list, ECMP group, member copies, pair copies, adjacency
+#. Path list, ECMP group, member copies, pair copies, adjacency, RPF map, RPF
+   set
 #. Indirect read, quad read (tables 0 to 3), scrub read
 
 A word read by two ports in one cycle counts once per read. For example, a
@@ -1973,7 +2151,7 @@ key whose reads of column 3 and of rule copy 1 are both uncorrectable, in a
 cycle in which a quad read finds a corrected error in table 2, gives
 ``ecc_dbe`` = 2 and ``ecc_sbe`` = 1 and names the column 3 word. The
 reported address is the address an indirect read would use: ``{bank, row}``
-for a search column, ``{table, index}`` for table 14, and the index alone for
+for a search column (whichever port read it), ``{table, index}`` for table 14, and the index alone for
 a table kept in copies.
 
 Scrubbing
@@ -1982,8 +2160,9 @@ Scrubbing
 The scrubber of a lane reads every word of every table with check bits, one
 word at a time, and repairs corrected words. It walks the RAMs in this order,
 each from word 0 up: VRF binding, IPv4 root, IPv6 root, search columns 1 to
-8 (banks 0 to 3 of each), path list, ECMP group, member copies, pair copies,
-adjacency, exact-match tables 0 to 3, rule copies 0 to 3. After the last word
+8 (banks 0 to 3 of each, whatever their owner), path list, ECMP group, member
+copies, pair copies, adjacency, exact-match tables 0 to 3, rule copies 0 to 3,
+RPF IPv4 root, RPF IPv6 root, RPF map, RPF sets. After the last word
 of the last RAM, ``scrub_pass`` is high for one cycle and the walk starts
 again from the first. Configuration registers are not scrubbed.
 
@@ -2130,8 +2309,15 @@ first cycle in which init done is set, and ``key_ready``, ``upd_tready`` and
 first cycle after reset, also during initialisation.
 
 A zero table word is harmless: a zero node is empty, a zero binding is
-invalid, a zero profile disables every source (so every key goes to the
-default unit), and a zero result configuration spreads by hash over queue 0.
+invalid, a zero profile disables every source and the reverse-path check (so
+every key goes to the default unit with verdict not checked), a zero carve word
+gives every bank of its column to the destination LPM, a zero RPF map entry is
+invalid, and a zero result configuration spreads by hash over queue 0.
+
+A reset in mid-traffic drops every key in flight, RPF walks and verdicts
+included, and clears the RPF tables with the others. After initialisation
+every key is looked up against the cleared tables until software writes them
+again, so the check stays off until a profile that turns it on is written.
 
 Registers
 ---------
@@ -2396,6 +2582,11 @@ snapshot takes the values before the clear.
        the hashed one
    * - +0x58
      - Scrub passes completed over every RAM of the lane
+   * - +0x60
+     - RPF checked: keys whose reverse-path check was on (verdict passed,
+       failed or error)
+   * - +0x68
+     - RPF failed: keys whose verdict was failed
 
 The five CPU counters of a lane add up to its results taken with status CPU.
 The table error counters count the same reports as ``ECC_SBE_COUNT`` and
