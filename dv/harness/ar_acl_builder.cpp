@@ -67,7 +67,7 @@ AclWalk acl_walk(const AclImage& image, const AclKey& key, const Geometry& geome
                (kBanks * geometry.column_rows(column) - 1);
     walk.reads.push_back({column, addr});
     int bank = addr >> geometry.column_row_bits(column);
-    if (!((carve[column - 1] >> bank) & 1)) {
+    if (carve_owner(carve[column - 1], bank) != kOwnerAcl) {
       walk.carved = true;
       return walk;
     }

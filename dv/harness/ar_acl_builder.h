@@ -46,7 +46,7 @@ struct AclCandidate {
 // The walk of one key, decoded from the image as the interface specifies
 struct AclWalk {
   bool leaf = false;
-  bool carved = false;  // a read fell in a bank not carved to the ACL
+  bool carved = false;  // a read fell in a bank the ACL does not own
   std::vector<NodeRead> reads;
   std::vector<AclCandidate> candidates;
 };
@@ -64,7 +64,7 @@ struct AclProgram {
   long candidates = 0;  // rule slots over all leaves
 };
 
-// Aligned blocks in the banks of one column that are carved to the ACL
+// Aligned blocks in the banks of one column that the ACL owns
 class AclSpace {
  public:
   AclSpace(int rows_per_bank, int row_bits);

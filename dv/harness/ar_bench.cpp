@@ -68,6 +68,16 @@ void Bench::start(const std::string& test, uint32_t seed, int shift) {
     if (carved) carved_walks_++;
     return carved;
   };
+  hooks.rpf_miss = [this](const Key& key, const Reads& reads, const TableState& state,
+                          uint64_t epoch) {
+    bool carved = false;
+    uint32_t result = 0;
+    for (const auto& node : rpf_nodes(key.vrf, reads, state, epoch, carved, result)) {
+      rpf_bank_visits_[node.column - 1][node.addr >> geometry_.column_row_bits(node.column)]++;
+    }
+    if (carved) rpf_carved_walks_++;
+    return carved;
+  };
   hooks.punt = [this](int lane, const Key& key, const Reads& reads, const TableState& state,
                       uint64_t epoch) {
     return uncorrectable_read(lane, key, reads, state, epoch);
@@ -124,9 +134,10 @@ void Bench::wait_drained() {
 
 // Traffic
 
-void Bench::set_rate(double rate, int burst_max) {
+void Bench::set_rate(double rate, int burst_max, bool fixed) {
   rate_ = rate;
   burst_max_ = burst_max;
+  burst_fixed_ = fixed;
 }
 
 void Bench::set_backpressure(double ready, int run_max) {
@@ -192,6 +203,30 @@ void Bench::aim(Key& key) {
   place_address(key, offset, v6, addr);
 }
 
+void Bench::aim_source(Key& key) {
+  const Word& word0 = newest().profile[effective_profile(key) * 4];
+  RpfProfile profile = RpfProfile::of(word0);
+  if (!profile.on()) return;
+  bool v6 = word0.get(445, 1);
+  auto routes = model_->rpf_routes(key.vrf, v6);
+  if (!routes || routes->routes().empty() || !chance(0.9)) return;
+
+  const Route& route = routes->routes()[random(routes->routes().size())];
+  int width = v6 ? 128 : 32;
+  u128 span = route.len == 0 ? (v6 ? ~static_cast<u128>(0) : 0xFFFFFFFFULL)
+                             : ((static_cast<u128>(1) << (width - route.len)) - 1);
+  u128 random_bits = (static_cast<u128>(rng_()) << 64) | rng_();
+  u128 addr = route.addr | (random_bits & span);
+  switch (random(8)) {
+    case 0: addr = route.addr; break;
+    case 1: addr = route.addr | span; break;
+    case 2: addr = route.addr - 1; break;
+    case 3: addr = (route.addr | span) + 1; break;
+    default: break;
+  }
+  place_address(key, profile.offset, v6, addr);
+}
+
 bool Bench::keys_idle() const {
   for (int lane = 0; lane < kLanes; lane++) {
     if (offers_[lane].valid || !lanes_[lane].empty()) return false;
@@ -205,7 +240,9 @@ bool Bench::drive_key(int lane, Key& key) {
     if (gap_left_[lane] > 0) {
       gap_left_[lane]--;
     } else {
-      if (burst_left_[lane] == 0) burst_left_[lane] = 1 + static_cast<int>(random(burst_max_));
+      if (burst_left_[lane] == 0) {
+        burst_left_[lane] = burst_fixed_ ? burst_max_ : 1 + static_cast<int>(random(burst_max_));
+      }
       Key next;
       bool made = key_source_ ? key_source_(lane, next) : random_key(lane, next);
       if (made) {
@@ -214,9 +251,10 @@ bool Bench::drive_key(int lane, Key& key) {
         offer.key = next;
         offer.valid = true;
         if (--burst_left_[lane] == 0 && rate_ < 1.0) {
-          double mean_burst = (burst_max_ + 1) / 2.0;
+          double mean_burst = burst_fixed_ ? burst_max_ : (burst_max_ + 1) / 2.0;
           double mean_gap = mean_burst * (1.0 - rate_) / rate_;
-          gap_left_[lane] = static_cast<int>(random(static_cast<uint64_t>(2 * mean_gap) + 1));
+          gap_left_[lane] = burst_fixed_ ? static_cast<int>(mean_gap + 0.5)
+                                         : static_cast<int>(random(static_cast<uint64_t>(2 * mean_gap) + 1));
         }
       }
     }
@@ -432,6 +470,36 @@ void Bench::check_counters() {
         });
       }
     }
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint32_t base = kRegLaneCountersB + 0x80 * lane;
+      struct Counter {
+        uint32_t offset;
+        std::string name;
+        uint64_t expected;
+      };
+      std::vector<Counter> counters = {{0x60, "RPF checked", model_->rpf_checked(lane)},
+                                       {0x68, "RPF failed", model_->rpf_failed(lane)}};
+      if (cpu_counters_) {
+        const char* names[] = {"CPU receive", "CPU ACL", "CPU both down", "CPU default",
+                               "CPU other"};
+        for (int i = 0; i < 5; i++) {
+          counters.push_back({static_cast<uint32_t>(8 * i), names[i], model_->cpu_results(lane, i)});
+        }
+      }
+      for (const auto& counter : counters) {
+        auto low = std::make_shared<uint32_t>(0);
+        axi_read(base + counter.offset, [low](uint32_t value) { *low = value; });
+        axi_read(base + counter.offset + 4, [this, low, counter, lane](uint32_t high) {
+          uint64_t value = (static_cast<uint64_t>(high & 0xFFFF) << 32) | *low;
+          if (value != counter.expected) {
+            fail("lane " + std::to_string(lane) + " counter " + counter.name + ": expected " +
+                 std::to_string(counter.expected) + ", seen " + std::to_string(value));
+          } else {
+            log("lane " + std::to_string(lane) + " " + counter.name + " " + std::to_string(value));
+          }
+        });
+      }
+    }
     axi_read(kRegUpdErrCount, [this](uint32_t value) {
       if (value != malformed_total_) {
         fail("UPD_ERR_COUNT: expected " + std::to_string(malformed_total_) + ", seen " +
@@ -462,11 +530,23 @@ void Bench::mark_beat(size_t index, int mark) {
 void Bench::route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
   builder_->add_route(vrf, v6, addr, len, result);
   model_->add_route(open_epoch(), vrf, v6, addr, len, result);
+  if (rpf_mirror_) rpf_route_add(vrf, v6, addr, len, result);
 }
 
 void Bench::route_delete(int vrf, bool v6, u128 addr, int len) {
   builder_->delete_route(vrf, v6, addr, len);
   model_->delete_route(open_epoch(), vrf, v6, addr, len);
+  if (rpf_mirror_) rpf_route_delete(vrf, v6, addr, len);
+}
+
+void Bench::rpf_route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
+  builder_->add_route(vrf, v6, addr, len, result, true);
+  model_->rpf_add_route(open_epoch(), vrf, v6, addr, len, result);
+}
+
+void Bench::rpf_route_delete(int vrf, bool v6, u128 addr, int len) {
+  builder_->delete_route(vrf, v6, addr, len, true);
+  model_->rpf_delete_route(open_epoch(), vrf, v6, addr, len);
 }
 
 void Bench::word(int table, int addr, const Word& value, bool in_place, int beats) {
@@ -654,6 +734,7 @@ void Bench::check_result(int lane, Pending& pending, const ResultSample& sample)
          model_->live_detail());
   }
   results_checked_++;
+  verdicts_[expected.rpf_verdict & 3]++;
   if (model_->failover()) failovers_[lane]++;
   for (auto& hook : result_hooks_) hook(lane, key, pending.accepted, sample.answer);
 
@@ -685,7 +766,7 @@ std::vector<NodeRead> Bench::lpm_nodes(int vrf, const Reads& reads, const TableS
   nodes = builder_->walk(vrf, reads.v6, reads.addr, epoch);
   for (size_t i = 0; i < nodes.size(); i++) {
     int bank = nodes[i].addr >> geometry_.column_row_bits(nodes[i].column);
-    if ((state.carve[nodes[i].column - 1] >> bank) & 1) {
+    if (carve_owner(state.carve[nodes[i].column - 1], bank) != kOwnerLpm) {
       carved = true;
       nodes.resize(i);
       break;
@@ -694,8 +775,28 @@ std::vector<NodeRead> Bench::lpm_nodes(int vrf, const Reads& reads, const TableS
   return nodes;
 }
 
+// The same for the RPF walk, with the leaf's result when the walk reaches one
+std::vector<NodeRead> Bench::rpf_nodes(int vrf, const Reads& reads, const TableState& state,
+                                       uint64_t epoch, bool& carved, uint32_t& result) const {
+  carved = false;
+  result = 0;
+  std::vector<NodeRead> nodes;
+  if (!reads.rpf) return nodes;
+  nodes = builder_->walk(vrf, reads.rpf_v6, reads.rpf_addr, epoch, true, &result);
+  for (size_t i = 0; i < nodes.size(); i++) {
+    int bank = nodes[i].addr >> geometry_.column_row_bits(nodes[i].column);
+    if (carve_owner(state.carve[nodes[i].column - 1], bank) != kOwnerRpf) {
+      carved = true;
+      result = 0;
+      nodes.resize(i);
+      break;
+    }
+  }
+  return nodes;
+}
+
 // Also counts the error reports the key's reads should make in its lane
-PuntCause Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
+int Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
                                     const TableState& state, uint64_t epoch) {
   if (!store_->damaged()) return kNoPunt;
   Severity worst = kClean;
@@ -708,6 +809,36 @@ PuntCause Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads
   read(kTabVrfBind, key.vrf);
   read(kTabRoot4, key.vrf);
   read(kTabRoot6, key.vrf);
+
+  // RPF roots are read for every key, the rest only with the check on. The
+  // map and set entries are those the tree's leaf leads to.
+  Severity rpf_worst = kClean;
+  auto rpf_read = [&](int table, int addr) {
+    Severity found = store_->read({lane, table, addr, 0}, epoch);
+    store_->count(lane, found);
+    rpf_worst = std::max(rpf_worst, found);
+  };
+  rpf_read(kTabRpfRoot4, key.vrf);
+  rpf_read(kTabRpfRoot6, key.vrf);
+  if (!reads.rpf) rpf_worst = kClean;
+  if (reads.rpf) {
+    bool rpf_carved = false;
+    uint32_t leaf = 0;
+    for (const auto& node : rpf_nodes(key.vrf, reads, state, epoch, rpf_carved, leaf)) {
+      rpf_read(kTabColumn1 + node.column - 1, node.addr);
+    }
+    if (result_kind(leaf) == kKindPath) {
+      int entry = static_cast<int>(result_value(leaf) & (state.rpf_map.size() - 1));
+      Severity map = store_->read({lane, kTabRpfMap, entry, 0}, epoch);
+      store_->count(lane, map);
+      rpf_worst = std::max(rpf_worst, map);
+      uint32_t word = state.rpf_map[entry];
+      if (map != kUncorrectable && reads.rpf_strict && rpf_map_valid(word) &&
+          (!rpf_map_default(word) || reads.rpf_allow_default)) {
+        rpf_read(kTabRpfSet, static_cast<int>(rpf_map_set(word) & (state.rpf_set.size() - 1)));
+      }
+    }
+  }
   for (int slot : reads.exact) read(kTabExact, slot);
   bool carved = false;
   for (const auto& node : lpm_nodes(key.vrf, reads, state, epoch, carved)) {
@@ -739,8 +870,9 @@ PuntCause Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads
       acl_worst = std::max(acl_worst, found);
     }
   }
-  if (acl_worst == kUncorrectable) return kPuntAcl;
-  return worst == kUncorrectable ? kPuntOther : kNoPunt;
+  int cause = rpf_worst == kUncorrectable ? kPuntRpf : kNoPunt;
+  if (acl_worst == kUncorrectable) return cause | kPuntAcl;
+  return cause | (worst == kUncorrectable ? kPuntOther : kNoPunt);
 }
 
 void Bench::sample_result(int lane, const ResultSample& sample) {

@@ -117,7 +117,9 @@ class Bench {
 
   // Traffic
   void set_keys(bool enabled) { keys_enabled_ = enabled; }
-  void set_rate(double rate, int burst_max);
+  // Bursts of 1 to burst_max keys, or of exactly burst_max with `fixed`,
+  // with gaps that keep the mean rate
+  void set_rate(double rate, int burst_max, bool fixed = false);
   void set_backpressure(double ready, int run_max);
   void set_key_source(KeySource source) { key_source_ = std::move(source); }
   void set_update_gaps(double gap) { update_gap_ = gap; }
@@ -144,6 +146,7 @@ class Bench {
   void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
   bool random_key(int lane, Key& key);
   void aim(Key& key);  // LPM address inside one of the VRF's prefixes, most of the time
+  void aim_source(Key& key);  // the same for the RPF address of a profile with the check on
   void place_address(Key& key, int offset, bool v6, u128 addr) const;
   int effective_profile(const Key& key) const;
   const TableState& newest() const;
@@ -152,6 +155,12 @@ class Bench {
   uint64_t open_epoch() const { return commits_queued_ + 1; }
   void route_add(int vrf, bool v6, u128 addr, int len, uint32_t result);
   void route_delete(int vrf, bool v6, u128 addr, int len);
+  // Source routes of the reverse-path check. With the mirror on, every
+  // destination route change goes to the RPF view as well.
+  void rpf_route_add(int vrf, bool v6, u128 addr, int len, uint32_t result);
+  void rpf_route_delete(int vrf, bool v6, u128 addr, int len);
+  void set_rpf_mirror(bool mirror) { rpf_mirror_ = mirror; }
+  bool rpf_mirror() const { return rpf_mirror_; }
   void word(int table, int addr, const Word& word, bool in_place, int beats = 0);
   // A node or root word the builder owns, written again as it is
   void rewrite(int table, int addr, const Word& word, bool in_place, int beats);
@@ -177,6 +186,11 @@ class Bench {
   uint64_t current_epoch() const { return commits_queued_; }
   uint64_t carved_walks() const { return carved_walks_; }
   uint64_t bank_visits(int column, int bank) const { return bank_visits_[column - 1][bank]; }
+  // RPF walks that ended in a bank of another owner, and RPF node reads per bank
+  uint64_t rpf_carved_walks() const { return rpf_carved_walks_; }
+  uint64_t rpf_bank_visits(int column, int bank) const { return rpf_bank_visits_[column - 1][bank]; }
+  // Keys by the verdict the model gave them, over both lanes
+  uint64_t verdicts(int verdict) const { return verdicts_[verdict & 3]; }
   const Geometry& geometry() const { return geometry_; }
 
   // Registers
@@ -185,6 +199,8 @@ class Bench {
   void expect_register(uint32_t addr, uint32_t value, const std::string& name);
   bool axi_idle() const { return axi_ops_.empty() && !axi_busy_; }
   void check_counters();
+  // Also checks the five CPU counters of lane counters B
+  void set_cpu_counters(bool checked) { cpu_counters_ = checked; }
   uint64_t mark_cycle(int mark) const;
   uint64_t record_cycle(uint64_t epoch) const;
 
@@ -229,7 +245,9 @@ class Bench {
   uint64_t lane_floor(int lane) const;
   std::vector<NodeRead> lpm_nodes(int vrf, const Reads& reads, const TableState& state,
                                   uint64_t epoch, bool& carved) const;
-  PuntCause uncorrectable_read(int lane, const Key& key, const Reads& reads,
+  std::vector<NodeRead> rpf_nodes(int vrf, const Reads& reads, const TableState& state,
+                                  uint64_t epoch, bool& carved, uint32_t& result) const;
+  int uncorrectable_read(int lane, const Key& key, const Reads& reads,
                                const TableState& state, uint64_t epoch);
 
   std::string test_;
@@ -265,6 +283,7 @@ class Bench {
   bool keys_enabled_ = false;
   double rate_ = 0.5;
   int burst_max_ = 8;
+  bool burst_fixed_ = false;
   std::array<int, kLanes> burst_left_{};
   std::array<int, kLanes> gap_left_{};
   std::array<Offer, kLanes> offers_{};
@@ -285,6 +304,11 @@ class Bench {
   uint64_t results_checked_ = 0;
   uint64_t carved_walks_ = 0;
   std::array<std::array<uint64_t, kBanks>, kColumns> bank_visits_{};
+  uint64_t rpf_carved_walks_ = 0;
+  std::array<std::array<uint64_t, kBanks>, kColumns> rpf_bank_visits_{};
+  std::array<uint64_t, 4> verdicts_{};
+  bool rpf_mirror_ = false;
+  bool cpu_counters_ = false;
 
   // Update stream and batches
   std::deque<Beat> stream_;

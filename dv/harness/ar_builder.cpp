@@ -37,20 +37,20 @@ int ColumnSpace::find_in_bank(int bank, int units, int align) {
   return -1;
 }
 
-int ColumnSpace::allocate(int size) {
+int ColumnSpace::allocate(int size, int owner) {
   int units = size / 4;
   for (int tries = 0; tries < kBanks; tries++) {
     int bank = next_bank_;
     next_bank_ = (next_bank_ + 1) % kBanks;
-    if (carved_[bank]) continue;
+    if (owner_[bank] != owner) continue;
     int unit = find_in_bank(bank, units, units);
     if (unit >= 0) return (bank << row_bits_) | (unit * 4);
   }
   return -1;
 }
 
-int ColumnSpace::allocate_run(int bank, int words) {
-  if (carved_[bank]) return -1;
+int ColumnSpace::allocate_run(int bank, int words, int owner) {
+  if (owner_[bank] != owner) return -1;
   int unit = find_in_bank(bank, (words + 3) / 4, 1);
   return unit < 0 ? -1 : ((bank << row_bits_) | (unit * 4));
 }
@@ -71,11 +71,11 @@ int ColumnSpace::bank_words(int bank) const {
   return 4 * units;
 }
 
-int ColumnSpace::free_blocks(int size) const {
+int ColumnSpace::free_blocks(int size, int owner) const {
   int units = size / 4;
   int count = 0;
   for (int bank = 0; bank < kBanks; bank++) {
-    if (carved_[bank]) continue;
+    if (owner_[bank] != owner) continue;
     const auto& used = used_[bank];
     for (size_t unit = 0; unit + units <= used.size(); unit += units) {
       bool free = true;
@@ -154,34 +154,44 @@ static u128 prefix_mask(int width, int len) {
   return all & ~((static_cast<u128>(1) << (width - len)) - 1);
 }
 
-void Builder::add_route(int vrf, bool v6, u128 addr, int len, uint32_t result) {
-  TreeKey key(vrf, v6 ? 1 : 0);
+void Builder::add_route(int vrf, bool v6, u128 addr, int len, uint32_t result, bool rpf) {
+  TreeKey key = tree_key(vrf, v6, rpf);
   touch(key);
   trees_[key].prefixes[{addr & prefix_mask(v6 ? 128 : 32, len), len}] = result;
 }
 
-void Builder::delete_route(int vrf, bool v6, u128 addr, int len) {
-  TreeKey key(vrf, v6 ? 1 : 0);
+void Builder::delete_route(int vrf, bool v6, u128 addr, int len, bool rpf) {
+  TreeKey key = tree_key(vrf, v6, rpf);
   touch(key);
   if (!trees_[key].prefixes.erase({addr & prefix_mask(v6 ? 128 : 32, len), len})) {
     throw std::runtime_error("builder: delete of a prefix that is not present");
   }
 }
 
-bool Builder::has_route(int vrf, bool v6, u128 addr, int len) const {
-  auto found = trees_.find(TreeKey(vrf, v6 ? 1 : 0));
+void Builder::rebuild(int vrf, bool v6, bool rpf) {
+  touch(tree_key(vrf, v6, rpf));
+}
+
+bool Builder::has_route(int vrf, bool v6, u128 addr, int len, bool rpf) const {
+  auto found = trees_.find(tree_key(vrf, v6, rpf));
   return found != trees_.end() &&
          found->second.prefixes.count({addr & prefix_mask(v6 ? 128 : 32, len), len});
 }
 
-const PrefixMap* Builder::prefixes(int vrf, bool v6) const {
-  auto found = trees_.find(TreeKey(vrf, v6 ? 1 : 0));
+const PrefixMap* Builder::prefixes(int vrf, bool v6, bool rpf) const {
+  auto found = trees_.find(tree_key(vrf, v6, rpf));
   return found == trees_.end() ? nullptr : &found->second.prefixes;
 }
 
-int Builder::tree_height(int vrf, bool v6) const {
-  auto found = trees_.find(TreeKey(vrf, v6 ? 1 : 0));
+int Builder::tree_height(int vrf, bool v6, bool rpf) const {
+  auto found = trees_.find(tree_key(vrf, v6, rpf));
   return found == trees_.end() ? 0 : found->second.height;
+}
+
+uint32_t Builder::carve_word(int column) const {
+  int owners[kBanks];
+  for (int bank = 0; bank < kBanks; bank++) owners[bank] = columns_[column - 1].owner(bank);
+  return ar::carve_word(owners);
 }
 
 namespace {
@@ -230,10 +240,12 @@ int node_beats(bool leaf, bool v6) {
 void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shadow,
                          std::vector<WordWrite>& roots, std::vector<Block>& made,
                          TreeImage& image) {
-  bool v6 = key.second != 0;
+  bool v6 = (key.second & 1) != 0;
+  bool rpf = (key.second & 2) != 0;
   int width = v6 ? 128 : 32;
   int fanout = v6 ? 4 : 8;
-  int root_table = v6 ? kTabRoot6 : kTabRoot4;
+  int root_table = rpf ? (v6 ? kTabRpfRoot6 : kTabRpfRoot4) : (v6 ? kTabRoot6 : kTabRoot4);
+  int owner = rpf ? kOwnerRpf : kOwnerLpm;
 
   if (tree.prefixes.empty()) {
     tree.height = 0;
@@ -243,6 +255,19 @@ void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shad
 
   // Leaves share the intervals evenly, internal nodes are full but the last
   Intervals intervals = make_intervals(tree.prefixes, width);
+  if (rpf && rpf_merge_) {
+    Intervals merged;
+    merged.results.push_back(intervals.results[0]);
+    for (size_t i = 1; i < intervals.results.size(); i++) {
+      if (rpf_merge_(intervals.results[i]) == rpf_merge_(merged.results.back())) {
+        merged_++;
+        continue;
+      }
+      merged.bounds.push_back(intervals.bounds[i - 1]);
+      merged.results.push_back(intervals.results[i]);
+    }
+    intervals = merged;
+  }
   int total = static_cast<int>(intervals.results.size());
   std::vector<std::vector<Node>> levels(1);
   int leaves = (total + fanout - 1) / fanout;
@@ -283,7 +308,7 @@ void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shad
     need[depth] = static_cast<int>(levels[depth - 1].size());
   }
   for (int column = 1; column <= kColumns && height > 0; column++) {
-    room[column] = columns_[column - 1].free_blocks(fanout);
+    room[column] = columns_[column - 1].free_blocks(fanout, owner);
   }
   std::vector<int> column_of(height + 1, 0);
   std::function<bool(int, int)> place = [&](int depth, int below) -> bool {
@@ -304,7 +329,7 @@ void Builder::build_tree(const TreeKey& key, Tree& tree, std::vector<Beat>& shad
   for (int depth = 0; depth < height; depth++) {
     int column = column_of[depth + 1];
     for (auto& node : levels[depth]) {
-      int base = columns_[column - 1].allocate(fanout);
+      int base = columns_[column - 1].allocate(fanout, owner);
       if (base < 0) throw std::runtime_error("builder: column space ran out");
       Block block{column, base, fanout};
       tree.blocks.push_back(block);
@@ -381,17 +406,20 @@ void Builder::build(uint64_t epoch, bool aborted, std::vector<Beat>& shadow,
   saved_.clear();
 }
 
-std::shared_ptr<const TreeImage> Builder::image(int vrf, bool v6, uint64_t epoch) const {
-  auto tree = images_.find(TreeKey(vrf, v6 ? 1 : 0));
+std::shared_ptr<const TreeImage> Builder::image(int vrf, bool v6, uint64_t epoch,
+                                                bool rpf) const {
+  auto tree = images_.find(tree_key(vrf, v6, rpf));
   if (tree == images_.end()) return nullptr;
   auto found = tree->second.upper_bound(epoch);
   if (found == tree->second.begin()) return nullptr;
   return std::prev(found)->second;
 }
 
-std::vector<NodeRead> Builder::walk(int vrf, bool v6, u128 addr, uint64_t epoch) const {
+std::vector<NodeRead> Builder::walk(int vrf, bool v6, u128 addr, uint64_t epoch, bool rpf,
+                                    uint32_t* result) const {
   std::vector<NodeRead> reads;
-  auto tree = image(vrf, v6, epoch);
+  if (result) *result = 0;
+  auto tree = image(vrf, v6, epoch, rpf);
   if (!tree) return reads;
   Word node = tree->root;
   int column = 0;
@@ -405,7 +433,10 @@ std::vector<NodeRead> Builder::walk(int vrf, bool v6, u128 addr, uint64_t epoch)
       u128 bound = v6 ? node.get128(128 * j + 32) : node.get(32 * j + 32, 32);
       if (bound <= addr) index++;
     }
-    if (kind == 2) break;
+    if (kind == 2) {
+      if (result) *result = static_cast<uint32_t>(node.get((v6 ? 416 : 256) + 18 * index, 18));
+      break;
+    }
     column += 1 + static_cast<int>(node.get(5, 3));
     if (column > kColumns) break;
     int next = (static_cast<int>(node.get(8, 16)) | index) &

@@ -23,7 +23,7 @@ void ar_tb_start(const char* test, int seed, int shift) {
 
 void ar_tb_result(int lane, int valid, int ready, int tag, int epoch, int status, int reason,
                   int source, int queue, int path, int adj_index, long long adj_data, int acl_hit,
-                  int acl_rule, int acl_action, int member, int backup) {
+                  int acl_rule, int acl_action, int member, int backup, int rpf_verdict) {
   ar::ResultSample sample;
   sample.valid = valid;
   sample.ready = ready;
@@ -41,6 +41,7 @@ void ar_tb_result(int lane, int valid, int ready, int tag, int epoch, int status
   sample.answer.acl_action = acl_action;
   sample.answer.member = member;
   sample.answer.backup = backup;
+  sample.answer.rpf_verdict = rpf_verdict;
   Bench::get().sample_result(lane, sample);
 }
 

@@ -13,7 +13,8 @@ namespace {
 
 bool word_table(int table) {
   return (table >= kTabVrfBind && table <= kTabCarve) || table == kTabAclRoot ||
-         table == kTabAclRule || (table >= kTabResultCfg && table < kNumTables);
+         table == kTabAclRule || (table >= kTabResultCfg && table <= kTabFrr) ||
+         (table >= kTabRpfRoot4 && table <= kTabRpfSet);
 }
 
 }  // namespace

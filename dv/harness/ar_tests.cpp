@@ -38,6 +38,12 @@ Word result_cfg_word(int mode, int queue_base, int queue_log2, uint32_t action) 
                  (static_cast<uint64_t>(action & 0x3FFFF) << 11));
 }
 
+Word rpf_set_word(const std::vector<int>& ports) {
+  Word word;
+  for (int port : ports) word.set(port & 0xFF, 1, 1);
+  return word;
+}
+
 std::array<Word, 3> profile_words(Bench& bench, const ProfileSpec& spec) {
   std::array<Word, 3> words;
   auto& rng = bench.rng();
@@ -48,6 +54,7 @@ std::array<Word, 3> profile_words(Bench& bench, const ProfileSpec& spec) {
   words[0].set(446, 6, spec.offset);
   for (int i = 0; i < 3; i++) words[0].set(461 + 2 * i, 2, spec.precedence[i]);
   words[0].set(467, 45, 0);
+  spec.rpf.put(words[0]);
   if (spec.acl_set >= 0) {
     words[0].set(456, 1, 1);
     words[0].set(457, 4, static_cast<uint64_t>(spec.acl_set));
@@ -2115,11 +2122,11 @@ void test_indirect(Bench& bench) {
     write_result_cfg(bench, *universe, false);
     bench.word(kTabFrr, 0, word_of(bench.random(3)), false);
 
-    // Two banks go to the ACL before any tree is built
+    // Two banks leave the LPM before any tree is built, one to the ACL and one to RPF
     bench.builder().set_carved(1, 3, true);
-    bench.word(kTabCarve, 0, word_of(0x8), false);
-    bench.builder().set_carved(6, 1, true);
-    bench.word(kTabCarve, 5, word_of(0x2), false);
+    bench.word(kTabCarve, 0, word_of(bench.builder().carve_word(1)), false);
+    bench.builder().set_owner(6, 1, kOwnerRpf);
+    bench.word(kTabCarve, 5, word_of(bench.builder().carve_word(6)), false);
 
     for (int vrf : *vrfs) {
       for (int k = 0; k < 24; k++) universe->add_random_route(vrf, bench.chance(0.5));
@@ -2270,8 +2277,8 @@ void test_indirect(Bench& bench) {
     int port = static_cast<int>(bench.random(kPorts));
     int profile_bound = static_cast<int>(bench.random(kProfiles));
     bench.word(kTabPortBind, port, binding_word(bench.chance(0.5), profile_bound), true);
-    bench.builder().set_carved(1, 2, true);
-    bench.word(kTabCarve, 0, word_of(0xC), true);
+    bench.builder().set_owner(1, 2, kOwnerNone);
+    bench.word(kTabCarve, 0, word_of(bench.builder().carve_word(1)), true);
     bench.word(kTabFrr, 0, word_of(bench.random(3)), true);
     int adjacency = static_cast<int>(bench.random(universe->adjacencies));
     bench.word(kTabAdj, adjacency, word_of(bench.next()), true);
@@ -2495,11 +2502,9 @@ void test_live(Bench& bench) {
 void test_carve(Bench& bench) {
   auto universe = std::make_shared<Universe>(bench);
   auto vrfs = std::make_shared<std::vector<int>>(std::vector<int>{11, 2000});
-  auto carve = std::make_shared<std::array<int, kColumns>>();
   auto target = std::make_shared<std::pair<int, int>>(0, 0);
   auto before = std::make_shared<uint64_t>(0);
   auto spare = std::make_shared<int>(static_cast<int>(bench.random(kBanks)));
-  carve->fill(0);
   bench.set_min_results(6000);
   bench.set_rate(0.7, 16);
   bench.set_key_source([&bench, vrfs](int lane, Key& key) {
@@ -2519,7 +2524,7 @@ void test_carve(Bench& bench) {
 
     // The builder round-robins blocks over the banks, so one bank of column 8
     // is kept free of nodes to be given away later
-    bench.builder().set_carved(8, *spare, true);
+    bench.builder().set_owner(8, *spare, kOwnerNone);
     for (int vrf : *vrfs) {
       for (int k = 0; k < 60; k++) universe->add_random_route(vrf, false);
       for (int k = 0; k < 20; k++) universe->add_random_route(vrf, true);
@@ -2544,7 +2549,7 @@ void test_carve(Bench& bench) {
   };
 
   // A bank that holds no node changes nothing, also across a rebuild
-  bench.then_do([&bench, owners, carve, spare]() {
+  bench.then_do([&bench, owners, spare]() {
     const int column = 8;
     int bank = *spare;
     if (owners().count({column, bank}) || bench.builder().column_space(column).bank_words(bank)) {
@@ -2555,8 +2560,7 @@ void test_carve(Bench& bench) {
     }
     bench.log("carve: column " + std::to_string(column) + " bank " + std::to_string(bank) +
               " holds no node");
-    (*carve)[column - 1] |= 1 << bank;
-    bench.word(kTabCarve, column - 1, word_of((*carve)[column - 1]), true);
+    bench.word(kTabCarve, column - 1, word_of(bench.builder().carve_word(column)), true);
     bench.commit();
   });
   bench.wait_cycles(1200);
@@ -2569,36 +2573,38 @@ void test_carve(Bench& bench) {
   });
   bench.wait_cycles(1200);
 
-  // A bank with nodes of one VRF: its walks now miss
-  bench.then_do([&bench, owners, carve, target, before]() {
+  // A bank with nodes of one VRF goes to RPF: its walks now miss
+  bench.then_do([&bench, owners, target, before]() {
     auto used = owners();
     bool found = false;
     for (const auto& [place, trees] : used) {
-      if (trees.size() != 1 || ((*carve)[place.first - 1] >> place.second) & 1) continue;
+      if (trees.size() != 1 || bench.builder().owner(place.first, place.second) != kOwnerLpm) {
+        continue;
+      }
       if (!found || place.first > target->first) *target = place;
       found = true;
     }
     if (!found) throw std::runtime_error("test: no bank holds the nodes of exactly one VRF");
     bench.log("carve: column " + std::to_string(target->first) + " bank " +
               std::to_string(target->second) + " holds nodes of one VRF");
-    bench.builder().set_carved(target->first, target->second, true);
-    (*carve)[target->first - 1] |= 1 << target->second;
-    bench.word(kTabCarve, target->first - 1, word_of((*carve)[target->first - 1]), true);
+    bench.builder().set_owner(target->first, target->second, kOwnerRpf);
+    bench.word(kTabCarve, target->first - 1, word_of(bench.builder().carve_word(target->first)),
+               true);
     bench.commit();
     *before = bench.carved_walks();
   });
   bench.wait_cycles(1500);
 
   // Given back, the same walks hit again
-  bench.then_do([&bench, carve, target, before]() {
+  bench.then_do([&bench, target, before]() {
     uint64_t carved = bench.carved_walks() - *before;
     bench.log("carve: " + std::to_string(carved) + " walks ended in the carved bank");
     if (carved < 50) {
       bench.fail("carve: only " + std::to_string(carved) + " walks reached the carved bank");
     }
-    bench.builder().set_carved(target->first, target->second, false);
-    (*carve)[target->first - 1] &= ~(1 << target->second);
-    bench.word(kTabCarve, target->first - 1, word_of((*carve)[target->first - 1]), true);
+    bench.builder().set_owner(target->first, target->second, kOwnerLpm);
+    bench.word(kTabCarve, target->first - 1, word_of(bench.builder().carve_word(target->first)),
+               true);
     bench.commit();
     *before = bench.bank_visits(target->first, target->second);
   });

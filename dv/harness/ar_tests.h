@@ -23,6 +23,7 @@ Word group_word(bool valid, int base_row, int rows_log2);
 Word member_word(const std::array<int, 4>& pairs);
 Word result_cfg_word(int mode, int queue_base, int queue_log2, uint32_t action);
 Word bits_mask(std::initializer_list<int> bits);
+Word rpf_set_word(const std::vector<int>& ports);
 
 // Profiles
 struct ProfileSpec {
@@ -31,6 +32,7 @@ struct ProfileSpec {
   int offset = 0;
   std::array<int, 3> precedence = {kSrcLpm, 0, 0};
   int acl_set = -1;  // ACL disabled
+  RpfProfile rpf;     // check off
 };
 
 std::array<Word, 3> profile_words(Bench& bench, const ProfileSpec& spec);

@@ -476,7 +476,8 @@ void acl_close(Bench& bench, std::shared_ptr<AclPlane> plane) {
 // Carve map words for the ACL banks
 void write_carve(Bench& bench, AclPlane& plane, bool in_place) {
   for (int column = 1; column <= kColumns; column++) {
-    bench.word(kTabCarve, column - 1, word_of(plane.builder().banks(column)), in_place);
+    bench.word(kTabCarve, column - 1, word_of(acl_carve_word(plane.builder().banks(column))),
+               in_place);
   }
 }
 
@@ -966,7 +967,7 @@ void test_acl_carve(Bench& bench) {
     if (plane->builder().space(column).bank_words(moved->first) != 0) {
       throw std::runtime_error("acl: instructions left in the bank after the move");
     }
-    bench.word(kTabCarve, column - 1, word_of(plane->builder().banks(column)), true);
+    bench.word(kTabCarve, column - 1, word_of(acl_carve_word(plane->builder().banks(column))), true);
     bench.commit();
   });
   bench.wait_completions();
@@ -993,7 +994,7 @@ void test_acl_carve(Bench& bench) {
     const ColumnSpace& space = bench.builder().column_space(column);
     int bank = -1;
     for (int b = 0; b < kBanks; b++) {
-      if (b == moved->first || ((bench.newest().carve[column - 1] >> b) & 1)) continue;
+      if (b == moved->first || carve_owner(bench.newest().carve[column - 1], b) == kOwnerAcl) continue;
       if (bank < 0 || space.bank_words(b) > space.bank_words(bank)) bank = b;
     }
     if (bank < 0 || space.bank_words(bank) == 0) {
@@ -1012,7 +1013,7 @@ void test_acl_carve(Bench& bench) {
       throw std::runtime_error("acl: LPM nodes left in the bank after the rebuild");
     }
     plane->builder().set_banks(column, plane->builder().banks(column) | (1 << moved->second));
-    bench.word(kTabCarve, column - 1, word_of(plane->builder().banks(column)), true);
+    bench.word(kTabCarve, column - 1, word_of(acl_carve_word(plane->builder().banks(column))), true);
     bench.commit();
   });
   bench.wait_completions();

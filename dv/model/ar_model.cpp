@@ -33,17 +33,18 @@ bool Answer::operator==(const Answer& other) const {
   return status == other.status && reason == other.reason && source == other.source &&
          queue == other.queue && path == other.path && adj_index == other.adj_index &&
          adj_data == other.adj_data && acl_hit == other.acl_hit && acl_rule == other.acl_rule &&
-         acl_action == other.acl_action && member == other.member && backup == other.backup;
+         acl_action == other.acl_action && member == other.member && backup == other.backup &&
+         rpf_verdict == other.rpf_verdict;
 }
 
 std::string Answer::text() const {
   char buffer[256];
   snprintf(buffer, sizeof buffer,
            "status %d reason %d source %d queue %d path %d adj %d data %016llx acl %d/%d/%d "
-           "member %d backup %d",
+           "member %d backup %d verdict %d",
            status, reason, source, queue, path, adj_index,
            static_cast<unsigned long long>(adj_data), acl_hit, acl_rule, acl_action, member,
-           backup);
+           backup, rpf_verdict);
   return buffer;
 }
 
@@ -141,8 +142,11 @@ void Model::reset() {
   pending_.member.assign(geometry_.depth(kTabMember), MemberRow());
   pending_.pair.assign(geometry_.depth(kTabPair), 0);
   pending_.adj.assign(geometry_.depth(kTabAdj), 0);
+  pending_.rpf_map.assign(geometry_.depth(kTabRpfMap), 0);
+  pending_.rpf_set.assign(geometry_.depth(kTabRpfSet), PortMask{});
   pending_.exact = std::make_shared<const ExactSet>();
   owned_.clear();
+  rpf_owned_.clear();
   exact_owned_ = false;
   exact_orphans_.fill(0);
   next_insert_ = 1;
@@ -156,6 +160,9 @@ void Model::reset() {
   default_answers_.fill(0);
   punts_.fill(0);
   exact_hits_.fill(0);
+  rpf_checked_.fill(0);
+  rpf_failed_.fill(0);
+  for (auto& counts : cpu_results_) counts.fill(0);
   for (auto& hits : acl_hits_) hits.clear();
   live_.reset();
 }
@@ -167,15 +174,16 @@ void Model::check_open(uint64_t epoch) const {
   }
 }
 
-RouteSet& Model::own_routes(int vrf, bool v6) {
+RouteSet& Model::own_routes(int vrf, bool v6, bool rpf) {
   auto key = std::make_pair(vrf, v6 ? 1 : 0);
-  auto& slot = pending_.routes[key];
+  auto& slot = rpf ? pending_.rpf_routes[key] : pending_.routes[key];
+  auto& owned = rpf ? rpf_owned_ : owned_;
   if (!slot) {
     slot = std::make_shared<RouteSet>(v6 ? 128 : 32);
-    owned_.insert(key);
-  } else if (!owned_.count(key)) {
+    owned.insert(key);
+  } else if (!owned.count(key)) {
     slot = std::make_shared<RouteSet>(*slot);
-    owned_.insert(key);
+    owned.insert(key);
   }
   return const_cast<RouteSet&>(*slot);
 }
@@ -192,6 +200,19 @@ void Model::delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len) {
   }
 }
 
+void Model::rpf_add_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len,
+                          uint32_t result) {
+  check_open(epoch);
+  own_routes(vrf, v6, true).add(addr, len, result);
+}
+
+void Model::rpf_delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len) {
+  check_open(epoch);
+  if (!own_routes(vrf, v6, true).remove(addr, len)) {
+    throw std::runtime_error("model: delete of an RPF prefix that is not present");
+  }
+}
+
 void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
   check_open(epoch);
   if (addr < 0 || addr >= geometry_.depth(table)) {
@@ -202,7 +223,7 @@ void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
     case kTabVrfBind: pending_.vrf_bind[addr] = word.get(0, 5); break;
     case kTabPortBind: pending_.port_bind[addr] = word.get(0, 5); break;
     case kTabProfile: pending_.profile[addr] = word; break;
-    case kTabCarve: pending_.carve[addr] = word.get(0, 4); break;
+    case kTabCarve: pending_.carve[addr] = word.get(0, 8); break;
     case kTabResultCfg: pending_.result_cfg = word.get(0, 29); break;
     case kTabFrr: pending_.frr = word.get(0, 2); break;
     case kTabPath: pending_.path[addr] = word.get(0, 15); break;
@@ -210,6 +231,10 @@ void Model::set_word(uint64_t epoch, int table, int addr, const Word& word) {
     case kTabMember: pending_.member[addr] = MemberRow::of(word); break;
     case kTabPair: pending_.pair[addr] = word.get(0, 28); break;
     case kTabAdj: pending_.adj[addr] = word.get(0, 64); break;
+    case kTabRpfMap: pending_.rpf_map[addr] = word.get(0, 14); break;
+    case kTabRpfSet:
+      for (int part = 0; part < kPorts / 64; part++) pending_.rpf_set[addr][part] = word.part[part];
+      break;
     default:
       throw std::runtime_error("model: table " + std::to_string(table) + " is not set by word");
   }
@@ -225,6 +250,7 @@ void Model::seal(uint64_t epoch, bool applied) {
     pending_ = *previous;
   }
   owned_.clear();
+  rpf_owned_.clear();
   exact_owned_ = false;
   next_epoch_++;
 }
@@ -251,6 +277,96 @@ std::shared_ptr<const RouteSet> Model::routes(int vrf, bool v6) const {
   auto found = state.routes.find(std::make_pair(vrf, v6 ? 1 : 0));
   if (found == state.routes.end()) return nullptr;
   return found->second;
+}
+
+std::shared_ptr<const RouteSet> Model::rpf_routes(int vrf, bool v6) const {
+  const auto& state = *snapshots_.rbegin()->second;
+  auto found = state.rpf_routes.find(std::make_pair(vrf, v6 ? 1 : 0));
+  if (found == state.rpf_routes.end()) return nullptr;
+  return found->second;
+}
+
+// Reverse-path check
+
+RpfProfile RpfProfile::of(const Word& word0) {
+  RpfProfile profile;
+  profile.offset = static_cast<int>(word0.get(467, 6));
+  profile.mode = static_cast<int>(word0.get(473, 2));
+  profile.allow_default = word0.get(475, 1) != 0;
+  profile.action = static_cast<int>(word0.get(476, 2));
+  profile.queue = static_cast<int>(word0.get(478, 4));
+  return profile;
+}
+
+void RpfProfile::put(Word& word0) const {
+  word0.set(467, 6, offset);
+  word0.set(473, 2, mode);
+  word0.set(475, 1, allow_default);
+  word0.set(476, 2, action);
+  word0.set(478, 4, queue);
+}
+
+// Looks the source up and decides the verdict, leaving read errors to the hook
+void Model::rpf_check(const TableState& state, const Word& word0, const Key& key, Reads& reads,
+                      uint64_t epoch) const {
+  RpfProfile profile = RpfProfile::of(word0);
+  reads.rpf = profile.on();
+  if (!reads.rpf) {
+    reads.rpf_verdict = kVerdictNone;
+    return;
+  }
+  bool v6 = word0.get(445, 1) != 0;
+  int length = v6 ? 16 : 4;
+  u128 addr = 0;
+  for (int i = 0; i < length; i++) {
+    int index = profile.offset + i;
+    addr = (addr << 8) | (index < kHeaderBytes ? key.header[index] : 0);
+  }
+  reads.rpf_v6 = v6;
+  reads.rpf_addr = addr;
+  reads.rpf_strict = profile.mode == kRpfStrict;
+  reads.rpf_allow_default = profile.allow_default;
+
+  uint32_t result = 0;
+  auto routes = state.rpf_routes.find(std::make_pair(key.vrf, v6 ? 1 : 0));
+  if (routes != state.rpf_routes.end()) routes->second->lookup(addr, result);
+  if (hooks_.rpf_miss && hooks_.rpf_miss(key, reads, state, epoch)) result = 0;
+  reads.rpf_result = result;
+  reads.rpf_verdict = kVerdictFailed;
+  if (result_kind(result) != kKindPath) return;
+
+  reads.rpf_map = static_cast<int>(result_value(result) & (state.rpf_map.size() - 1));
+  uint32_t entry = state.rpf_map[reads.rpf_map];
+  if (!rpf_map_valid(entry) || (rpf_map_default(entry) && !profile.allow_default)) return;
+  if (!reads.rpf_strict) {
+    reads.rpf_verdict = kVerdictPassed;
+    return;
+  }
+  reads.rpf_set = static_cast<int>(rpf_map_set(entry) & (state.rpf_set.size() - 1));
+  const PortMask& mask = state.rpf_set[reads.rpf_set];
+  bool member = (mask[(key.port & 0xFF) / 64] >> (key.port & 63)) & 1;
+  reads.rpf_verdict = member ? kVerdictPassed : kVerdictFailed;
+}
+
+// A failed check acts on every result but a drop. Error punts are left to lookup.
+void Model::apply_verdict(const Word& word0, int verdict, Answer& answer) {
+  answer.rpf_verdict = verdict;
+  if (verdict != kVerdictFailed || answer.status == kStDrop) return;
+  RpfProfile profile = RpfProfile::of(word0);
+  if (profile.action == kRpfMark) return;
+  answer.adj_index = 0;
+  answer.adj_data = 0;
+  answer.member = 0;
+  answer.backup = 0;
+  if (profile.action == kRpfPunt) {
+    answer.status = kStCpu;
+    answer.reason = kRsRpfPunt;
+    answer.queue = profile.queue;
+  } else {
+    answer.status = kStDrop;
+    answer.reason = kRsRpfDrop;
+    answer.queue = 0;
+  }
 }
 
 // Lookup
@@ -358,21 +474,41 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
   failover_ = view.answer.status == kStForward && view.reads.failover;
 
   // A punt for another table still counts the ACL hit
-  PuntCause punt_cause = hooks_.punt ? hooks_.punt(lane, key, view.reads, state, epoch) : kNoPunt;
-  if (view.answer.acl_hit && punt_cause != kPuntAcl) acl_hits_[lane][view.answer.acl_rule]++;
+  int punt_cause = hooks_.punt ? hooks_.punt(lane, key, view.reads, state, epoch) : kNoPunt;
+  if (view.answer.acl_hit && !(punt_cause & kPuntAcl)) acl_hits_[lane][view.answer.acl_rule]++;
 
-  // An uncorrectable read overrides everything and leaves the default unit alone
+  int verdict = (punt_cause & kPuntRpf) ? kVerdictError : view.reads.rpf_verdict;
+  if (verdict != kVerdictNone) rpf_checked_[lane]++;
+  if (verdict == kVerdictFailed) rpf_failed_[lane]++;
+
+  // An uncorrectable read overrides everything. Only an RPF read error leaves
+  // the default unit's round-robin step, taken at the merge, in place.
   if (punt_cause != kNoPunt) {
+    if (round_robin && !(punt_cause & (kPuntOther | kPuntAcl))) {
+      round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
+    }
     punts_[lane]++;
     failover_ = false;
     Answer punt;
     punt.status = kStPunt;
     punt.reason = kRsEccError;
+    punt.rpf_verdict = verdict;
     return punt;
   }
   if (view.answer.source == kSrcDefault) default_answers_[lane]++;
   if (view.reads.exact_hit) exact_hits_[lane]++;
   if (round_robin) round_robin_[lane] = (round_robin_[lane] + 1) & 0xF;
+  if (view.answer.status == kStCpu) {
+    int counter = 4;
+    switch (view.answer.reason) {
+      case kRsReceive: counter = 0; break;
+      case kRsAclCpu: counter = 1; break;
+      case kRsBothDown: counter = 2; break;
+      case kRsDefault: counter = 3; break;
+      default: break;
+    }
+    cpu_results_[lane][counter]++;
+  }
   return view.answer;
 }
 
@@ -380,18 +516,30 @@ void Model::live_release_before(uint64_t accepted) {
   live_.fold_through(accepted + kLiveReadFirst);
 }
 
+int Model::profile_of(const TableState& state, const Key& key) {
+  uint32_t vrf_binding = state.vrf_bind[key.vrf];
+  uint32_t port_binding = state.port_bind[key.port];
+  if (vrf_binding & 0x10) return vrf_binding & 0xF;
+  if (port_binding & 0x10) return port_binding & 0xF;
+  return key.profile & 0xF;
+}
+
+// The destination's answer, then the verdict of the reverse-path check
 Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
                         Reads& reads, bool& round_robin, const LiveView& live,
                         bool exact_present, uint64_t& exact_open) const {
-  // Profile choice
-  int profile = key.profile & 0xF;
-  uint32_t vrf_binding = state.vrf_bind[key.vrf];
-  uint32_t port_binding = state.port_bind[key.port];
-  if (vrf_binding & 0x10) {
-    profile = vrf_binding & 0xF;
-  } else if (port_binding & 0x10) {
-    profile = port_binding & 0xF;
-  }
+  Answer answer = destination_of(state, key, epoch, lane, reads, round_robin, live, exact_present,
+                                 exact_open);
+  const Word& word0 = state.profile[profile_of(state, key) * 4];
+  rpf_check(state, word0, key, reads, epoch);
+  apply_verdict(word0, reads.rpf_verdict, answer);
+  return answer;
+}
+
+Answer Model::destination_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
+                             Reads& reads, bool& round_robin, const LiveView& live,
+                             bool exact_present, uint64_t& exact_open) const {
+  int profile = profile_of(state, key);
   const Word& word0 = state.profile[profile * 4];
   const Word& word1 = state.profile[profile * 4 + 1];
 

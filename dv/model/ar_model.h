@@ -43,6 +43,7 @@ struct Answer {
   int acl_action = 0;
   int member = 0;
   int backup = 0;
+  int rpf_verdict = 0;
 
   bool operator==(const Answer& other) const;
   std::string text() const;
@@ -129,6 +130,9 @@ class RouteSet {
   mutable std::vector<std::unordered_map<uint64_t, std::vector<size_t>>> index_;
 };
 
+// RPF set: ingress port mask, bit p for port p
+using PortMask = std::array<uint64_t, kPorts / 64>;
+
 struct TableState {
   std::vector<uint32_t> vrf_bind;
   std::vector<uint32_t> port_bind;
@@ -142,6 +146,9 @@ struct TableState {
   std::vector<uint64_t> pair;
   std::vector<uint64_t> adj;
   std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> routes;
+  std::map<std::pair<int, int>, std::shared_ptr<const RouteSet>> rpf_routes;
+  std::vector<uint32_t> rpf_map;  // {valid, default, set[11:0]}
+  std::vector<PortMask> rpf_set;
   std::shared_ptr<const ExactSet> exact;
   std::array<std::shared_ptr<const AclRuleList>, kRuleSets> acl_sets;
 };
@@ -159,18 +166,53 @@ struct Reads {
   std::vector<int> exact;                // exact-match slots read, {table[1:0], index}
   bool exact_hit = false;
   int acl_set = -1;                      // rule set walked, -1 with the ACL disabled
+  // Reverse-path check, as the model's own view answers it. A test that
+  // merges RPF intervals gets other map and set indices from the tree.
+  bool rpf = false;                      // check on
+  bool rpf_v6 = false;
+  bool rpf_strict = false;
+  bool rpf_allow_default = false;
+  u128 rpf_addr = 0;
+  uint32_t rpf_result = 0;               // interval result, miss included
+  int rpf_map = -1;                      // map entry read
+  int rpf_set = -1;                      // set entry read
+  int rpf_verdict = 0;                   // before any read error
 };
 
-// Why a key is an error punt. A key punted for the ACL's own words is not an
-// ACL hit and is not counted.
-enum PuntCause : int { kNoPunt = 0, kPuntOther = 1, kPuntAcl = 2 };
+// Why a key is an error punt, as flags. A key punted for the ACL's own words
+// is not an ACL hit and is not counted. A read made for the reverse-path
+// check gives the verdict error, and the key keeps its round-robin step.
+enum PuntCause : int { kNoPunt = 0, kPuntOther = 1, kPuntAcl = 2, kPuntRpf = 4 };
 
 // Answers from outside the model, which never sees node images: whether the
-// LPM walk ends early in a carved bank, and whether a read is uncorrectable
+// LPM or RPF walk ends early in a bank of another owner, and whether a read
+// is uncorrectable
 struct Hooks {
   std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> lpm_miss;
-  std::function<PuntCause(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
+  std::function<bool(const Key&, const Reads&, const TableState&, uint64_t)> rpf_miss;
+  std::function<int(int, const Key&, const Reads&, const TableState&, uint64_t)> punt;
 };
+
+// Profile word 0 fields of the reverse-path check
+struct RpfProfile {
+  int offset = 0;
+  int mode = kRpfOff;  // 3 reads as off
+  bool allow_default = false;
+  int action = kRpfDrop;  // 3 reads as drop
+  int queue = 0;
+
+  static RpfProfile of(const Word& word0);
+  void put(Word& word0) const;
+  bool on() const { return mode == kRpfLoose || mode == kRpfStrict; }
+};
+
+// RPF map entry, table 29
+inline uint32_t rpf_map_entry(bool valid, bool is_default, int set) {
+  return (valid ? 1u << 13 : 0) | (is_default ? 1u << 12 : 0) | (set & 0xFFF);
+}
+inline bool rpf_map_valid(uint32_t entry) { return (entry >> 13) & 1; }
+inline bool rpf_map_default(uint32_t entry) { return (entry >> 12) & 1; }
+inline int rpf_map_set(uint32_t entry) { return entry & 0xFFF; }
 
 // Whether the ACL walk ends early, in a bank not carved to the ACL. It gets
 // the rule set, the ACL key and the first match the model found.
@@ -186,6 +228,9 @@ class Model {
   // visible, which must be the next commit still open.
   void add_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len, uint32_t result);
   void delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len);
+  // Source routes of the reverse-path check, kept apart from the destination's
+  void rpf_add_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len, uint32_t result);
+  void rpf_delete_route(uint64_t epoch, int vrf, bool v6, u128 addr, int len);
   void set_word(uint64_t epoch, int table, int addr, const Word& word);
   void seal(uint64_t epoch, bool applied);
 
@@ -214,6 +259,10 @@ class Model {
   uint64_t default_answers(int lane) const { return default_answers_[lane]; }
   uint64_t punts(int lane) const { return punts_[lane]; }
   uint64_t exact_hits(int lane) const { return exact_hits_[lane]; }
+  uint64_t rpf_checked(int lane) const { return rpf_checked_[lane]; }
+  uint64_t rpf_failed(int lane) const { return rpf_failed_[lane]; }
+  // Results with status CPU by counter: receive, ACL CPU, both down, default, other
+  uint64_t cpu_results(int lane, int counter) const { return cpu_results_[lane][counter]; }
   void set_hooks(Hooks hooks) { hooks_ = std::move(hooks); }
 
   // Exact match. An insert of a new key is tentative until the completion
@@ -250,14 +299,22 @@ class Model {
 
   // Newest sealed state, for stimulus
   std::shared_ptr<const RouteSet> routes(int vrf, bool v6) const;
+  std::shared_ptr<const RouteSet> rpf_routes(int vrf, bool v6) const;
   const TableState& newest() const { return *snapshots_.rbegin()->second; }
 
  private:
   void check_open(uint64_t epoch) const;
-  RouteSet& own_routes(int vrf, bool v6);
+  RouteSet& own_routes(int vrf, bool v6, bool rpf = false);
+  void rpf_check(const TableState& state, const Word& word0, const Key& key, Reads& reads,
+                 uint64_t epoch) const;
+  static void apply_verdict(const Word& word0, int verdict, Answer& answer);
   Answer answer_of(const TableState& state, const Key& key, uint64_t epoch, int lane, Reads& reads,
                    bool& round_robin, const LiveView& live, bool exact_present,
                    uint64_t& exact_open) const;
+  Answer destination_of(const TableState& state, const Key& key, uint64_t epoch, int lane,
+                        Reads& reads, bool& round_robin, const LiveView& live, bool exact_present,
+                        uint64_t& exact_open) const;
+  static int profile_of(const TableState& state, const Key& key);
   ExactSet& own_exact();
   bool exact_lookup(const TableState& state, const Word& word0, const Word& word1, const Key& key,
                     bool present, Reads& reads, uint32_t& result, uint64_t& open) const;
@@ -270,12 +327,16 @@ class Model {
   Geometry geometry_;
   TableState pending_;
   std::set<std::pair<int, int>> owned_;
+  std::set<std::pair<int, int>> rpf_owned_;
   std::map<uint64_t, std::shared_ptr<const TableState>> snapshots_;
   uint64_t next_epoch_ = 1;
   std::array<int, kLanes> round_robin_{};
   std::array<uint64_t, kLanes> default_answers_{};
   std::array<uint64_t, kLanes> punts_{};
   std::array<uint64_t, kLanes> exact_hits_{};
+  std::array<uint64_t, kLanes> rpf_checked_{};
+  std::array<uint64_t, kLanes> rpf_failed_{};
+  std::array<std::array<uint64_t, 5>, kLanes> cpu_results_{};
   Hooks hooks_;
   AclHook acl_hook_;
   std::array<std::map<int, uint64_t>, kLanes> acl_hits_;

@@ -36,7 +36,11 @@ enum TableId : int {
   kTabPair = 23,
   kTabAdj = 24,
   kTabFrr = 25,
-  kNumTables = 26
+  kTabRpfRoot4 = 27,
+  kTabRpfRoot6 = 28,
+  kTabRpfMap = 29,
+  kTabRpfSet = 30,
+  kNumTables = 31
 };
 
 enum MsgKind : int {
@@ -63,12 +67,43 @@ enum Reason : int {
   kRsBadMember = 8,
   kRsBothDown = 9,
   kRsEccError = 10,
-  kRsExactDrop = 11
+  kRsExactDrop = 11,
+  kRsRpfDrop = 12,
+  kRsRpfPunt = 13
 };
 
 enum Source : int { kSrcDefault = 0, kSrcLpm = 1, kSrcExact = 2, kSrcAcl = 3 };
 
 enum ResultKind : int { kKindMiss = 0, kKindPath = 1, kKindDrop = 2, kKindReceive = 3 };
+
+// Reverse-path check: profile modes and actions, verdicts, bank owners
+enum RpfMode : int { kRpfOff = 0, kRpfLoose = 1, kRpfStrict = 2 };
+enum RpfAction : int { kRpfDrop = 0, kRpfPunt = 1, kRpfMark = 2 };
+enum RpfVerdict : int {
+  kVerdictNone = 0,
+  kVerdictPassed = 1,
+  kVerdictFailed = 2,
+  kVerdictError = 3
+};
+enum BankOwner : int { kOwnerLpm = 0, kOwnerAcl = 1, kOwnerRpf = 2, kOwnerNone = 3 };
+
+// Carve word of one column: two bits per bank, bank 0 lowest
+inline int carve_owner(uint32_t word, int bank) {
+  return static_cast<int>((word >> (2 * bank)) & 3);
+}
+inline uint32_t carve_word(const int (&owners)[4]) {
+  uint32_t word = 0;
+  for (int bank = 0; bank < 4; bank++) word |= static_cast<uint32_t>(owners[bank] & 3) << (2 * bank);
+  return word;
+}
+// Banks of `mask` to the ACL and the rest to the LPM
+inline uint32_t acl_carve_word(int mask) {
+  uint32_t word = 0;
+  for (int bank = 0; bank < 4; bank++) {
+    if ((mask >> bank) & 1) word |= static_cast<uint32_t>(kOwnerAcl) << (2 * bank);
+  }
+  return word;
+}
 
 enum UpdError : int {
   kErrKind = 1,
@@ -106,7 +141,10 @@ enum Register : uint32_t {
   kRegIndStatus = 0x064,
   kRegIndData = 0x080,
   kRegLaneCounters = 0x100,
-  kRegLaneErrors = 0x228  // corrected, then uncorrectable at +8, lane l at +0x80 l
+  kRegLaneErrors = 0x228,  // corrected, then uncorrectable at +8, lane l at +0x80 l
+  kRegLaneCountersB = 0x200,
+  kRegRpfChecked = 0x260,  // lane l at +0x80 l
+  kRegRpfFailed = 0x268
 };
 
 constexpr uint32_t kIdValue = 0x41524642;
@@ -160,6 +198,10 @@ struct Geometry {
       case kTabPair:
       case kTabAdj: return scaled(16384, shift);
       case kTabFrr: return 1;
+      case kTabRpfRoot4:
+      case kTabRpfRoot6: return 4096;
+      case kTabRpfMap: return scaled(65536, shift);
+      case kTabRpfSet: return scaled(4096, shift);
       default:
         if (table >= kTabColumn1 && table < kTabColumn1 + kColumns) {
           return kBanks * column_rows(table - kTabColumn1 + 1);
@@ -172,7 +214,7 @@ struct Geometry {
     switch (table) {
       case kTabVrfBind:
       case kTabPortBind: return 5;
-      case kTabCarve: return 4;
+      case kTabCarve: return 8;
       case kTabAclRoot: return 512;
       case kTabAclRule: return 371;
       case kTabResultCfg: return 29;
@@ -182,6 +224,10 @@ struct Geometry {
       case kTabPair: return 28;
       case kTabAdj: return 64;
       case kTabFrr: return 2;
+      case kTabRpfRoot4:
+      case kTabRpfRoot6: return 512;
+      case kTabRpfMap: return 14;
+      case kTabRpfSet: return 256;
       default:
         if (table == kTabProfile || table == kTabRoot4 || table == kTabRoot6) return 512;
         if (table >= kTabColumn1 && table < kTabColumn1 + kColumns) return 512;

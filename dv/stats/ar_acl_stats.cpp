@@ -48,7 +48,7 @@ std::vector<int> numbers_from(std::mt19937_64& rng, int first, int count) {
 // sequential first match
 bool check(const Geometry& geometry, std::mt19937_64& rng, const AclRuleList& rules,
            const AclImage& image, std::string& failure) {
-  std::vector<uint32_t> carve(kColumns, 0xF);
+  std::vector<uint32_t> carve(kColumns, acl_carve_word(0xF));
   std::vector<const AclRule*> list;
   for (const auto& entry : rules) list.push_back(&entry.second);
   for (int i = 0; i < 20000; i++) {

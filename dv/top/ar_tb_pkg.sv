@@ -27,7 +27,8 @@ package ar_tb_pkg;
     input int acl_rule,
     input int acl_action,
     input int member,
-    input int backup
+    input int backup,
+    input int rpf_verdict
   );
 
   import "DPI-C" function void ar_tb_axi_done(

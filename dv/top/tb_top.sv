@@ -57,6 +57,7 @@ module tb_top;
   logic       [NUM_LANES-1:0][             1:0] res_acl_action;
   logic       [NUM_LANES-1:0][MEMBER_IDX_W-1:0] res_member;
   logic       [NUM_LANES-1:0]                   res_backup;
+  logic       [NUM_LANES-1:0][             1:0] res_rpf_verdict;
 
   logic                                         upd_tvalid;
   logic                                         upd_tready;
@@ -130,6 +131,7 @@ module tb_top;
       .res_acl_action(res_acl_action),
       .res_member    (res_member),
       .res_backup    (res_backup),
+      .res_rpf_verdict(res_rpf_verdict),
       .upd_tvalid    (upd_tvalid),
       .upd_tready    (upd_tready),
       .upd_tdata     (upd_tdata),
@@ -250,7 +252,8 @@ module tb_top;
                 res_acl_rule[lane],
                 res_acl_action[lane],
                 res_member[lane],
-                res_backup[lane]
+                res_backup[lane],
+                res_rpf_verdict[lane]
               }
           )) begin
         unknown = 1;
@@ -260,7 +263,7 @@ module tb_top;
                    int'(res_source[lane]), int'(res_queue[lane]), int'(res_path[lane]),
                    int'(res_adj_index[lane]), longint'(res_adj_data[lane]), int'(res_acl_hit[lane]),
                    int'(res_acl_rule[lane]), int'(res_acl_action[lane]), int'(res_member[lane]),
-                   int'(res_backup[lane]));
+                   int'(res_backup[lane]), int'(res_rpf_verdict[lane]));
     end
     if (reset_seen && $isunknown(
             {
