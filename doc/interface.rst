@@ -722,9 +722,10 @@ the lane's result configuration word.
 
 Bit ``i`` of the queue mask ``m`` is set when ``queue_log2`` is greater than
 ``i``. The round-robin count is zero after reset and counts only the keys the
-default unit answers in round-robin mode, in lane order. A key whose result is
-an error punt is not answered by the default unit and does not advance the
-count.
+default unit answers in round-robin mode, in lane order. A key that is an
+error punt because of a read other than those of its reverse-path check is not
+answered by the default unit and does not advance the count (see Reverse-path
+check for an RPF error).
 
 FIB walk
 ~~~~~~~~
@@ -897,10 +898,11 @@ unit and the FIB walk, in this order:
 #. Otherwise a result with status drop keeps its status, reason and fields.
 #. Otherwise a failed check takes the profile's ``rpf_action``. Drop (0, or
    the reserved code 3) gives status drop with reason RPF drop (12). Punt (1)
-   gives status CPU with reason RPF punt (13) and queue ``rpf_queue``. In both
-   cases the adjacency index, adjacency word, member and backup fields are
-   zero, and the source, path and ACL fields keep the values of the result
-   before the check. Mark (2) leaves the result as it was.
+   gives status CPU with reason RPF punt (13) and queue ``rpf_queue``, and a
+   drop sets the queue to zero. In both cases the adjacency index, adjacency
+   word, member and backup fields are zero, and the source, path and ACL
+   fields keep the values of the result before the check. Mark (2) leaves the
+   result as it was.
 #. A passed check, or a key with the check off, leaves the result as it was.
 
 So a forward result, a CPU result of any reason (receive, ACL CPU, default
@@ -914,7 +916,24 @@ advances the count also when an RPF error later makes its result an error
 punt.
 
 Each lane counts keys checked (verdict passed, failed or error) and keys
-failed (verdict failed) in lane counters B.
+failed (verdict failed) in lane counters B. A key is counted before its result
+is presented, so a snapshot can hold keys whose results are still in the
+lane, and once every result has been taken the counts agree with the verdicts
+of the results.
+
+A key whose VRF binding read is uncorrectable has no reliable profile. It is
+an error punt whatever its profile, and it is treated as having the check off:
+verdict not checked, no RPF column, map or set read, and no count.
+
+The check sees only the RPF trees. A route that software keeps elsewhere, such
+as a host route in the exact-match table, takes part in the check only if
+software also puts its prefix into the RPF tree. An RPF leaf normally names
+the path list of the longest matching route. Software may merge adjacent RPF
+intervals whose path lists have equal RPF map entries (valid, default flag and
+set) into one interval naming one of those path lists, which saves leaves in
+the RPF tree. The merged interval then follows the map entry of the path list
+it names, so software must split it again before it writes map entries that
+make the merged path lists differ.
 
 Results
 ~~~~~~~
@@ -974,7 +993,8 @@ result is an error punt (status 3, reason 10) and every field other than the
 tag, epoch, status, reason and RPF verdict is zero. The reads made for a key are its VRF's
 binding and both its IPv4 and IPv6 root words (whatever its profile, and also
 with LPM disabled), the column nodes its walk visits, the FIB words its
-walk uses, and the reads made for its reverse-path check.
+walk uses, and, when its reverse-path check is on, the reads made for the
+check.
 
 Updates
 -------
@@ -2342,7 +2362,7 @@ map.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
    * - 0x008
      - ``CTRL``
      - WO
@@ -2578,8 +2598,8 @@ snapshot takes the values before the clear.
    * - +0x48
      - ACL hits: keys whose ACL lookup matched a rule, whatever its action
    * - +0x50
-     - Failovers: keys whose selector used a backup or a member other than
-       the hashed one
+     - Failovers: forward results whose selector used a backup or a member
+       other than the hashed one
    * - +0x58
      - Scrub passes completed over every RAM of the lane
    * - +0x60
