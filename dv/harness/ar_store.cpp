@@ -205,6 +205,10 @@ void Store::flip(const Site& site, const Word& mask, uint64_t epoch) {
     case kTabPair: request.ram = kRamPair; break;
     case kTabAclCount: request.ram = kRamAclCount; break;
     case kTabAclRule: request.ram = kRamAclRule; break;
+    case kTabRpfRoot4: request.ram = kRamRpfRoot4; break;
+    case kTabRpfRoot6: request.ram = kRamRpfRoot6; break;
+    case kTabRpfMap: request.ram = kRamRpfMap; break;
+    case kTabRpfSet: request.ram = kRamRpfSet; break;
     case kTabExact:
       request.ram = kRamExact;
       request.column = (site.addr >> 14) & 3;

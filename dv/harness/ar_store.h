@@ -27,7 +27,11 @@ enum FlipRam : int {
   kRamBank = 8,
   kRamExact = 9,
   kRamAclCount = 10,
-  kRamAclRule = 11
+  kRamAclRule = 11,
+  kRamRpfRoot4 = 12,
+  kRamRpfRoot6 = 13,
+  kRamRpfMap = 14,
+  kRamRpfSet = 15
 };
 
 constexpr int kPairCopies = 1;

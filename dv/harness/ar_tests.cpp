@@ -1481,7 +1481,8 @@ std::pair<int, int> tree_node(Bench& bench, int vrf, bool v6, bool deepest) {
 
 void rewrite_site(Bench& bench, const Site& site, bool in_place) {
   Word value = bench.store().word(site.table, site.addr);
-  if (site.table == kTabRoot4 || site.table == kTabRoot6 ||
+  if (site.table == kTabRoot4 || site.table == kTabRoot6 || site.table == kTabRpfRoot4 ||
+      site.table == kTabRpfRoot6 ||
       (site.table >= kTabColumn1 && site.table < kTabColumn1 + kColumns)) {
     bench.rewrite(site.table, site.addr, value, in_place, 8);
   } else if (site.table == kTabAclRule) {
@@ -2645,6 +2646,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (run_error_test(bench, name)) return;
   if (run_check_test(bench, name)) return;
   if (run_acl_test(bench, name)) return;
+  if (run_rpf_error_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }
 

@@ -169,3 +169,7 @@ $(ACL_STATS_DIR)/ar_acl_stats: $(ACL_STATS_CXX) $(wildcard dv/harness/*.h dv/mod
 .PHONY: acl-compile-stats
 acl-compile-stats: $(ACL_STATS_DIR)/ar_acl_stats
 	$(ACL_STATS_DIR)/ar_acl_stats $(ACL_STATS_SEEDS) | tee $(ACL_STATS_DIR)/stats.txt
+
+# Table errors and scrubbing of the reverse-path check
+RPF_ERROR_TESTS := rpf_ecc rpf_scrub
+$(foreach test,$(RPF_ERROR_TESTS),$(eval $(call top_test,$(test))))
