@@ -1200,6 +1200,190 @@ void test_acl_full(Bench& bench, FullTest kind) {
   acl_close(bench, plane);
 }
 
+// Check-on capacity: 128K IPv4 or 32K IPv6 prefixes with an unmerged RPF
+// view beside 8K rules in 16 sets, at full size
+
+// Bank owners of each column, bank 0 first: D destination, R RPF, A ACL.
+// IPv4 trees of height 5 take columns 3 to 6 and their leaves two 16K banks
+// of column 8 (destination) or 7 (RPF). IPv6 trees of height 8 take every
+// column, their leaves two banks of column 8 each, so the ACL has none there.
+const char* const kRpfCarve4[kColumns] = {"AAAA", "AAAA", "DRAA", "DRAA",
+                                          "DRAA", "DRAA", "RRAA", "DDAA"};
+const char* const kRpfCarve6[kColumns] = {"DRAA", "DRAA", "DRAA", "DRAA",
+                                          "DRAA", "DRAA", "DRAA", "DDRR"};
+constexpr int kRpfCapacitySets = 16;
+constexpr int kRpfCapacityMapSets = 16;
+
+// Words of each owner per column, as the builders hold them
+void log_owner_words(Bench& bench, AclPlane& plane, const std::string& when) {
+  std::string text = "rpf capacity: node words per column " + when +
+                     ", destination/RPF/ACL of the banks each owns:";
+  for (int column = 1; column <= kColumns; column++) {
+    int lpm = 0;
+    int rpf = 0;
+    int lpm_room = 0;
+    int rpf_room = 0;
+    const ColumnSpace& space = bench.builder().column_space(column);
+    int rows = bench.geometry().column_rows(column);
+    for (int bank = 0; bank < kBanks; bank++) {
+      int owner = bench.builder().owner(column, bank);
+      if (owner == kOwnerLpm) {
+        lpm += space.bank_words(bank);
+        lpm_room += rows;
+      } else if (owner == kOwnerRpf) {
+        rpf += space.bank_words(bank);
+        rpf_room += rows;
+      }
+    }
+    const AclSpace& acl = plane.builder().space(column);
+    text += " " + std::to_string(column) + ": " + std::to_string(lpm) + "/" +
+            std::to_string(lpm_room) + " " + std::to_string(rpf) + "/" + std::to_string(rpf_room) +
+            " " + std::to_string(acl.used_words()) + "/" + std::to_string(acl.capacity());
+  }
+  bench.log(text);
+}
+
+void test_rpf_capacity(Bench& bench, bool v6) {
+  auto plane = std::make_shared<AclPlane>(bench);
+  auto universe = std::make_shared<AclUniverse>(bench);
+  const int rules_total = bench.geometry().depth(kTabAclRule);
+  const int per_set = rules_total / kRpfCapacitySets;
+  const int lpm_offset = v6 ? 8 : 16;
+  const int rpf_offset = v6 ? 24 : 12;
+  const int prefixes = v6 ? 32768 : kCapacityPrefixes;
+  auto destinations = std::make_shared<std::vector<u128>>();
+  auto sources = std::make_shared<std::vector<u128>>();
+  auto next = std::make_shared<size_t>(0);
+  if (bench.geometry().shift != 0) {
+    throw std::runtime_error("rpf capacity: this test runs at full size");
+  }
+
+  bench.set_max_cycles(8000000);
+  bench.set_update_gaps(0.05);
+  bench.set_active_vrfs({kCapacityVrf});
+  bench.set_rate(1.0, 256);
+
+  // Keys on both ends of every interval, as destination and as source, and
+  // between them keys aimed at the rules
+  auto aimed = acl_source(bench, plane, all_profiles(), 1.0);
+  bench.set_key_source([&bench, aimed, destinations, sources, next, lpm_offset, rpf_offset,
+                        v6](int lane, Key& key) {
+    if (*next >= destinations->size()) return false;
+    if (bench.chance(0.5)) {
+      aimed(lane, key);
+    } else {
+      bench.random_key(lane, key);
+      key.profile = static_cast<int>(bench.random(kProfiles));
+      bench.place_address(key, lpm_offset, v6, (*destinations)[*next]);
+      bench.place_address(key, rpf_offset, v6, (*sources)[*next]);
+      (*next)++;
+    }
+    key.vrf = kCapacityVrf;
+    key.port = static_cast<int>(bench.random(kPorts));
+    return true;
+  });
+
+  const char* const* carve = v6 ? kRpfCarve6 : kRpfCarve4;
+  for (int column = 1; column <= kColumns; column++) {
+    int acl = 0;
+    for (int bank = 0; bank < kBanks; bank++) {
+      if (carve[column - 1][bank] == 'A') acl |= 1 << bank;
+    }
+    plane->give_banks(column, acl);
+    for (int bank = 0; bank < kBanks; bank++) {
+      if (carve[column - 1][bank] == 'R') bench.builder().set_owner(column, bank, kOwnerRpf);
+    }
+  }
+  acl_open(bench, [&bench, plane, universe, per_set, lpm_offset, rpf_offset, prefixes, v6]() {
+    fib_setup(bench);
+    for (int column = 1; column <= kColumns; column++) {
+      bench.word(kTabCarve, column - 1, word_of(bench.builder().carve_word(column)), false);
+    }
+
+    // Even profiles strict, odd loose, each with its own rule set first
+    for (int profile = 0; profile < kProfiles; profile++) {
+      AclProfile spec;
+      spec.v6 = v6;
+      spec.lpm_offset = lpm_offset;
+      spec.acl_set = profile;
+      spec.precedence = {kSrcAcl, kSrcLpm, 0};
+      auto words = acl_profile_words(bench, spec);
+      RpfProfile rpf;
+      rpf.offset = rpf_offset;
+      rpf.mode = profile % 2 ? kRpfLoose : kRpfStrict;
+      rpf.allow_default = bench.chance(0.5);
+      rpf.action = static_cast<int>(bench.random(4));
+      rpf.queue = static_cast<int>(bench.random(16));
+      rpf.put(words[0]);
+      for (int w = 0; w < 3; w++) bench.word(kTabProfile, profile * 4 + w, words[w], false);
+    }
+    for (int path = 0; path < kPaths; path++) {
+      uint32_t entry = rpf_map_entry(bench.chance(0.9), bench.chance(0.1),
+                                     static_cast<int>(bench.random(kRpfCapacityMapSets)));
+      bench.word(kTabRpfMap, path, word_of(entry), false);
+    }
+    for (int set = 0; set < kRpfCapacityMapSets; set++) {
+      Word mask;
+      for (int part = 0; part < kPorts / 64; part++) mask.part[part] = bench.next();
+      bench.word(kTabRpfSet, set, mask, false);
+    }
+
+    bench.set_rpf_mirror(true);
+    u128 mask = v6 ? ~static_cast<u128>(0) : static_cast<u128>(0xFFFFFFFFULL);
+    while (!bench.builder().prefixes(kCapacityVrf, v6) ||
+           static_cast<int>(bench.builder().prefixes(kCapacityVrf, v6)->size()) < prefixes) {
+      u128 addr = ((static_cast<u128>(bench.next()) << 64) | bench.next()) & mask;
+      int len =
+          v6 ? 24 + static_cast<int>(bench.random(105)) : 12 + static_cast<int>(bench.random(21));
+      bench.route_add(kCapacityVrf, v6, addr, len, random_route_result(bench));
+    }
+    for (int set = 0; set < kRpfCapacitySets; set++) {
+      load_set(bench, *plane, *universe, set, set * per_set, per_set, per_set);
+    }
+    bench.log("rpf capacity: " + std::to_string(per_set) + " rules in each of " +
+              std::to_string(kRpfCapacitySets) + " rule sets, " +
+              std::to_string(plane->attempts()) + " compiles");
+  });
+
+  // Interval ends of the destination tree, and the same ends of the RPF
+  // tree in another order
+  bench.then_do([&bench, plane, destinations, sources, v6]() {
+    Intervals intervals =
+        make_intervals(*bench.builder().prefixes(kCapacityVrf, v6), v6 ? 128 : 32);
+    destinations->push_back(0);
+    for (u128 bound : intervals.bounds) {
+      destinations->push_back(bound);
+      destinations->push_back(bound - 1);
+    }
+    *sources = *destinations;
+    std::shuffle(destinations->begin(), destinations->end(), bench.rng());
+    std::shuffle(sources->begin(), sources->end(), bench.rng());
+    bench.set_min_results(destinations->size());
+    size_t count = bench.builder().prefixes(kCapacityVrf, v6)->size();
+    bench.log("rpf capacity: " + std::to_string(count) +
+              (v6 ? " IPv6" : " IPv4") + " prefixes, " + std::to_string(intervals.results.size()) +
+              " intervals in each tree, " + std::to_string(destinations->size()) +
+              " interval keys, tree heights " +
+              std::to_string(bench.builder().tree_height(kCapacityVrf, v6)) + " and " +
+              std::to_string(bench.builder().tree_height(kCapacityVrf, v6, true)));
+    log_owner_words(bench, *plane, "after the load");
+  });
+  bench.then([destinations, next]() { return *next >= destinations->size(); });
+  bench.wait_drained();
+  bench.then_do([&bench]() {
+    bench.log("rpf capacity: verdicts passed " + std::to_string(bench.verdicts(kVerdictPassed)) +
+              ", failed " + std::to_string(bench.verdicts(kVerdictFailed)) + ", not checked " +
+              std::to_string(bench.verdicts(kVerdictNone)) + ", error " +
+              std::to_string(bench.verdicts(kVerdictError)));
+    if (bench.verdicts(kVerdictPassed) < 1000 || bench.verdicts(kVerdictFailed) < 1000 ||
+        bench.verdicts(kVerdictNone) != 0) {
+      bench.fail("rpf capacity: every key must be checked, and both verdicts must be common");
+    }
+  });
+  expect_hit_counters(bench, plane, 120, 40);
+  acl_close(bench, plane);
+}
+
 }  // namespace
 
 bool run_acl_test(Bench& bench, const std::string& name) {
@@ -1225,6 +1409,10 @@ bool run_acl_test(Bench& bench, const std::string& name) {
   }
   if (name == "acl_spread") {
     test_acl_full(bench, FullTest::kSpread);
+    return true;
+  }
+  if (name == "rpf_capacity4" || name == "rpf_capacity6") {
+    test_rpf_capacity(bench, name == "rpf_capacity6");
     return true;
   }
   if (name == "acl_capacity") {

@@ -39,7 +39,7 @@ top_$(1)_TIMEOUT = $(CAPACITY_TIMEOUT)
 endef
 
 CAPACITY_TIMEOUT ?= 14400
-CAPACITY_RUNS := capacity acl_capacity
+CAPACITY_RUNS := capacity acl_capacity rpf_capacity4 rpf_capacity6
 FULL_SIZE_TESTS := $(CAPACITY_RUNS) acl_8k acl_spread
 $(foreach test,$(FULL_SIZE_TESTS),$(eval $(call full_size_test,$(test))))
 top_acl_8k_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_8k.seeds)
@@ -47,10 +47,14 @@ top_acl_8k_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_8k.seeds)
 KNOWN_FAIL += top_acl_8k
 top_acl_spread_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_spread.seeds)
 
-# make capacity: the LPM alone (128K IPv4, then 32K IPv6 prefixes), and 8K
-# ACL rules over 16 rule sets beside the 128K IPv4 prefixes, seed 1 each
+# make capacity: the LPM alone (128K IPv4, then 32K IPv6 prefixes), 8K ACL
+# rules over 16 rule sets beside the 128K IPv4 prefixes, and with the check
+# on, 128K IPv4 or 32K IPv6 prefixes with an unmerged RPF view beside the 8K
+# rules, seed 1 each
 top_capacity_SEEDS := 1
 top_acl_capacity_SEEDS := 1
+top_rpf_capacity4_SEEDS := 1
+top_rpf_capacity6_SEEDS := 1
 CAPACITY_DIR = $(BUILD)/capacity
 
 .PHONY: capacity
