@@ -36,19 +36,23 @@ module ar_wave_sva
     int unsigned rows;
     targets = '0;
     case (table_id)
-      TBL_VRF_BIND: targets[TGT_VRF_BIND] = 1'b1;
-      TBL_ROOT4:    targets[TGT_ROOT4] = 1'b1;
-      TBL_ROOT6:    targets[TGT_ROOT6] = 1'b1;
-      TBL_PATH:     targets[TGT_PATH] = 1'b1;
-      TBL_GROUP:    targets[TGT_GROUP] = 1'b1;
+      TBL_VRF_BIND:  targets[TGT_VRF_BIND] = 1'b1;
+      TBL_ROOT4:     targets[TGT_ROOT4] = 1'b1;
+      TBL_ROOT6:     targets[TGT_ROOT6] = 1'b1;
+      TBL_PATH:      targets[TGT_PATH] = 1'b1;
+      TBL_GROUP:     targets[TGT_GROUP] = 1'b1;
       TBL_MEMBER: begin
         for (int copy = 0; copy < MEMBER_COPIES; copy++) targets[TGT_MEMBER_FIRST+copy] = 1'b1;
       end
       TBL_ACL_RULE: begin
         for (int copy = 0; copy < ACL_RULE_COPIES; copy++) targets[TGT_RULE_FIRST+copy] = 1'b1;
       end
-      TBL_EM:       targets[TGT_EM_FIRST+int'(addr[EM_LOG2+:EM_TABLE_W])] = 1'b1;
-      TBL_ADJ:      targets[TGT_ADJ] = 1'b1;
+      TBL_EM:        targets[TGT_EM_FIRST+int'(addr[EM_LOG2+:EM_TABLE_W])] = 1'b1;
+      TBL_ADJ:       targets[TGT_ADJ] = 1'b1;
+      TBL_RPF_ROOT4: targets[TGT_RPF_ROOT4] = 1'b1;
+      TBL_RPF_ROOT6: targets[TGT_RPF_ROOT6] = 1'b1;
+      TBL_RPF_MAP:   targets[TGT_RPF_MAP] = 1'b1;
+      TBL_RPF_SET:   targets[TGT_RPF_SET] = 1'b1;
       TBL_PAIR: begin
         for (int copy = 0; copy < PAIR_COPIES; copy++) targets[TGT_PAIR_FIRST+copy] = 1'b1;
       end
@@ -74,7 +78,9 @@ module ar_wave_sva
     if (target >= TGT_PAIR_FIRST && target < TGT_ADJ) return ST_PAIR;
     if (target == TGT_ADJ) return ST_ADJ;
     if (target >= TGT_EM_FIRST && target < TGT_RULE_FIRST) return ST_EM;
-    if (target >= TGT_RULE_FIRST && target < NUM_RAMS) return ST_ACL_RULE;
+    if (target >= TGT_RULE_FIRST && target < TGT_RPF_ROOT4) return ST_ACL_RULE;
+    if (target == TGT_RPF_MAP) return ST_RPF_MAP;
+    if (target == TGT_RPF_SET) return ST_RPF_SET;
     return ST_ROOT;
   endfunction
 

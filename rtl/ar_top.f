@@ -30,6 +30,7 @@ rtl/mem/ar_tmem_table.sv
 rtl/mem/ar_tmem_copies.sv
 rtl/mem/ar_tmem_column.sv
 rtl/mem/ar_tmem_fib.sv
+rtl/mem/ar_tmem_rpf.sv
 rtl/mem/ar_tmem_pend.sv
 rtl/mem/ar_tmem_port.sv
 rtl/mem/ar_tmem_cfg_regs.sv
@@ -43,6 +44,7 @@ rtl/mem/ar_tmem_quad.sv
 rtl/mem/ar_tmem_read.sv
 rtl/mem/ar_tmem_scrub.sv
 rtl/mem/ar_tmem_report.sv
+rtl/mem/ar_tmem_init.sv
 rtl/mem/ar_table_mem.sv
 rtl/lane/ar_lane_fifo.sv
 rtl/lane/ar_lane_ctrl.sv

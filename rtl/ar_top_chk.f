@@ -13,6 +13,7 @@ rtl/check/ar_lane_ctrl_chk.sv
 rtl/check/ar_lpm_pipe_chk.sv
 rtl/check/ar_result_builder_chk.sv
 rtl/check/ar_table_mem_chk.sv
+rtl/check/ar_tmem_column_chk.sv
 rtl/check/ar_update_engine_chk.sv
 formal/ar_lane_sva.sv
 formal/ar_lane_fifo_sva.sv

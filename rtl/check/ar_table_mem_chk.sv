@@ -48,6 +48,10 @@ module ar_table_mem_chk
       TBL_PATH: targets[TGT_PATH] = 1'b1;
       TBL_GROUP: targets[TGT_GROUP] = 1'b1;
       TBL_ADJ: targets[TGT_ADJ] = 1'b1;
+      TBL_RPF_ROOT4: targets[TGT_RPF_ROOT4] = 1'b1;
+      TBL_RPF_ROOT6: targets[TGT_RPF_ROOT6] = 1'b1;
+      TBL_RPF_MAP: targets[TGT_RPF_MAP] = 1'b1;
+      TBL_RPF_SET: targets[TGT_RPF_SET] = 1'b1;
       TBL_MEMBER:
       for (int copy = 0; copy < MEMBER_COPIES; copy++) targets[TGT_MEMBER_FIRST+copy] = 1'b1;
       TBL_PAIR: for (int copy = 0; copy < PAIR_COPIES; copy++) targets[TGT_PAIR_FIRST+copy] = 1'b1;
@@ -88,6 +92,8 @@ module ar_table_mem_chk
       TBL_STASH:      return ST_STASH;
       TBL_ACL_ROOT:   return ST_ACL_ROOT;
       TBL_ACL_RULE:   return ST_ACL_RULE;
+      TBL_RPF_MAP:    return ST_RPF_MAP;
+      TBL_RPF_SET:    return ST_RPF_SET;
       default: begin
         if (int'(table_id) >= int'(TBL_COL1) && int'(table_id) <= int'(TBL_COL8))
           return ST_COL_FIRST + COL_SPACING * (int'(table_id) - int'(TBL_COL1));

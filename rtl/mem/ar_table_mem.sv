@@ -24,13 +24,18 @@ module ar_table_mem
            ar_rd_if.mem                          vrf_bind_rd,
            ar_rd_if.mem                          root4_rd,
            ar_rd_if.mem                          root6_rd,
+           ar_rd_if.mem                          rpf_root4_rd,
+           ar_rd_if.mem                          rpf_root6_rd,
            ar_rd_if.mem                          lpm_col_rd    [       NUM_COLS],
            ar_rd_if.mem                          acl_col_rd    [       NUM_COLS],
+           ar_rd_if.mem                          rpf_col_rd    [       NUM_COLS],
            ar_rd_if.mem                          path_rd,
            ar_rd_if.mem                          group_rd,
            ar_rd_if.mem                          member_rd     [  MEMBER_COPIES],
            ar_rd_if.mem                          pair_rd       [    PAIR_COPIES],
            ar_rd_if.mem                          adj_rd,
+           ar_rd_if.mem                          rpf_map_rd,
+           ar_rd_if.mem                          rpf_set_rd,
            ar_rd_if.mem                          em_rd         [  NUM_EM_TABLES],
            ar_emq_if.src                         emq,
            ar_stash_op_if.src                    stash_op,
@@ -51,40 +56,19 @@ module ar_table_mem
 
   // Initialisation
 
-  // An all-zero word has all-zero check bits, so clearing a RAM writes plain zeros
-  function automatic logic init_in_range(int unsigned depth_log2, logic [INIT_W-1:0] addr);
-    return (depth_log2 >= INIT_W) || ((addr >> depth_log2) == '0);
-  endfunction
-
   logic [  INIT_W-1:0] init_addr_q;
-  logic [  INIT_W-1:0] init_addr_next;
-  logic                init_active_q;
   logic                init_done_q;
   logic [NUM_RAMS-1:0] ram_init_q;
 
-  assign init_addr_next = init_addr_q + 1'b1;
-
-  // Each RAM's clear enable is a register, set for the next address a cycle ahead. The enable
-  // reaches every pending register of its RAM, and the address compare in front of it made the
-  // path into the read register late.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_addr_q   <= '0;
-      init_active_q <= 1'b1;
-      init_done_q   <= 1'b0;
-      ram_init_q    <= '1;
-    end else if (init_active_q) begin
-      init_addr_q <= init_addr_next;
-      for (int target = 0; target < NUM_RAMS; target++) begin
-        ram_init_q[target] <= !(&init_addr_q) &&
-            init_in_range(ram_depth_log2(target, TABLE_SHIFT), init_addr_next);
-      end
-      if (&init_addr_q) begin
-        init_active_q <= 1'b0;
-        init_done_q   <= 1'b1;
-      end
-    end
-  end
+  ar_tmem_init #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_init (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .addr    (init_addr_q),
+      .ram_init(ram_init_q),
+      .done    (init_done_q)
+  );
 
   assign init_done = init_done_q;
 
@@ -204,15 +188,19 @@ module ar_table_mem
   localparam int unsigned SRC_VRF_BIND = 0;
   localparam int unsigned SRC_ROOT4 = 1;
   localparam int unsigned SRC_ROOT6 = 2;
-  localparam int unsigned SRC_COL_FIRST = 3;
-  localparam int unsigned SRC_EM_FIRST = SRC_COL_FIRST + 2 * NUM_COLS;
+  localparam int unsigned SRC_RPF_ROOT4 = 3;
+  localparam int unsigned SRC_RPF_ROOT6 = 4;
+  localparam int unsigned SRC_COL_FIRST = 5;
+  localparam int unsigned SRC_EM_FIRST = SRC_COL_FIRST + COL_PORTS * NUM_COLS;
   localparam int unsigned SRC_RULE_FIRST = SRC_EM_FIRST + NUM_EM_TABLES;
   localparam int unsigned SRC_PATH = SRC_RULE_FIRST + ACL_RULE_COPIES;
   localparam int unsigned SRC_GROUP = SRC_PATH + 1;
   localparam int unsigned SRC_MEMBER_FIRST = SRC_GROUP + 1;
   localparam int unsigned SRC_PAIR_FIRST = SRC_MEMBER_FIRST + MEMBER_COPIES;
   localparam int unsigned SRC_ADJ = SRC_PAIR_FIRST + PAIR_COPIES;
-  localparam int unsigned SRC_OP_READ = SRC_ADJ + 1;
+  localparam int unsigned SRC_RPF_MAP = SRC_ADJ + 1;
+  localparam int unsigned SRC_RPF_SET = SRC_RPF_MAP + 1;
+  localparam int unsigned SRC_OP_READ = SRC_RPF_SET + 1;
   localparam int unsigned SRC_QUAD_FIRST = SRC_OP_READ + 1;
   localparam int unsigned SRC_SCRUB = SRC_QUAD_FIRST + NUM_EM_TABLES;
   localparam int unsigned NUM_SOURCES = SRC_SCRUB + 1;
@@ -338,6 +326,7 @@ module ar_table_mem
   for (genvar col = 0; col < NUM_COLS; col++) begin : g_col
     localparam int unsigned ROWS = scaled_log2(COL_ROWS_LOG2[col], TABLE_SHIFT);
     localparam int unsigned FIRST = col_target(col, 0);
+    localparam int unsigned SOURCE = SRC_COL_FIRST + COL_PORTS * col;
 
     logic [NUM_BANKS-1:0][NODE_CODE_W-1:0] bank_rdata;
 
@@ -351,6 +340,7 @@ module ar_table_mem
         .carve          (cfg.carve[col]),
         .lpm_rd         (lpm_col_rd[col]),
         .acl_rd         (acl_col_rd[col]),
+        .rpf_rd         (rpf_col_rd[col]),
         .key_busy       (key_busy[FIRST+:NUM_BANKS]),
         .wave_en        (wave_deliver[FIRST+:NUM_BANKS]),
         .wave_hold      (wave_hold[FIRST+:NUM_BANKS]),
@@ -371,17 +361,18 @@ module ar_table_mem
         .op_write       (op_write[FIRST+:NUM_BANKS]),
         .op_read        (op_read[FIRST+:NUM_BANKS]),
         .rdata          (bank_rdata),
-        .report_sbe     (source_sbe[SRC_COL_FIRST+2*col+:2]),
-        .report_dbe     (source_dbe[SRC_COL_FIRST+2*col+:2]),
-        .report_addr    (source_addr[SRC_COL_FIRST+2*col+:2])
+        .report_sbe     (source_sbe[SOURCE+:COL_PORTS]),
+        .report_dbe     (source_dbe[SOURCE+:COL_PORTS]),
+        .report_addr    (source_addr[SOURCE+:COL_PORTS])
     );
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       assign ram_rdata[FIRST+bank] = bank_rdata[bank];
     end
 
-    assign source_table[SRC_COL_FIRST+2*col]   = table_e'(int'(TBL_COL1) + col);
-    assign source_table[SRC_COL_FIRST+2*col+1] = table_e'(int'(TBL_COL1) + col);
+    for (genvar port = 0; port < COL_PORTS; port++) begin : g_port
+      assign source_table[SOURCE+port] = table_e'(int'(TBL_COL1) + col);
+    end
   end
 
   // Exact-match tables share their free cycles, so that a quad read takes all four in one cycle
@@ -541,6 +532,58 @@ module ar_table_mem
       .report_table   (source_table[SRC_ADJ:SRC_PATH]),
       .report_addr    (source_addr[SRC_ADJ:SRC_PATH])
   );
+
+  // RPF roots, map and sets. The roots report beside the destination roots, the map and the
+  // sets after the adjacencies.
+
+  logic [3:0]             rpf_sbe;
+  logic [3:0]             rpf_dbe;
+  logic [3:0][ADDR_W-1:0] rpf_addr;
+
+  ar_tmem_rpf #(
+      .TABLE_SHIFT(TABLE_SHIFT)
+  ) u_rpf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_en        (ram_init[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .init_addr      (init_addr_q),
+      .root4_rd       (rpf_root4_rd),
+      .root6_rd       (rpf_root6_rd),
+      .map_rd         (rpf_map_rd),
+      .set_rd         (rpf_set_rd),
+      .key_busy       (key_busy[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .wave_en        (wave_deliver[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .wave_hold      (wave_hold[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .wave_addr      (wave_addr),
+      .wave_code      (wave_code),
+      .load           (load[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .load_read      (ram_load_read),
+      .load_addr      (load_addr),
+      .load_count_m1  (load_count_m1),
+      .load_code      (load_code),
+      .scrub_read     (scrub_read[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .scrub_addr     (scrub_addr),
+      .scrub_load     (scrub_load[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .scrub_load_addr(scrub_load_addr),
+      .scrub_load_code(scrub_load_code),
+      .scrub_go       (scrub_go[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .pending        (pending[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .op_write       (op_write[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .op_read        (op_read[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .rdata          (ram_rdata[TGT_RPF_SET:TGT_RPF_ROOT4]),
+      .report_sbe     (rpf_sbe),
+      .report_dbe     (rpf_dbe),
+      .report_addr    (rpf_addr)
+  );
+
+  assign {source_sbe[SRC_RPF_SET:SRC_RPF_MAP], source_sbe[SRC_RPF_ROOT6:SRC_RPF_ROOT4]} = rpf_sbe;
+  assign {source_dbe[SRC_RPF_SET:SRC_RPF_MAP], source_dbe[SRC_RPF_ROOT6:SRC_RPF_ROOT4]} = rpf_dbe;
+  assign {source_addr[SRC_RPF_SET:SRC_RPF_MAP], source_addr[SRC_RPF_ROOT6:SRC_RPF_ROOT4]} =
+      rpf_addr;
+  assign source_table[SRC_RPF_ROOT4] = TBL_RPF_ROOT4;
+  assign source_table[SRC_RPF_ROOT6] = TBL_RPF_ROOT6;
+  assign source_table[SRC_RPF_MAP] = TBL_RPF_MAP;
+  assign source_table[SRC_RPF_SET] = TBL_RPF_SET;
 
   assign ram_rdata[TGT_VRF_BIND] = CODE_MAX_W'(vrf_bind_rdata);
   assign ram_rdata[TGT_ROOT4] = CODE_MAX_W'(root4_rdata);

@@ -125,7 +125,8 @@ module ar_tmem_cfg
   end
 
   // Carve map, result and fast-reroute words, stash valid bits, key stages
-  logic [SMALL_W-1:0] small_read;
+  logic [ SMALL_W-1:0]              small_read;
+  logic [NUM_COLS-1:0][CARVE_W-1:0] carve_words;
 
   ar_tmem_cfg_small #(
       .DATA_W(SMALL_W)
@@ -150,10 +151,12 @@ module ar_tmem_cfg
       .stash_en     (stash_en),
       .stash_index  (stash_index),
       .stash_valid  (stash_valid),
-      .carve        (cfg.carve),
+      .carve        (carve_words),
       .result_cfg   (cfg.result_cfg),
       .both_down    (cfg.both_down)
   );
+
+  assign cfg.carve = carve_t'(carve_words);
 
   // ACL rule-set roots
   logic [       NODE_W-1:0]                  root_read;

@@ -1,5 +1,6 @@
-// Search column of a lane: four banks, each owned by the LPM or the ACL port through the carve
-// map. A port reading a bank it does not own gets a zero word, which is an empty node.
+// Search column of a lane: four banks, each given by the carve map to the LPM, the ACL or the
+// RPF port, or to none. Only the owner's read reaches a bank's RAM, and a port reading a bank
+// it does not own gets a zero word, which is an empty node.
 module ar_tmem_column
   import ar_pkg::*;
   import ar_tmem_pkg::*;
@@ -10,9 +11,10 @@ module ar_tmem_column
     input  logic                                           rst_n,
     input  logic                                           init_en,
     input  logic        [       ROWS-1:0]                  init_addr,
-    input  logic        [  NUM_BANKS-1:0]                  carve,
+    input  owner_e      [  NUM_BANKS-1:0]                  carve,
            ar_rd_if.mem                                    lpm_rd,
            ar_rd_if.mem                                    acl_rd,
+           ar_rd_if.mem                                    rpf_rd,
     output logic        [  NUM_BANKS-1:0]                  key_busy,
     input  logic        [  NUM_BANKS-1:0]                  wave_en,
     input  logic        [  NUM_BANKS-1:0]                  wave_hold,
@@ -33,30 +35,58 @@ module ar_tmem_column
     output logic        [  NUM_BANKS-1:0]                  op_write,
     output logic        [  NUM_BANKS-1:0]                  op_read,
     output logic        [  NUM_BANKS-1:0][NODE_CODE_W-1:0] rdata,
-    output logic        [            1:0]                  report_sbe,
-    output logic        [            1:0]                  report_dbe,
-    output logic        [            1:0][     ADDR_W-1:0] report_addr
+    output logic        [  COL_PORTS-1:0]                  report_sbe,
+    output logic        [  COL_PORTS-1:0]                  report_dbe,
+    output logic        [  COL_PORTS-1:0][     ADDR_W-1:0] report_addr
 );
 
-  logic [BANK_W-1:0] lpm_bank;
-  logic [BANK_W-1:0] acl_bank;
-  logic              lpm_owned;
-  logic              acl_owned;
+  logic   [COL_PORTS-1:0][   BANK_W-1:0] port_bank;
+  logic   [COL_PORTS-1:0][     ROWS-1:0] port_row;
+  logic   [COL_PORTS-1:0]                port_en;
+  logic   [COL_PORTS-1:0]                port_owned;
+  owner_e [COL_PORTS-1:0]                port_owner;
+  logic   [COL_PORTS-1:0][NUM_BANKS-1:0] key_hit;
+  logic   [COL_PORTS-1:0][NUM_BANKS-1:0] key_select;
+  logic   [NUM_BANKS-1:0]                bank_key_en;
+  logic   [NUM_BANKS-1:0][     ROWS-1:0] bank_key_row;
 
-  assign lpm_bank  = lpm_rd.addr[ROWS+:BANK_W];
-  assign acl_bank  = acl_rd.addr[ROWS+:BANK_W];
-  assign lpm_owned = !carve[lpm_bank];
-  assign acl_owned = carve[acl_bank];
+  assign port_owner = {OWNER_RPF, OWNER_ACL, OWNER_LPM};
+
+  assign port_en[COL_PORT_LPM] = lpm_rd.en;
+  assign port_en[COL_PORT_ACL] = acl_rd.en;
+  assign port_en[COL_PORT_RPF] = rpf_rd.en;
+  assign port_bank[COL_PORT_LPM] = lpm_rd.addr[ROWS+:BANK_W];
+  assign port_bank[COL_PORT_ACL] = acl_rd.addr[ROWS+:BANK_W];
+  assign port_bank[COL_PORT_RPF] = rpf_rd.addr[ROWS+:BANK_W];
+  assign port_row[COL_PORT_LPM] = lpm_rd.addr[ROWS-1:0];
+  assign port_row[COL_PORT_ACL] = acl_rd.addr[ROWS-1:0];
+  assign port_row[COL_PORT_RPF] = rpf_rd.addr[ROWS-1:0];
+
+  // Owner match per port and per bank, both straight from the carve word in the address cycle
+  for (genvar port = 0; port < COL_PORTS; port++) begin : g_port_decode
+    assign port_owned[port] = carve[port_bank[port]] == port_owner[port];
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_decode
+      assign key_hit[port][bank] = port_en[port] && port_bank[port] == BANK_W'(bank);
+      assign key_select[port][bank] = key_hit[port][bank] && carve[bank] == port_owner[port];
+    end
+  end
 
   logic [NUM_BANKS-1:0][NODE_CODE_W-1:0] rdata_next;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic lpm_hit;
-    logic acl_hit;
+    assign key_busy[bank] = key_hit[COL_PORT_LPM][bank] || key_hit[COL_PORT_ACL][bank]
+        || key_hit[COL_PORT_RPF][bank];
+    assign bank_key_en[bank] = key_select[COL_PORT_LPM][bank] || key_select[COL_PORT_ACL][bank]
+        || key_select[COL_PORT_RPF][bank];
 
-    assign lpm_hit = lpm_rd.en && lpm_bank == BANK_W'(bank);
-    assign acl_hit = acl_rd.en && acl_bank == BANK_W'(bank);
-    assign key_busy[bank] = lpm_hit || acl_hit;
+    // A bank has one owner, so at most one select is set and the address is an AND-OR
+    always_comb begin
+      bank_key_row[bank] = '0;
+      for (int port = 0; port < COL_PORTS; port++) begin
+        bank_key_row[bank] |= port_row[port] & {ROWS{key_select[port][bank]}};
+      end
+    end
 
     // Only the owner's read reaches the RAM
     ar_tmem_ram #(
@@ -68,8 +98,8 @@ module ar_tmem_column
         .init_en        (init_en),
         .init_addr      (init_addr),
         .key_busy       (key_busy[bank]),
-        .key_en         ((lpm_hit && lpm_owned) || (acl_hit && acl_owned)),
-        .key_addr       ((lpm_hit && lpm_owned) ? lpm_rd.addr[ROWS-1:0] : acl_rd.addr[ROWS-1:0]),
+        .key_en         (bank_key_en[bank]),
+        .key_addr       (bank_key_row[bank]),
         .wave_en        (wave_en[bank]),
         .wave_hold      (wave_hold[bank]),
         .wave_addr      (wave_addr),
@@ -101,12 +131,12 @@ module ar_tmem_column
       .clk            (clk),
       .rst_n          (rst_n),
       .rd             (lpm_rd),
-      .owned          (lpm_owned),
+      .owned          (port_owned[COL_PORT_LPM]),
       .bank_rdata     (rdata),
       .bank_rdata_next(rdata_next),
-      .report_sbe     (report_sbe[0]),
-      .report_dbe     (report_dbe[0]),
-      .report_addr    (report_addr[0])
+      .report_sbe     (report_sbe[COL_PORT_LPM]),
+      .report_dbe     (report_dbe[COL_PORT_LPM]),
+      .report_addr    (report_addr[COL_PORT_LPM])
   );
 
   ar_tmem_port #(
@@ -117,12 +147,28 @@ module ar_tmem_column
       .clk            (clk),
       .rst_n          (rst_n),
       .rd             (acl_rd),
-      .owned          (acl_owned),
+      .owned          (port_owned[COL_PORT_ACL]),
       .bank_rdata     (rdata),
       .bank_rdata_next(rdata_next),
-      .report_sbe     (report_sbe[1]),
-      .report_dbe     (report_dbe[1]),
-      .report_addr    (report_addr[1])
+      .report_sbe     (report_sbe[COL_PORT_ACL]),
+      .report_dbe     (report_dbe[COL_PORT_ACL]),
+      .report_addr    (report_addr[COL_PORT_ACL])
+  );
+
+  ar_tmem_port #(
+      .DATA_W  (NODE_W),
+      .ROW_BITS(ROWS),
+      .BANKS   (NUM_BANKS)
+  ) u_rpf_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (rpf_rd),
+      .owned          (port_owned[COL_PORT_RPF]),
+      .bank_rdata     (rdata),
+      .bank_rdata_next(rdata_next),
+      .report_sbe     (report_sbe[COL_PORT_RPF]),
+      .report_dbe     (report_dbe[COL_PORT_RPF]),
+      .report_addr    (report_addr[COL_PORT_RPF])
   );
 
 endmodule

@@ -10,7 +10,7 @@ module ar_tmem_decode
     output logic                    dbe
 );
 
-  localparam int unsigned NUM_WIDTHS = 9;
+  localparam int unsigned NUM_WIDTHS = 11;
 
   logic [    BIND_W-1:0] bind_data;
   logic [    NODE_W-1:0] node_data;
@@ -21,6 +21,8 @@ module ar_tmem_decode
   logic [ADJ_DATA_W-1:0] adj_data;
   logic [EM_ENTRY_W-1:0] em_data;
   logic [ACL_RULE_W-1:0] rule_data;
+  logic [ RPF_MAP_W-1:0] map_data;
+  logic [ RPF_SET_W-1:0] set_data;
   logic [NUM_WIDTHS-1:0] width_sbe;
   logic [NUM_WIDTHS-1:0] width_dbe;
 
@@ -105,6 +107,24 @@ module ar_tmem_decode
       .dbe (width_dbe[8])
   );
 
+  ar_secded_dec #(
+      .DATA_W(RPF_MAP_W)
+  ) u_map_dec (
+      .code(code[RPF_MAP_CODE_W-1:0]),
+      .data(map_data),
+      .sbe (width_sbe[9]),
+      .dbe (width_dbe[9])
+  );
+
+  ar_secded_dec #(
+      .DATA_W(RPF_SET_W)
+  ) u_set_dec (
+      .code(code[RPF_SET_CODE_W-1:0]),
+      .data(set_data),
+      .sbe (width_sbe[10]),
+      .dbe (width_dbe[10])
+  );
+
   logic [3:0] width;
 
   always_comb begin
@@ -117,6 +137,8 @@ module ar_tmem_decode
       TBL_ADJ:      width = 4'd6;
       TBL_EM:       width = 4'd7;
       TBL_ACL_RULE: width = 4'd8;
+      TBL_RPF_MAP:  width = 4'd9;
+      TBL_RPF_SET:  width = 4'd10;
       default:      width = 4'd1;
     endcase
 
@@ -129,6 +151,8 @@ module ar_tmem_decode
       4'd6: data = NODE_W'(adj_data);
       4'd7: data = NODE_W'(em_data);
       4'd8: data = NODE_W'(rule_data);
+      4'd9: data = NODE_W'(map_data);
+      4'd10: data = NODE_W'(set_data);
       default: data = node_data;
     endcase
   end

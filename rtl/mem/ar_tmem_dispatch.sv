@@ -161,6 +161,10 @@ module ar_tmem_dispatch
       TBL_STASH:      head_targets[NUM_RAMS+CFG_STASH] = 1'b1;
       TBL_ACL_ROOT:   head_targets[NUM_RAMS+CFG_ACL_ROOT] = 1'b1;
       TBL_ADJ:        head_targets[TGT_ADJ] = 1'b1;
+      TBL_RPF_ROOT4:  head_targets[TGT_RPF_ROOT4] = 1'b1;
+      TBL_RPF_ROOT6:  head_targets[TGT_RPF_ROOT6] = 1'b1;
+      TBL_RPF_MAP:    head_targets[TGT_RPF_MAP] = 1'b1;
+      TBL_RPF_SET:    head_targets[TGT_RPF_SET] = 1'b1;
       TBL_PORT_BIND:  head_targets[NUM_RAMS+CFG_PORT_BIND] = 1'b1;
       TBL_PROFILE:    head_targets[NUM_RAMS+CFG_PROFILE] = 1'b1;
       TBL_CARVE:      head_targets[NUM_RAMS+CFG_CARVE] = 1'b1;

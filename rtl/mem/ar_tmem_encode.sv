@@ -8,15 +8,17 @@ module ar_tmem_encode
     output logic   [CODE_MAX_W-1:0] code
 );
 
-  logic [  BIND_CODE_W-1:0] bind_code;
-  logic [  NODE_CODE_W-1:0] node_code;
-  logic [  PATH_CODE_W-1:0] path_code;
-  logic [ GROUP_CODE_W-1:0] group_code;
-  logic [MEMBER_CODE_W-1:0] member_code;
-  logic [  PAIR_CODE_W-1:0] pair_code;
-  logic [   ADJ_CODE_W-1:0] adj_code;
-  logic [    EM_CODE_W-1:0] em_code;
-  logic [  RULE_CODE_W-1:0] rule_code;
+  logic [   BIND_CODE_W-1:0] bind_code;
+  logic [   NODE_CODE_W-1:0] node_code;
+  logic [   PATH_CODE_W-1:0] path_code;
+  logic [  GROUP_CODE_W-1:0] group_code;
+  logic [ MEMBER_CODE_W-1:0] member_code;
+  logic [   PAIR_CODE_W-1:0] pair_code;
+  logic [    ADJ_CODE_W-1:0] adj_code;
+  logic [     EM_CODE_W-1:0] em_code;
+  logic [   RULE_CODE_W-1:0] rule_code;
+  logic [RPF_MAP_CODE_W-1:0] map_code;
+  logic [RPF_SET_CODE_W-1:0] set_code;
 
   ar_secded_enc #(
       .DATA_W(BIND_W)
@@ -81,6 +83,20 @@ module ar_tmem_encode
       .code(rule_code)
   );
 
+  ar_secded_enc #(
+      .DATA_W(RPF_MAP_W)
+  ) u_map_enc (
+      .data(data[RPF_MAP_W-1:0]),
+      .code(map_code)
+  );
+
+  ar_secded_enc #(
+      .DATA_W(RPF_SET_W)
+  ) u_set_enc (
+      .data(data[RPF_SET_W-1:0]),
+      .code(set_code)
+  );
+
   always_comb begin
     unique case (table_id)
       TBL_VRF_BIND: code = CODE_MAX_W'(bind_code);
@@ -91,8 +107,10 @@ module ar_tmem_encode
       TBL_ADJ: code = CODE_MAX_W'(adj_code);
       TBL_EM: code = CODE_MAX_W'(em_code);
       TBL_ACL_RULE: code = CODE_MAX_W'(rule_code);
-      TBL_ROOT4, TBL_ROOT6, TBL_COL1, TBL_COL2, TBL_COL3, TBL_COL4, TBL_COL5, TBL_COL6, TBL_COL7,
-          TBL_COL8:
+      TBL_RPF_MAP: code = CODE_MAX_W'(map_code);
+      TBL_RPF_SET: code = CODE_MAX_W'(set_code);
+      TBL_ROOT4, TBL_ROOT6, TBL_RPF_ROOT4, TBL_RPF_ROOT6, TBL_COL1, TBL_COL2, TBL_COL3, TBL_COL4,
+          TBL_COL5, TBL_COL6, TBL_COL7, TBL_COL8:
       code = node_code;
       default: code = CODE_MAX_W'(data);
     endcase

@@ -52,6 +52,8 @@ package ar_tmem_pkg;
   localparam int unsigned ADJ_CODE_W = ecc_code_w(ADJ_DATA_W);
   localparam int unsigned EM_CODE_W = ecc_code_w(EM_ENTRY_W);
   localparam int unsigned RULE_CODE_W = ecc_code_w(ACL_RULE_W);
+  localparam int unsigned RPF_MAP_CODE_W = ecc_code_w(RPF_MAP_W);
+  localparam int unsigned RPF_SET_CODE_W = ecc_code_w(RPF_SET_W);
   localparam int unsigned CODE_MAX_W = NODE_CODE_W;
 
   // Memory targets, each with its own pending-operation register
@@ -66,7 +68,11 @@ package ar_tmem_pkg;
   localparam int unsigned TGT_ADJ = TGT_PAIR_FIRST + PAIR_COPIES;
   localparam int unsigned TGT_EM_FIRST = TGT_ADJ + 1;
   localparam int unsigned TGT_RULE_FIRST = TGT_EM_FIRST + NUM_EM_TABLES;
-  localparam int unsigned NUM_RAMS = TGT_RULE_FIRST + ACL_RULE_COPIES;
+  localparam int unsigned TGT_RPF_ROOT4 = TGT_RULE_FIRST + ACL_RULE_COPIES;
+  localparam int unsigned TGT_RPF_ROOT6 = TGT_RPF_ROOT4 + 1;
+  localparam int unsigned TGT_RPF_MAP = TGT_RPF_ROOT6 + 1;
+  localparam int unsigned TGT_RPF_SET = TGT_RPF_MAP + 1;
+  localparam int unsigned NUM_RAMS = TGT_RPF_SET + 1;
 
   localparam int unsigned CFG_PORT_BIND = 0;
   localparam int unsigned CFG_PROFILE = 1;
@@ -82,6 +88,15 @@ package ar_tmem_pkg;
   localparam int unsigned NUM_TARGETS = NUM_RAMS + NUM_CFG;
 
   typedef logic [NUM_TARGETS-1:0] targets_t;
+
+  // Carve map as the lane sees it, one owner per bank of each column
+  typedef owner_e [NUM_COLS-1:0][NUM_BANKS-1:0] carve_t;
+
+  // Search ports of a column, in the order of their error reports
+  localparam int unsigned COL_PORT_LPM = 0;
+  localparam int unsigned COL_PORT_ACL = 1;
+  localparam int unsigned COL_PORT_RPF = 2;
+  localparam int unsigned COL_PORTS = 3;
 
   function automatic int unsigned col_target(int unsigned col, int unsigned bank);
     return TGT_COL_FIRST + col * NUM_BANKS + bank;
@@ -101,6 +116,8 @@ package ar_tmem_pkg;
     if (scaled_log2(ADJ_LOG2, shift) > deepest) deepest = scaled_log2(ADJ_LOG2, shift);
     if (scaled_log2(EM_LOG2, shift) > deepest) deepest = scaled_log2(EM_LOG2, shift);
     if (scaled_log2(ACL_RULE_LOG2, shift) > deepest) deepest = scaled_log2(ACL_RULE_LOG2, shift);
+    if (scaled_log2(RPF_MAP_LOG2, shift) > deepest) deepest = scaled_log2(RPF_MAP_LOG2, shift);
+    if (scaled_log2(RPF_SET_LOG2, shift) > deepest) deepest = scaled_log2(RPF_SET_LOG2, shift);
     return deepest;
   endfunction
 
@@ -116,7 +133,11 @@ package ar_tmem_pkg;
     if (target < TGT_ADJ) return TBL_PAIR;
     if (target == TGT_ADJ) return TBL_ADJ;
     if (target < TGT_RULE_FIRST) return TBL_EM;
-    return TBL_ACL_RULE;
+    if (target < TGT_RPF_ROOT4) return TBL_ACL_RULE;
+    if (target == TGT_RPF_ROOT4) return TBL_RPF_ROOT4;
+    if (target == TGT_RPF_ROOT6) return TBL_RPF_ROOT6;
+    if (target == TGT_RPF_MAP) return TBL_RPF_MAP;
+    return TBL_RPF_SET;
   endfunction
 
   function automatic int unsigned ram_depth_log2(int unsigned target, int unsigned shift);
@@ -124,7 +145,9 @@ package ar_tmem_pkg;
         target
     ))
       TBL_VRF_BIND: return VRF_W;
-      TBL_ROOT4, TBL_ROOT6: return ROOT_LOG2;
+      TBL_ROOT4, TBL_ROOT6, TBL_RPF_ROOT4, TBL_RPF_ROOT6: return ROOT_LOG2;
+      TBL_RPF_MAP: return scaled_log2(RPF_MAP_LOG2, shift);
+      TBL_RPF_SET: return scaled_log2(RPF_SET_LOG2, shift);
       TBL_PATH: return scaled_log2(PATH_LOG2, shift);
       TBL_GROUP: return scaled_log2(GROUP_LOG2, shift);
       TBL_MEMBER: return scaled_log2(MEMBER_LOG2, shift);
