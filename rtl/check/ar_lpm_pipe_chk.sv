@@ -1,7 +1,10 @@
 // Bound checker of the LPM pipeline
 module ar_lpm_pipe_chk
   import ar_pkg::*;
-(
+#(
+    parameter bit          RPF          = 1'b0,
+    parameter int unsigned RESULT_STAGE = ST_SRC_RES
+) (
     input logic                             clk,
     input logic                             rst_n,
     input slot_e                            slot_kind,
@@ -12,6 +15,7 @@ module ar_lpm_pipe_chk
     input logic  [   VRF_W-1:0]             root6_addr,
     input logic                             key_valid,
     input logic                             lpm_en,
+    input logic                             rpf_en,
     input logic                             lpm_v6,
     input logic  [NUM_COLS-1:0]             col_read,
     // Only the kind and skip fields of the node words are needed here
@@ -36,7 +40,7 @@ module ar_lpm_pipe_chk
     logic [2:0] root6_skip;
   } shadow_t;
 
-  localparam int unsigned LAST_AGE = ST_SRC_RES;
+  localparam int unsigned LAST_AGE = RESULT_STAGE;
   localparam int unsigned ROOT_DATA = ST_ROOT + RAM_RD_LAT;
 
   shadow_t shadow[LAST_AGE+1];
@@ -62,7 +66,7 @@ module ar_lpm_pipe_chk
 
   always_comb begin
     root_step = shadow[ST_KB_KEYS];
-    root_step.live = shadow[ST_KB_KEYS].key && lpm_en;
+    root_step.live = shadow[ST_KB_KEYS].key && (RPF ? rpf_en : lpm_en);
     if (lpm_v6) root_step = step(root_step, root_step.root6_kind, root_step.root6_skip, 0);
     else root_step = step(root_step, root_step.root4_kind, root_step.root4_skip, 0);
   end
@@ -130,11 +134,14 @@ module ar_lpm_pipe_chk
 
   // One result per key slot
   a_result_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) lpm_valid == shadow[ST_SRC_RES].key);
+  assert property (@(posedge clk) disable iff (!rst_n) lpm_valid == shadow[RESULT_STAGE].key);
 
 endmodule
 
-bind ar_lpm_pipe ar_lpm_pipe_chk u_lpm_pipe_chk (
+bind ar_lpm_pipe ar_lpm_pipe_chk #(
+    .RPF         (RPF),
+    .RESULT_STAGE(RESULT_STAGE)
+) u_lpm_pipe_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .slot_kind (slot.slot.kind),
@@ -147,6 +154,7 @@ bind ar_lpm_pipe ar_lpm_pipe_chk u_lpm_pipe_chk (
     .root6_head(root6_rd.data[7:0]),
     .key_valid (kb.keys.valid),
     .lpm_en    (kb.keys.lpm_en),
+    .rpf_en    (kb.keys.rpf_en),
     .lpm_v6    (kb.keys.lpm_v6),
     .col_read  (col_read),
     .col_node  (col_node),

@@ -2,9 +2,9 @@
 //
 // A key slot reads its VRF binding and samples its port binding at stage 0,
 // and picks its profile at stage 2, when the binding word returns. Stage 3
-// selects the header bytes of the LPM, ACL and exact-match keys, and stage 4
-// masks the exact-match key and runs the CRC trees, so keys leave at
-// ST_KB_KEYS and hashes at ST_KB_HASH.
+// selects the header bytes of the LPM, reverse-path, ACL and exact-match keys,
+// and stage 4 masks the exact-match key and runs the CRC trees, so keys leave
+// at ST_KB_KEYS and hashes at ST_KB_HASH.
 module ar_key_builder
   import ar_pkg::*;
 (
@@ -20,15 +20,17 @@ module ar_key_builder
   typedef struct packed {
     logic              valid;
     logic [HDR_W-1:0]  hdr;
+    logic [PORT_W-1:0] port;
     logic [PROF_W-1:0] profile;
     bind_t             port_bind;
   } bind_stage_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             dbe;
-    logic [HDR_W-1:0] hdr;
-    profile_t         profile;
+    logic              valid;
+    logic              dbe;
+    logic [HDR_W-1:0]  hdr;
+    logic [PORT_W-1:0] port;
+    profile_t          profile;
   } select_stage_t;
 
   typedef struct packed {
@@ -53,11 +55,17 @@ module ar_key_builder
   logic [PROF_W-1:0] profile_index;
   select_stage_t stage3;
 
-  // Only the top 16 bytes of the shifted header form the address
+  // Only the top 16 bytes of a shifted header form an address
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HDR_W-1:0] hdr_shifted;
+  logic [HDR_W-1:0] rpf_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [127:0] lpm_window;
+  logic [127:0] rpf_window;
+  logic [127:0] lpm_address;
+  logic [127:0] rpf_address;
+  rpf_mode_e rpf_mode;
+  rpf_action_e rpf_action;
   logic [KEY_W-1:0] acl_selected;
   logic [KEY_W-1:0] em_selected;
   kb_keys_t keys_q;
@@ -79,6 +87,7 @@ module ar_key_builder
   always_ff @(posedge clk) begin
     stage1.valid     <= slot_is_key;
     stage1.hdr       <= slot.slot.hdr;
+    stage1.port      <= slot.slot.port;
     stage1.profile   <= slot.slot.profile;
     stage1.port_bind <= cfg.port_bind[slot.slot.port];
     stage2           <= stage1;
@@ -101,6 +110,7 @@ module ar_key_builder
     stage3.valid   <= stage2.valid;
     stage3.dbe     <= stage2.valid && vrf_bind_rd.dbe;
     stage3.hdr     <= stage2.hdr;
+    stage3.port    <= stage2.port;
     stage3.profile <= cfg.profile[profile_index];
     if (!rst_n) stage3.valid <= 1'b0;
   end
@@ -109,7 +119,20 @@ module ar_key_builder
 
   // Byte selection at stage 3
   assign hdr_shifted = stage3.hdr << (8 * stage3.profile.w0.lpm_offset);
-  assign lpm_window  = hdr_shifted[HDR_W-1-:128];
+  assign lpm_window = hdr_shifted[HDR_W-1-:128];
+  assign rpf_shifted = stage3.hdr << (8 * stage3.profile.w0.rpf_offset);
+  assign rpf_window = rpf_shifted[HDR_W-1-:128];
+  assign lpm_address = stage3.profile.w0.lpm_v6 ? lpm_window : {96'b0, lpm_window[127-:32]};
+  assign rpf_address = stage3.profile.w0.lpm_v6 ? rpf_window : {96'b0, rpf_window[127-:32]};
+
+  // Reverse-path settings, code 3 of the mode reading as off and of the action as drop.
+  // A key whose binding read failed has no trusted profile, so its check is off.
+  always_comb begin
+    rpf_mode = stage3.profile.w0.rpf_mode;
+    if (!(rpf_mode inside {RPF_LOOSE, RPF_STRICT}) || stage3.dbe) rpf_mode = RPF_OFF;
+    rpf_action = stage3.profile.w0.rpf_action;
+    if (!(rpf_action inside {RPF_PUNT, RPF_MARK})) rpf_action = RPF_DROP;
+  end
 
   ar_byte_select u_acl_select (
       .hdr(stage3.hdr),
@@ -124,26 +147,34 @@ module ar_key_builder
   );
 
   always_ff @(posedge clk) begin
-    keys_q.valid      <= stage3.valid;
-    keys_q.lpm_en     <= stage3.profile.w0.lpm_en;
-    keys_q.lpm_v6     <= stage3.profile.w0.lpm_v6;
-    keys_q.lpm_key    <= stage3.profile.w0.lpm_v6 ? lpm_window : {96'b0, lpm_window[127-:32]};
-    keys_q.acl_en     <= stage3.profile.w0.acl_en;
-    keys_q.acl_set    <= stage3.profile.w0.acl_set;
-    keys_q.acl_key    <= acl_selected & stage3.profile.w2.acl_mask;
-    keys_q.dbe        <= stage3.dbe;
+    keys_q.valid             <= stage3.valid;
+    keys_q.lpm_en            <= stage3.profile.w0.lpm_en;
+    keys_q.lpm_v6            <= stage3.profile.w0.lpm_v6;
+    keys_q.lpm_key           <= lpm_address;
+    keys_q.acl_en            <= stage3.profile.w0.acl_en;
+    keys_q.acl_set           <= stage3.profile.w0.acl_set;
+    keys_q.acl_key           <= acl_selected & stage3.profile.w2.acl_mask;
+    keys_q.dbe               <= stage3.dbe;
 
-    stage4.valid      <= stage3.valid;
-    stage4.dbe        <= stage3.dbe;
-    stage4.em_en      <= stage3.profile.w0.em_en;
-    stage4.em_double  <= stage3.profile.w0.em_double;
-    stage4.em_class   <= stage3.profile.w0.em_class;
-    stage4.em_key     <= em_selected;
-    stage4.em_mask    <= stage3.profile.w1.em_mask;
-    stage4.hdr        <= stage3.hdr;
-    stage4.ecmp_bytes <= stage3.profile.w1.ecmp_bytes;
-    stage4.cpu_bytes  <= stage3.profile.w1.cpu_bytes;
-    stage4.precedence <= stage3.profile.w0.precedence;
+    keys_q.rpf_en            <= rpf_mode != RPF_OFF;
+    keys_q.rpf_mode          <= rpf_mode;
+    keys_q.rpf_allow_default <= stage3.profile.w0.rpf_allow_default;
+    keys_q.rpf_action        <= rpf_action;
+    keys_q.rpf_queue         <= stage3.profile.w0.rpf_queue;
+    keys_q.rpf_port          <= stage3.port;
+    keys_q.rpf_key           <= rpf_address;
+
+    stage4.valid             <= stage3.valid;
+    stage4.dbe               <= stage3.dbe;
+    stage4.em_en             <= stage3.profile.w0.em_en;
+    stage4.em_double         <= stage3.profile.w0.em_double;
+    stage4.em_class          <= stage3.profile.w0.em_class;
+    stage4.em_key            <= em_selected;
+    stage4.em_mask           <= stage3.profile.w1.em_mask;
+    stage4.hdr               <= stage3.hdr;
+    stage4.ecmp_bytes        <= stage3.profile.w1.ecmp_bytes;
+    stage4.cpu_bytes         <= stage3.profile.w1.cpu_bytes;
+    stage4.precedence        <= stage3.profile.w0.precedence;
 
     if (!rst_n) begin
       keys_q.valid <= 1'b0;

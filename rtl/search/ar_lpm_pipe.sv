@@ -5,10 +5,15 @@
 // where the root compare runs. Columns 1 to 8 follow, three cycles each
 // (address, wait, compare), and a key reads a column only when its walk points
 // there. A leaf's interval result is picked in the cycle after its compare,
-// and the result waits for ST_SRC_RES whatever the depth of the walk.
+// and the result waits for RESULT_STAGE whatever the depth of the walk. The
+// reverse-path instance (RPF set) walks the source address of keys with the
+// check on, and hands its result over at ST_RPF_MAP for the map read.
 module ar_lpm_pipe
   import ar_pkg::*;
-(
+#(
+    parameter bit          RPF          = 1'b0,
+    parameter int unsigned RESULT_STAGE = ST_SRC_RES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,7 +29,11 @@ module ar_lpm_pipe
   localparam int unsigned RESULTS_W = (V4_BOUNDS + 1) * LEAF_RES_W;
   localparam int unsigned ROOT_USED_W = V6_RES_LSB + (V6_BOUNDS + 1) * LEAF_RES_W;
   localparam int unsigned ROOT_DATA = ST_ROOT + RAM_RD_LAT;
-  localparam int unsigned OUT_DELAY = ST_SRC_RES - ST_LPM_RES;
+  localparam int unsigned OUT_DELAY = RESULT_STAGE - ST_LPM_RES;
+
+  if (RESULT_STAGE <= ST_LPM_RES) begin : g_stage_check
+    $error("the result must leave after the last column");
+  end
 
   typedef struct packed {
     logic                  valid;
@@ -114,6 +123,13 @@ module ar_lpm_pipe
 
   lpm_res_t [OUT_DELAY-1:0] out_stage;
 
+  logic key_en;
+  logic [127:0] key_address;
+
+  // Key of this instance
+  assign key_en        = RPF ? kb.keys.rpf_en : kb.keys.lpm_en;
+  assign key_address   = RPF ? kb.keys.rpf_key : kb.keys.lpm_key;
+
   // Root reads
   assign root4_rd.en   = slot.slot.kind == SLOT_KEY;
   assign root4_rd.addr = slot.slot.vrf;
@@ -136,7 +152,7 @@ module ar_lpm_pipe
       .TREE_COMPARE(1'b1)
   ) u_root4_compare (
       .node   (NODE_W'(root_stage[ST_KB_KEYS].v4_node)),
-      .key    (kb.keys.lpm_key),
+      .key    (key_address),
       .v6     (1'b0),
       .kind   (v4_kind),
       .skip   (v4_skip),
@@ -149,7 +165,7 @@ module ar_lpm_pipe
       .TREE_COMPARE(1'b1)
   ) u_root6_compare (
       .node   (NODE_W'(root_stage[ST_KB_KEYS].v6_node)),
-      .key    (kb.keys.lpm_key),
+      .key    (key_address),
       .v6     (1'b1),
       .kind   (v6_kind),
       .skip   (v6_skip),
@@ -164,14 +180,14 @@ module ar_lpm_pipe
   assign root_index   = kb.keys.lpm_v6 ? v6_index : v4_index;
   assign root_results = kb.keys.lpm_v6 ? v6_results : v4_results;
 
-  // A key with LPM disabled is finished before the root and reads no column
+  // A key with the lookup disabled is finished before the root and reads no column
   always_comb begin
     root_walk       = '0;
     root_walk.valid = root_valid[ST_KB_KEYS];
     root_walk.v6    = kb.keys.lpm_v6;
-    root_walk.key   = kb.keys.lpm_key;
-    root_walk.done  = !kb.keys.lpm_en;
-    root_walk.read  = root_valid[ST_KB_KEYS] && kb.keys.lpm_en;
+    root_walk.key   = key_address;
+    root_walk.done  = !key_en;
+    root_walk.read  = root_valid[ST_KB_KEYS] && key_en;
     root_walk.res   = '{kind: LEAF_MISS, value: '0};
     root_walk.dbe   = root_stage[ST_KB_KEYS].dbe;
   end
@@ -234,7 +250,7 @@ module ar_lpm_pipe
     end
   end
 
-  // Result delay to ST_SRC_RES
+  // Result delay to RESULT_STAGE
   always_ff @(posedge clk) begin
     out_stage[0].valid <= addr_stage[NUM_COLS].valid;
     out_stage[0].res   <= leaf_result(addr_stage[NUM_COLS].res, pending[NUM_COLS]);

@@ -1,4 +1,4 @@
-// Unit test of the key builder and the LPM pipeline
+// Unit test of the key builder and the LPM pipelines, destination and reverse path
 module ar_lpm_tb;
   import ar_pkg::*;
   import ar_lpm_tb_pkg::*;
@@ -30,6 +30,7 @@ module ar_lpm_tb;
   ar_cfg_if cfg ();
   ar_kb_if kb ();
   ar_src_if src ();
+  ar_src_if rpf_src ();
   ar_rd_if #(
       .ADDR_BITS(VRF_W),
       .DATA_BITS(BIND_W)
@@ -46,6 +47,18 @@ module ar_lpm_tb;
       .ADDR_BITS(COL_ADDR_W),
       .DATA_BITS(NODE_W)
   ) lpm_col_rd[NUM_COLS] ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_root4_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_root6_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(COL_ADDR_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_col_rd[NUM_COLS] ();
 
   route_table routes4[int unsigned];
   route_table routes6[int unsigned];
@@ -66,6 +79,15 @@ module ar_lpm_tb;
   int unsigned misses;
   int unsigned disabled;
   int unsigned dbe_keys;
+  int unsigned rpf_checks;
+  int unsigned rpf_v4_hits;
+  int unsigned rpf_v6_hits;
+  int unsigned rpf_misses;
+  int unsigned rpf_disabled;
+  int unsigned rpf_dbe_keys;
+  int unsigned rpf_apart;
+  int unsigned rpf_unbound;
+  longint unsigned rpf_col_reads[NUM_COLS];
   int unsigned profile_straddles;
   int unsigned port_straddles;
   int unsigned vrf_changes;
@@ -75,20 +97,26 @@ module ar_lpm_tb;
   always #5 clk = ~clk;
 
   ar_lpm_tb_dut u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slot       (slot),
-      .cfg        (cfg),
-      .vrf_bind_rd(vrf_bind_rd),
-      .root4_rd   (root4_rd),
-      .root6_rd   (root6_rd),
-      .lpm_col_rd (lpm_col_rd),
-      .kb         (kb),
-      .src        (src)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot        (slot),
+      .cfg         (cfg),
+      .vrf_bind_rd (vrf_bind_rd),
+      .root4_rd    (root4_rd),
+      .root6_rd    (root6_rd),
+      .lpm_col_rd  (lpm_col_rd),
+      .rpf_root4_rd(rpf_root4_rd),
+      .rpf_root6_rd(rpf_root6_rd),
+      .rpf_col_rd  (rpf_col_rd),
+      .kb          (kb),
+      .src         (src),
+      .rpf_src     (rpf_src)
   );
 
-  assign src.em  = '0;
-  assign src.acl = '0;
+  assign src.em      = '0;
+  assign src.acl     = '0;
+  assign rpf_src.em  = '0;
+  assign rpf_src.acl = '0;
 
   // Table stand-ins
   ar_lpm_tb_rd #(
@@ -123,6 +151,35 @@ module ar_lpm_tb;
         .clk(clk),
         .rd (lpm_col_rd[c])
     );
+  end
+
+  // The reverse-path walk reads the same tables through ports of its own
+  ar_lpm_tb_rd #(
+      .TABLE_INDEX(TABLE_ROOT4),
+      .DATA_BITS  (NODE_W)
+  ) u_rpf_root4_mem (
+      .clk(clk),
+      .rd (rpf_root4_rd)
+  );
+
+  ar_lpm_tb_rd #(
+      .TABLE_INDEX(TABLE_ROOT6),
+      .DATA_BITS  (NODE_W)
+  ) u_rpf_root6_mem (
+      .clk(clk),
+      .rd (rpf_root6_rd)
+  );
+
+  for (genvar c = 0; c < NUM_COLS; c++) begin : g_rpf_col_mem
+    ar_lpm_tb_rd #(
+        .TABLE_INDEX(TABLE_COL + c),
+        .DATA_BITS  (NODE_W)
+    ) u_col_mem (
+        .clk(clk),
+        .rd (rpf_col_rd[c])
+    );
+
+    always @(posedge clk) if (rpf_col_rd[c].en === 1'b1) rpf_col_reads[c]++;
   end
 
   task automatic fail(string message);
@@ -289,7 +346,22 @@ module ar_lpm_tb;
       profile.w0.lpm_offset = profile.w0.lpm_v6 ? $urandom_range(25, 39) : $urandom_range(37, 39);
       default: profile.w0.lpm_offset = $urandom_range(0, 63);
     endcase
+    case ($urandom_range(
+        0, 3
+    ))
+      0, 1:
+      profile.w0.rpf_offset = profile.w0.lpm_v6 ? $urandom_range(0, 24) : $urandom_range(0, 36);
+      2:
+      profile.w0.rpf_offset = profile.w0.lpm_v6 ? $urandom_range(25, 39) : $urandom_range(37, 39);
+      default: profile.w0.rpf_offset = $urandom_range(0, 63);
+    endcase
     return profile;
+  endfunction
+
+  // Modes 1 (loose) and 2 (strict) turn the check on, 3 reads as off. A key whose
+  // binding read failed has the check off whatever its profile.
+  function automatic bit rpf_on(profile_t profile);
+    return profile.w0.rpf_mode == 2'd1 || profile.w0.rpf_mode == 2'd2;
   endfunction
 
   function automatic bind_t random_bind();
@@ -346,6 +418,13 @@ module ar_lpm_tb;
           next.hdr[HDR_W-1-8*(profile.w0.lpm_offset+k)-:8] = addr[8*(bytes-1-k)+:8];
         end
       end
+      // The source address goes in after, and may overwrite part of the destination
+      addr = routes.pick_address();
+      for (int unsigned k = 0; k < bytes; k++) begin
+        if (profile.w0.rpf_offset + k < HDR_BYTES) begin
+          next.hdr[HDR_W-1-8*(profile.w0.rpf_offset+k)-:8] = addr[8*(bytes-1-k)+:8];
+        end
+      end
     end
     return next;
   endfunction
@@ -386,6 +465,15 @@ module ar_lpm_tb;
     expected.acl_set = entry.profile.w0.acl_set;
     expected.acl_key = select_key(entry.slot.hdr, entry.profile.w0.acl_sel) &
         entry.profile.w2.acl_mask;
+    expected.rpf_en = rpf_on(entry.profile) && !entry.vrf_bad;
+    expected.rpf_mode = expected.rpf_en ? entry.profile.w0.rpf_mode : RPF_OFF;
+    expected.rpf_allow_default = entry.profile.w0.rpf_allow_default;
+    expected.rpf_action = entry.profile.w0.rpf_action == 2'd3 ? RPF_DROP :
+        entry.profile.w0.rpf_action;
+    expected.rpf_queue = entry.profile.w0.rpf_queue;
+    expected.rpf_port = entry.slot.port;
+    expected.rpf_key =
+        lpm_address(entry.slot.hdr, entry.profile.w0.rpf_offset, entry.profile.w0.lpm_v6);
     expected.dbe = entry.vrf_bad;
     key_checks++;
     if (kb.keys !== expected) begin
@@ -523,6 +611,69 @@ module ar_lpm_tb;
     end
   endtask
 
+  // Source address walk, handed over at the map read stage
+  task automatic check_rpf();
+    record_t entry;
+    lpm_res_t expected;
+    route_table routes;
+    address_t addr;
+    bit v6;
+    bit enabled;
+    entry = record_at(ST_RPF_MAP);
+    expected = '0;
+    expected.valid = entry.slot.kind == SLOT_KEY;
+    if (rpf_src.lpm.valid !== expected.valid) begin
+      fail($sformatf("cycle %0d: rpf valid %b, expected %b", now, rpf_src.lpm.valid, expected.valid
+           ));
+      return;
+    end
+    if (!expected.valid) return;
+
+    v6 = entry.profile.w0.lpm_v6;
+    enabled = rpf_on(entry.profile) && !entry.vrf_bad;
+    addr = lpm_address(entry.slot.hdr, entry.profile.w0.rpf_offset, v6);
+    if (v6) routes = routes6.exists(entry.slot.vrf) ? routes6[entry.slot.vrf] : null;
+    else routes = routes4.exists(entry.slot.vrf) ? routes4[entry.slot.vrf] : null;
+
+    expected.res = '{kind: LEAF_MISS, value: '0};
+    expected.dbe = table_bad[TABLE_ROOT4].exists(entry.slot.vrf) ||
+        table_bad[TABLE_ROOT6].exists(entry.slot.vrf);
+    if (enabled && routes != null) begin
+      expected.res = routes.lookup(addr);
+      expected.dbe = expected.dbe || routes.on_bad_node(addr);
+    end
+
+    rpf_checks++;
+    if (rpf_on(entry.profile) && entry.vrf_bad) rpf_unbound++;
+    if (!enabled) rpf_disabled++;
+    else if (expected.dbe) rpf_dbe_keys++;
+    else if (expected.res.kind == LEAF_MISS) rpf_misses++;
+    else if (v6) rpf_v6_hits++;
+    else rpf_v4_hits++;
+    if (enabled && entry.profile.w0.lpm_en && routes != null && !expected.dbe &&
+        expected.res != routes.lookup(
+            lpm_address(entry.slot.hdr, entry.profile.w0.lpm_offset, v6)
+        ))
+      rpf_apart++;
+
+    if (rpf_src.lpm.dbe !== expected.dbe ||
+        (!expected.dbe && rpf_src.lpm.res.kind !== expected.res.kind) ||
+        (!expected.dbe && expected.res.kind != LEAF_MISS &&
+         rpf_src.lpm.res.value !== expected.res.value)) begin
+      trace_walk(entry.slot.vrf, v6, addr);
+      fail($sformatf(
+           "cycle %0d: rpf of vrf %0d %s address %h mode %0d: got %h, expected %h",
+           now,
+           entry.slot.vrf,
+           v6 ? "IPv6" : "IPv4",
+           addr,
+           entry.profile.w0.rpf_mode,
+           rpf_src.lpm,
+           expected
+           ));
+    end
+  endtask
+
   // Bindings and profile as seen at their sampling stages
   task automatic sample_bindings();
     record_t entry;
@@ -574,6 +725,7 @@ module ar_lpm_tb;
       check_keys();
       check_hash();
       check_lpm();
+      check_rpf();
     end
 
     if (now == RESET_AT) begin
@@ -640,17 +792,26 @@ module ar_lpm_tb;
     $display("checks: %0d keys, %0d hashes, %0d LPM results", key_checks, hash_checks, lpm_checks);
     $display("LPM: %0d IPv4 hits, %0d IPv6 hits, %0d misses, %0d disabled, %0d with dbe", v4_hits,
              v6_hits, misses, disabled, dbe_keys);
+    $display("RPF: %0d checks, %0d IPv4 hits, %0d IPv6 hits, %0d misses, %0d off, %0d with dbe",
+             rpf_checks, rpf_v4_hits, rpf_v6_hits, rpf_misses, rpf_disabled, rpf_dbe_keys);
+    $display("RPF results that differ from the destination's: %0d, off for a bad binding: %0d",
+             rpf_apart, rpf_unbound);
     $display("writes between sampling cycles: %0d profile, %0d port binding, %0d VRF binding",
              profile_straddles, port_straddles, vrf_changes);
     for (int unsigned c = 0; c < NUM_COLS; c++) begin
       $display("column %0d: %0d reads", c + 1, table_reads[TABLE_COL+c]);
       if (table_reads[TABLE_COL+c] == 0) fail($sformatf("column %0d was never read", c + 1));
+      if (rpf_col_reads[c] == 0) fail($sformatf("RPF column %0d was never read", c + 1));
     end
     if (key_checks < MIN_KEY_CHECKS || hash_checks < MIN_KEY_CHECKS || lpm_checks < MIN_KEY_CHECKS)
       fail($sformatf("fewer than %0d checks ran", MIN_KEY_CHECKS));
     if (v4_hits < MIN_CASES || v6_hits < MIN_CASES || misses < MIN_CASES ||
         disabled < MIN_CASES || dbe_keys < MIN_CASES || profile_straddles < MIN_CASES / 4)
       fail($sformatf("a case ran fewer than %0d times", MIN_CASES));
+    if (rpf_checks < MIN_KEY_CHECKS || rpf_v4_hits < MIN_CASES || rpf_v6_hits < MIN_CASES ||
+        rpf_misses < MIN_CASES || rpf_disabled < MIN_CASES || rpf_dbe_keys < MIN_CASES ||
+        rpf_apart < MIN_CASES || rpf_unbound < MIN_CASES)
+      fail($sformatf("an RPF case ran fewer than %0d times", MIN_CASES));
 
     if (errors == 0) $display("TEST PASSED");
     else if (!fail_printed) $display("TEST FAILED");

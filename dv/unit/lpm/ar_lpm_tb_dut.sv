@@ -1,4 +1,4 @@
-// Key builder and LPM pipeline together, so both start from random state
+// Key builder and both LPM pipelines together, so all start from random state
 module ar_lpm_tb_dut
   import ar_pkg::*;
 (
@@ -10,9 +10,13 @@ module ar_lpm_tb_dut
     ar_rd_if.req        vrf_bind_rd,
     ar_rd_if.req        root4_rd,
     ar_rd_if.req        root6_rd,
-    ar_rd_if.req        lpm_col_rd [NUM_COLS],
+    ar_rd_if.req        lpm_col_rd  [NUM_COLS],
+    ar_rd_if.req        rpf_root4_rd,
+    ar_rd_if.req        rpf_root6_rd,
+    ar_rd_if.req        rpf_col_rd  [NUM_COLS],
     ar_kb_if            kb,
-    ar_src_if.lpm_src   src
+    ar_src_if.lpm_src   src,
+    ar_src_if.lpm_src   rpf_src
 );
 
   ar_key_builder u_key_builder (
@@ -33,6 +37,20 @@ module ar_lpm_tb_dut
       .root6_rd  (root6_rd),
       .lpm_col_rd(lpm_col_rd),
       .src       (src)
+  );
+
+  ar_lpm_pipe #(
+      .RPF         (1'b1),
+      .RESULT_STAGE(ST_RPF_MAP)
+  ) u_rpf_pipe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot      (slot),
+      .kb        (kb),
+      .root4_rd  (rpf_root4_rd),
+      .root6_rd  (rpf_root6_rd),
+      .lpm_col_rd(rpf_col_rd),
+      .src       (rpf_src)
   );
 
 endmodule
