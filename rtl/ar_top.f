@@ -54,6 +54,7 @@ rtl/search/ar_key_builder.sv
 rtl/search/ar_bound_index.sv
 rtl/search/ar_lpm_compare.sv
 rtl/search/ar_lpm_pipe.sv
+rtl/rpf/ar_rpf_check.sv
 rtl/em/ar_em_stash.sv
 rtl/em/ar_em_engine.sv
 rtl/acl/ar_acl_window.sv

@@ -11,6 +11,7 @@ rtl/check/ar_frr_live_chk.sv
 rtl/check/ar_frr_log_chk.sv
 rtl/check/ar_lane_ctrl_chk.sv
 rtl/check/ar_lpm_pipe_chk.sv
+rtl/check/ar_rpf_check_chk.sv
 rtl/check/ar_result_builder_chk.sv
 rtl/check/ar_table_mem_chk.sv
 rtl/check/ar_update_engine_chk.sv

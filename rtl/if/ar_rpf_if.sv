@@ -4,8 +4,8 @@ interface ar_rpf_if;
   logic               valid;
   rpf_verdict_e       verdict;
   rpf_action_e        action;
-  logic [QUEUE_W-1:0] queue;
+  logic [QUEUE_W-1:0] cpu_queue;
 
-  modport check(output valid, output verdict, output action, output queue);
-  modport apply(input valid, input verdict, input action, input queue);
+  modport check(output valid, output verdict, output action, output cpu_queue);
+  modport apply(input valid, input verdict, input action, input cpu_queue);
 endinterface

@@ -1,4 +1,4 @@
-// Source results at ST_SRC_RES
+// Source results at ST_SRC_RES, and the reverse-path walk's result at ST_RPF_MAP
 interface ar_src_if;
   import ar_pkg::*;
   lpm_res_t lpm;
@@ -9,4 +9,5 @@ interface ar_src_if;
   modport em_src(output em);
   modport acl_src(output acl);
   modport merge(input lpm, input em, input acl);
+  modport rpf(input lpm);
 endinterface
