@@ -32,6 +32,11 @@ module ar_fib_resolver_chk
     input logic [ADJ_LOG2-1:0] adj_addr,
     input logic                adj_dbe,
 
+    input logic                       rpf_valid,
+    input rpf_verdict_e               rpf_verdict,
+    input rpf_action_e                rpf_action,
+    input logic         [QUEUE_W-1:0] rpf_queue,
+
     input logic    res_valid,
     input result_t res,
     input logic    failover
@@ -48,6 +53,7 @@ module ar_fib_resolver_chk
   localparam int unsigned MEMBER_DATA = ST_MEMBER + RAM_RD_LAT;
   localparam int unsigned PAIR_DATA = ST_PAIR + RAM_RD_LAT;
   localparam int unsigned ADJ_DATA = ST_ADJ + RAM_RD_LAT;
+  localparam int unsigned VERDICT_LAG = ST_RESULT - ST_RPF_VERDICT;
 
   int unsigned settled;
   logic [HASH_W-1:0] hash_q[ST_PATH+1:GROUP_DATA];
@@ -178,6 +184,8 @@ module ar_fib_resolver_chk
     settled >= RESULT_DELAY && res_valid |->
         (res.status == STATUS_ERROR) == (
         $past(
+      rpf_verdict, VERDICT_LAG
+  ) == VERDICT_ERROR || $past(
       dec_dbe, RESULT_DELAY
   ) || ($past(
       path_en, ST_RESULT - ST_PATH
@@ -266,6 +274,50 @@ module ar_fib_resolver_chk
   a_failover_backup :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid && res.backup |-> failover);
 
+  // Reverse-path verdict: in step with the key, carried into every result
+  a_rpf_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY |-> rpf_valid == $past(
+      dec_valid, ST_RPF_VERDICT - ST_PATH
+  ));
+
+  a_rpf_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY && res_valid |-> res.rpf_verdict == $past(
+      rpf_verdict, VERDICT_LAG
+  ));
+
+  // A failed check drops or punts unless it only marks, and never touches a drop.
+  // Action code 3 acts as drop.
+  a_rpf_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY && res_valid && res.status != STATUS_ERROR && $past(
+      rpf_verdict, VERDICT_LAG
+  ) == VERDICT_FAIL && $past(
+      rpf_action, VERDICT_LAG
+  ) != RPF_MARK |-> res.status != STATUS_FORWARD &&
+      (res.status == STATUS_DROP || res.reason == RSN_RPF_PUNT));
+
+  a_rpf_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY && res_valid && res.reason == RSN_RPF_DROP |->
+        res.status == STATUS_DROP && $past(
+      rpf_verdict, VERDICT_LAG
+  ) == VERDICT_FAIL && !($past(
+      rpf_action, VERDICT_LAG
+  ) inside {RPF_PUNT, RPF_MARK}));
+
+  a_rpf_punt_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= RESULT_DELAY && res_valid && res.reason == RSN_RPF_PUNT |->
+        res.status == STATUS_CPU && res.cpu_queue == $past(
+      rpf_queue, VERDICT_LAG
+  ) && $past(
+      rpf_verdict, VERDICT_LAG
+  ) == VERDICT_FAIL && $past(
+      rpf_action, VERDICT_LAG
+  ) == RPF_PUNT);
+
   // verilator lint_on TICKCOUNT
 
 endmodule
@@ -295,6 +347,10 @@ bind ar_fib_resolver ar_fib_resolver_chk u_fib_resolver_chk (
     .adj_en(adj_rd.en),
     .adj_addr(adj_rd.addr),
     .adj_dbe(adj_rd.dbe),
+    .rpf_valid(rpf.valid),
+    .rpf_verdict(rpf.verdict),
+    .rpf_action(rpf.action),
+    .rpf_queue(rpf.cpu_queue),
     .res_valid(res.valid),
     .res(res.res),
     .failover(failover)

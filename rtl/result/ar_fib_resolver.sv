@@ -3,7 +3,9 @@
 // group, the hashed and partner member rows from two copies at once, the
 // chosen pair and the adjacency, three cycles per table, and stops reading
 // once a check fails or a read is uncorrectable. The fast-reroute selector
-// sits between the member rows and the pair read.
+// sits between the member rows and the pair read. The reverse-path verdict
+// meets the walk in its last stage, where it can turn the result into an
+// error punt, a drop or a punt.
 module ar_fib_resolver
   import ar_pkg::*;
 (
@@ -20,6 +22,8 @@ module ar_fib_resolver
 
     output logic [LIVE_READS-1:0][LIVE_W-1:0] live_index,
     input  logic [LIVE_READS-1:0]             live_up,
+
+    ar_rpf_if.apply rpf,
 
     ar_res_if.src res,
     output logic failover
@@ -101,6 +105,8 @@ module ar_fib_resolver
 
   walk_t                                             last;
   logic                                              last_dbe;
+  logic                                              last_error;
+  logic                                              rpf_blocks;
   result_t                                           result;
 
   // Read ports
@@ -278,12 +284,18 @@ module ar_fib_resolver
   end
 
   // Result
+  // An error punt wins, a drop stays, and only then can a failed check drop
+  // or punt the result
   assign last = pipe_q[ADJ_DATA];
   assign last_dbe = last.dbe | (last.walk & adj_rd.dbe);
+  assign last_error = last_dbe || rpf.verdict == VERDICT_ERROR;
+  assign rpf_blocks = rpf.verdict == VERDICT_FAIL && rpf.action != RPF_MARK &&
+      last.status != STATUS_DROP;
 
   always_comb begin
     result = '0;
-    if (last_dbe) begin
+    result.rpf_verdict = rpf.verdict;
+    if (last_error) begin
       result.status = STATUS_ERROR;
       result.reason = RSN_ECC;
     end else begin
@@ -301,13 +313,28 @@ module ar_fib_resolver
         result.member    = last.member;
         result.backup    = last.backup;
       end
+      if (rpf_blocks) begin
+        result.adj_index = '0;
+        result.adj_data  = '0;
+        result.member    = '0;
+        result.backup    = 1'b0;
+        if (rpf.action == RPF_PUNT) begin
+          result.status    = STATUS_CPU;
+          result.reason    = RSN_RPF_PUNT;
+          result.cpu_queue = rpf.cpu_queue;
+        end else begin
+          result.status    = STATUS_DROP;
+          result.reason    = RSN_RPF_DROP;
+          result.cpu_queue = '0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     res.valid <= rst_n && last.valid;
     res.res   <= (rst_n && last.valid) ? result : '0;
-    failover  <= rst_n && last.valid && last.walk && !last_dbe && last.failover;
+    failover  <= rst_n && last.valid && last.walk && !last_error && !rpf_blocks && last.failover;
   end
 
   // Fields of later stages, corrected-error flags
@@ -323,7 +350,8 @@ module ar_fib_resolver
       member_rd[0].sbe,
       member_rd[1].sbe,
       pair_rd[0].sbe,
-      adj_rd.sbe
+      adj_rd.sbe,
+      rpf.valid
   };
 
 endmodule

@@ -44,6 +44,9 @@ module ar_fib_tb;
     input int unsigned acl_value,
     input int unsigned acl_dbe,
     input int unsigned result_cfg,
+    input int unsigned rpf_verdict,
+    input int unsigned rpf_action,
+    input int unsigned rpf_queue,
     output int unsigned status,
     output int unsigned reason,
     output int unsigned source,
@@ -57,7 +60,8 @@ module ar_fib_tb;
     output int unsigned member,
     output int unsigned backup,
     output int unsigned failover,
-    output int unsigned error_origin
+    output int unsigned error_origin,
+    output int unsigned out_rpf_verdict
   );
 
   localparam int unsigned MIN_RESULTS = 20000;
@@ -67,14 +71,24 @@ module ar_fib_tb;
   // Expected results are computed when the key reads the liveness map
   localparam int unsigned LIVE_LAG = ST_LIVE - ST_SRC_RES;
   localparam int unsigned RESULT_LAG = ST_RESULT - ST_LIVE;
+  // The verdict meets the key in the resolver's last stage
+  localparam int unsigned RPF_LAG = ST_RPF_VERDICT - ST_SRC_RES;
 
   // Walk outcomes, as the C++ side numbers them
   localparam int unsigned OUTCOME_FORWARD = 0;
   localparam int unsigned OUTCOME_BOTH_DOWN = 9;
   localparam int unsigned OUTCOMES = 10;
 
-  // Error origins: decision side, then one per FIB table
-  localparam int unsigned ORIGINS = 7;
+  // Error origins: decision side, one per FIB table, then the reverse-path check
+  localparam int unsigned ORIGINS = 8;
+  localparam int unsigned ORIGIN_RPF = 7;
+
+  // Result kinds before the verdict, for the verdict cases
+  localparam int unsigned KIND_FORWARD = 0;
+  localparam int unsigned KIND_DROP = 1;
+  localparam int unsigned KIND_CPU = 2;
+  localparam int unsigned KIND_ERROR = 3;
+  localparam int unsigned RPF_CASE_REPEAT = 6;
 
   // Wide group of the directed fast-reroute test
   localparam int unsigned WIDE_MEMBERS = 64;
@@ -89,7 +103,19 @@ module ar_fib_tb;
     lpm_res_t          lpm;
     em_res_t           em;
     acl_res_t          acl;
+    rpf_verdict_e      rpf_verdict;
+    logic [1:0]        rpf_action;
+    logic [QUEUE_W-1:0] rpf_queue;
+    logic               rpf_case;
+    logic [1:0]         rpf_kind;
   } stim_t;
+
+  typedef struct packed {
+    logic               valid;
+    rpf_verdict_e       verdict;
+    logic [1:0]         action;
+    logic [QUEUE_W-1:0] cpu_queue;
+  } rpf_stim_t;
 
   typedef struct packed {
     stim_t       key;
@@ -103,6 +129,8 @@ module ar_fib_tb;
     int unsigned origin;
     logic        round_answer;
     logic [HASH_W-1:0] hash;
+    logic        rpf_case;
+    int unsigned rpf_index[3];
   } expect_t;
 
   logic clk;
@@ -113,6 +141,7 @@ module ar_fib_tb;
   ar_cfg_if cfg ();
   ar_dec_if dec ();
   ar_res_if res ();
+  ar_rpf_if rpf ();
   ar_rd_if #(
       .ADDR_BITS(PATH_LOG2),
       .DATA_BITS(PATH_W)
@@ -137,6 +166,7 @@ module ar_fib_tb;
   stim_t       line_q        [ SOURCE_LINE];
   stim_t       at_merge;
   pending_t    live_line     [    LIVE_LAG];
+  rpf_stim_t   rpf_line      [     RPF_LAG];
   expect_t     expected_q    [           $];
 
   logic [NUM_LIVE-1:0] tb_live;
@@ -162,6 +192,8 @@ module ar_fib_tb;
   int unsigned round_answers;
   logic        round_order;
   int unsigned round_next;
+  int unsigned verdict_count [4];
+  int unsigned rpf_case_count[4][4][4];
 
   // Units under test
   ar_result_builder #(
@@ -187,9 +219,17 @@ module ar_fib_tb;
       .adj_rd    (adj_rd),
       .live_index(live_index),
       .live_up   (live_up),
+      .rpf       (rpf),
       .res       (res),
       .failover  (failover)
   );
+
+  // Verdict of the key in the resolver's last stage. Action code 3 reaches the
+  // resolver only from this testbench, and must act as drop.
+  assign rpf.valid = rpf_line[RPF_LAG-1].valid;
+  assign rpf.verdict = rpf_line[RPF_LAG-1].verdict;
+  assign rpf.action = rpf_action_e'(rpf_line[RPF_LAG-1].action);
+  assign rpf.cpu_queue = rpf_line[RPF_LAG-1].cpu_queue;
 
   // Liveness map stand-in, read in the same cycle
   for (genvar read = 0; read < LIVE_READS; read++) begin : g_live
@@ -319,7 +359,17 @@ module ar_fib_tb;
     key.lpm.dbe = percent(1);
     key.em.dbe  = percent(1);
     key.acl.dbe = percent(1);
+    random_verdict(key);
     return key;
+  endfunction
+
+  function automatic void random_verdict(ref stim_t key);
+    int unsigned roll;
+    roll = draw(100);
+    key.rpf_verdict = roll < 45 ? VERDICT_NONE : roll < 70 ? VERDICT_PASS :
+        roll < 93 ? VERDICT_FAIL : VERDICT_ERROR;
+    key.rpf_action = 2'(draw(8) == 0 ? 3 : draw(3));
+    key.rpf_queue = QUEUE_W'(draw(16));
   endfunction
 
   function automatic result_cfg_t random_result_cfg();
@@ -363,14 +413,16 @@ module ar_fib_tb;
     int unsigned backup;
     int unsigned moved;
     int unsigned origin;
+    int unsigned verdict;
     expect_t entry;
 
     fib_expect(32'(key.kb_dbe), 32'(key.precedence), 32'(key.ecmp_hash), 32'(key.cpu_hash),
                32'(key.lpm.res.kind), 32'(key.lpm.res.value), 32'(key.lpm.dbe), 32'(key.em.hit),
                32'(key.em.res.kind), 32'(key.em.res.value), 32'(key.em.dbe), 32'(key.acl.hit),
                32'(key.acl.rule), 32'(key.acl.action), 32'(key.acl.value), 32'(key.acl.dbe),
-               32'(result_cfg), status, reason, source, queue, path, adjacency_index,
-               adjacency_word, acl_hit, acl_rule, acl_action, member, backup, moved, origin);
+               32'(result_cfg), 32'(key.rpf_verdict), 32'(key.rpf_action), 32'(key.rpf_queue),
+               status, reason, source, queue, path, adjacency_index, adjacency_word, acl_hit,
+               acl_rule, acl_action, member, backup, moved, origin, verdict);
 
     entry.due = cycle + RESULT_LAG;
     entry.result = '0;
@@ -386,8 +438,11 @@ module ar_fib_tb;
     entry.result.acl_action = acl_action_e'(acl_action);
     entry.result.member = MEMBER_IDX_W'(member);
     entry.result.backup = backup[0];
+    entry.result.rpf_verdict = rpf_verdict_e'(verdict);
     entry.failover = moved[0];
     entry.hash = key.ecmp_hash;
+    entry.rpf_case = key.rpf_case;
+    entry.rpf_index = '{int'(key.rpf_verdict), int'(key.rpf_action), int'(key.rpf_kind)};
     entry.origin = origin;
     entry.round_answer = result_cfg.mode == DEF_ROUND && entry.result.status == STATUS_CPU &&
         entry.result.source == SRC_NONE && entry.result.reason == RSN_DEFAULT;
@@ -402,7 +457,7 @@ module ar_fib_tb;
 
   function automatic string describe(result_t result);
     return $sformatf(
-        "status %0d reason %0d source %0d queue %0d path %h adj %h %h acl %b %0d %0d member %h backup %b",
+        "status %0d reason %0d source %0d queue %0d path %h adj %h %h acl %b %0d %0d member %h backup %b rpf %0d",
         result.status,
         result.reason,
         result.source,
@@ -414,7 +469,8 @@ module ar_fib_tb;
         result.acl_rule,
         result.acl_action,
         result.member,
-        result.backup
+        result.backup,
+        result.rpf_verdict
     );
   endfunction
 
@@ -462,8 +518,10 @@ module ar_fib_tb;
     end
 
     checked++;
+    if (entry.rpf_case) rpf_case_count[entry.rpf_index[0]][entry.rpf_index[1]][entry.rpf_index[2]]++;
     outcome_count[res.res.status][res.res.reason]++;
     origin_count[entry.origin]++;
+    verdict_count[res.res.rpf_verdict]++;
     if (res.res.status != STATUS_ERROR) source_count[res.res.source]++;
     if (res.res.status == STATUS_FORWARD) slot_count[res.res.member[1:0]]++;
     if (res.res.status == STATUS_FORWARD && res.res.backup) backup_count++;
@@ -511,6 +569,15 @@ module ar_fib_tb;
     end
     live_line[0] <= '{key: at_merge, result_cfg: cfg.result_cfg};
     for (int stage = 1; stage < LIVE_LAG; stage++) live_line[stage] <= live_line[stage-1];
+    rpf_line[0] <= '{
+        valid: at_merge.valid,
+        verdict: at_merge.rpf_verdict,
+        action: at_merge.rpf_action,
+        cpu_queue: at_merge.rpf_queue
+    };
+    for (int stage = 1; stage < RPF_LAG; stage++) rpf_line[stage] <= rpf_line[stage-1];
+    // The verdict line stands for the check unit's registers, so it clears with the reset
+    if (!rst_n) for (int stage = 0; stage < RPF_LAG; stage++) rpf_line[stage].valid <= 1'b0;
     if (percent(live_rate)) live_event();
 
     kb.hash   <= hash_word(key);
@@ -675,6 +742,98 @@ module ar_fib_tb;
     drain();
   endtask
 
+  // Directed: each verdict and action against results that would forward, drop,
+  // go to the CPU or punt an error, each kind made several ways
+  task automatic rpf_verdicts();
+    result_cfg_t config_word;
+    stim_t key;
+    int unsigned path;
+    int unsigned hash;
+    config_word = random_result_cfg();
+    config_word.mode = DEF_HASH;
+    set_result_cfg(config_word);
+    for (int verdict = 0; verdict < 4; verdict++) begin
+      for (int action = 0; action < 4; action++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          for (int variant = 0; variant < RPF_CASE_REPEAT; variant++) begin
+            key = quiet_key();
+            key.precedence = {SRC_NONE, SRC_NONE, SRC_LPM};
+            case (kind)
+              KIND_FORWARD: begin
+                pick_walk(OUTCOME_FORWARD, path, hash);
+                key.ecmp_hash = HASH_W'(hash);
+                if (variant % 2 == 0) begin
+                  key.lpm.res = '{kind: LEAF_PATH, value: 16'(path)};
+                end else begin
+                  key.precedence = {SRC_NONE, SRC_NONE, SRC_ACL};
+                  key.acl.hit = 1'b1;
+                  key.acl.action = ACL_REDIRECT;
+                  key.acl.value = 16'(path);
+                end
+              end
+              KIND_DROP: begin
+                case (variant % 3)
+                  0: key.lpm.res = '{kind: LEAF_DROP, value: 16'(draw(0))};
+                  1: begin
+                    key.precedence = {SRC_NONE, SRC_NONE, SRC_ACL};
+                    key.acl.hit = 1'b1;
+                    key.acl.action = ACL_DENY;
+                  end
+                  default: begin
+                    pick_walk(1, path, hash);
+                    key.ecmp_hash = HASH_W'(hash);
+                    key.lpm.res = '{kind: LEAF_PATH, value: 16'(path)};
+                  end
+                endcase
+              end
+              KIND_CPU: begin
+                case (variant % 3)
+                  0: key.lpm.res = '{kind: LEAF_RECEIVE, value: 16'(draw(0))};
+                  1: begin
+                    key.precedence = {SRC_NONE, SRC_NONE, SRC_ACL};
+                    key.acl.hit = 1'b1;
+                    key.acl.action = ACL_TO_CPU;
+                    key.acl.value = 16'(draw(0));
+                  end
+                  default: key.precedence = {SRC_NONE, SRC_NONE, SRC_NONE};
+                endcase
+              end
+              default: begin
+                case (variant % 3)
+                  0: key.kb_dbe = 1'b1;
+                  1: key.lpm.dbe = 1'b1;
+                  default: begin
+                    pick_walk(4, path, hash);
+                    key.ecmp_hash = HASH_W'(hash);
+                    key.lpm.res = '{kind: LEAF_PATH, value: 16'(path)};
+                  end
+                endcase
+              end
+            endcase
+            key.rpf_verdict = rpf_verdict_e'(verdict);
+            key.rpf_action = 2'(action);
+            key.rpf_queue = QUEUE_W'(draw(16));
+            key.rpf_case = 1'b1;
+            key.rpf_kind = 2'(kind);
+            send(key, 70);
+          end
+        end
+      end
+    end
+    drain();
+    for (int verdict = 0; verdict < 4; verdict++) begin
+      for (int action = 0; action < 4; action++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          if (rpf_case_count[verdict][action][kind] != RPF_CASE_REPEAT) begin
+            fail($sformatf("verdict %0d action %0d kind %0d: %0d of %0d results matched",
+                           verdict, action, kind, rpf_case_count[verdict][action][kind],
+                           RPF_CASE_REPEAT));
+          end
+        end
+      end
+    end
+  endtask
+
   // Random keys in bursts and gaps, with the result configuration changing
   task automatic random_traffic(int unsigned keys);
     int unsigned rate;
@@ -792,9 +951,14 @@ module ar_fib_tb;
     $display("walk drops: bad path %0d, bad group %0d, bad member %0d",
              outcome_count[STATUS_DROP][RSN_BAD_PATH], outcome_count[STATUS_DROP][RSN_BAD_GROUP],
              outcome_count[STATUS_DROP][RSN_BAD_MEMBER]);
-    $display("error punts: decision %0d, path %0d, group %0d, member %0d, pair %0d, adjacency %0d",
-             origin_count[1], origin_count[2], origin_count[3], origin_count[4], origin_count[5],
-             origin_count[6]);
+    $display(
+        "error punts: decision %0d, path %0d, group %0d, member %0d, pair %0d, adjacency %0d, rpf %0d",
+        origin_count[1], origin_count[2], origin_count[3], origin_count[4], origin_count[5],
+        origin_count[6], origin_count[ORIGIN_RPF]);
+    $display("verdicts: none %0d, pass %0d, fail %0d, error %0d; rpf drop %0d, rpf punt %0d",
+             verdict_count[VERDICT_NONE], verdict_count[VERDICT_PASS],
+             verdict_count[VERDICT_FAIL], verdict_count[VERDICT_ERROR],
+             outcome_count[STATUS_DROP][RSN_RPF_DROP], outcome_count[STATUS_CPU][RSN_RPF_PUNT]);
     $display("sources: default %0d, lpm %0d, exact %0d, acl %0d; round-robin answers %0d",
              source_count[0], source_count[1], source_count[2], source_count[3], round_answers);
     $display("fast reroute: backup %0d, failover %0d, partner row %0d, kept %0d", backup_count,
@@ -804,7 +968,7 @@ module ar_fib_tb;
   endfunction
 
   function automatic void coverage_check();
-    int need[14][2] = '{
+    int need[16][2] = '{
         '{int'(STATUS_FORWARD), int'(RSN_NONE)},
         '{int'(STATUS_DROP), int'(RSN_DEFAULT)},
         '{int'(STATUS_DROP), int'(RSN_ROUTE_DROP)},
@@ -818,9 +982,11 @@ module ar_fib_tb;
         '{int'(STATUS_CPU), int'(RSN_ACL_CPU)},
         '{int'(STATUS_ERROR), int'(RSN_ECC)},
         '{int'(STATUS_DROP), int'(RSN_BOTH_DOWN)},
-        '{int'(STATUS_CPU), int'(RSN_BOTH_DOWN)}
+        '{int'(STATUS_CPU), int'(RSN_BOTH_DOWN)},
+        '{int'(STATUS_DROP), int'(RSN_RPF_DROP)},
+        '{int'(STATUS_CPU), int'(RSN_RPF_PUNT)}
     };
-    for (int index = 0; index < 14; index++) begin
+    for (int index = 0; index < 16; index++) begin
       if (outcome_count[need[index][0]][need[index][1]] < MIN_EACH) begin
         fail($sformatf(
              "status %0d reason %0d seen %0d times",
@@ -833,6 +999,11 @@ module ar_fib_tb;
     for (int origin = 1; origin < ORIGINS; origin++) begin
       if (origin_count[origin] < MIN_EACH) begin
         fail($sformatf("error origin %0d seen %0d times", origin, origin_count[origin]));
+      end
+    end
+    for (int verdict = 0; verdict < 4; verdict++) begin
+      if (verdict_count[verdict] < MIN_EACH) begin
+        fail($sformatf("verdict %0d seen %0d times", verdict, verdict_count[verdict]));
       end
     end
     for (int source = 0; source < 4; source++) begin
@@ -889,6 +1060,9 @@ module ar_fib_tb;
     record_flows = 1'b0;
     at_merge = '0;
     for (int stage = 0; stage < LIVE_LAG; stage++) live_line[stage] = '0;
+    for (int stage = 0; stage < RPF_LAG; stage++) rpf_line[stage] = '0;
+    verdict_count = '{default: 0};
+    rpf_case_count = '{default: '{default: '{default: 0}}};
     for (int stage = 0; stage < SOURCE_LINE; stage++) line_q[stage] = '0;
     kb.keys = '0;
     kb.hash = '0;
@@ -913,6 +1087,7 @@ module ar_fib_tb;
       default_modes();
       precedence_lists();
       decision_errors();
+      rpf_verdicts();
 
       // The liveness map changes under the keys from here on
       fib_tables_random(1);

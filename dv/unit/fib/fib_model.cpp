@@ -21,7 +21,9 @@ enum Reason : uint32_t {
   kReasonBadMember = 8,
   kReasonBothDown = 9,
   kReasonEcc = 10,
-  kReasonExactDrop = 11
+  kReasonExactDrop = 11,
+  kReasonRpfDrop = 12,
+  kReasonRpfPunt = 13
 };
 
 enum Source : uint32_t { kSourceNone = 0, kSourceLpm = 1, kSourceExact = 2, kSourceAcl = 3 };
@@ -29,6 +31,11 @@ enum Kind : uint32_t { kKindMiss = 0, kKindPath = 1, kKindDrop = 2, kKindReceive
 enum AclAction : uint32_t { kPermit = 0, kDeny = 1, kRedirect = 2, kToCpu = 3 };
 enum Mode : uint32_t { kModeHash = 0, kModeRound = 1, kModeAction = 2 };
 enum Policy : uint32_t { kDrop = 0, kPunt = 1, kKeep = 2 };
+enum RpfVerdict : uint32_t { kVerdictNone = 0, kVerdictPass = 1, kVerdictFail = 2, kVerdictError = 3 };
+enum RpfAction : uint32_t { kRpfDrop = 0, kRpfPunt = 1, kRpfMark = 2 };
+
+// Error origin of an uncorrectable reverse-path read, after the FIB tables
+constexpr unsigned kOriginRpf = 2 + (kFaultAdjacency - kFaultPath) + 1;
 
 uint32_t round_robin_count = 0;
 uint32_t partner_results = 0;
@@ -193,9 +200,10 @@ using namespace fib;
 
 extern "C" void fib_model_reset() { round_robin_count = 0; }
 
-// One key in lane order, in the cycle it reads the liveness map. The error origin is 0 for none,
-// 1 for a decision-side error, and 2 + table for a FIB read.
-extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_hash, unsigned cpu_hash,
+namespace {
+
+// Result of the merge, the default unit and the FIB walk, before the reverse-path verdict
+void expect_route(unsigned key_dbe, unsigned precedence, unsigned ecmp_hash, unsigned cpu_hash,
                            unsigned lpm_kind, unsigned lpm_value, unsigned lpm_dbe, unsigned exact_hit,
                            unsigned exact_kind, unsigned exact_value, unsigned exact_dbe, unsigned acl_hit,
                            unsigned acl_rule, unsigned acl_action, unsigned acl_value, unsigned acl_dbe,
@@ -326,6 +334,54 @@ extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_
       *out_acl_hit = *out_acl_rule = *out_acl_action = 0;
       *error_origin = 2 + (result.outcome - kFaultPath);
       return;
+  }
+}
+
+}  // namespace
+
+// One key in lane order, in the cycle it reads the liveness map. The error origin is 0 for none,
+// 1 for a decision-side error, 2 + table for a FIB read and 7 for a reverse-path read. The
+// verdict comes last: an error punt stays, a verdict of error punts, a drop stays, and a failed
+// check then drops or punts unless its action only marks.
+extern "C" void fib_expect(unsigned key_dbe, unsigned precedence, unsigned ecmp_hash, unsigned cpu_hash,
+                           unsigned lpm_kind, unsigned lpm_value, unsigned lpm_dbe, unsigned exact_hit,
+                           unsigned exact_kind, unsigned exact_value, unsigned exact_dbe, unsigned acl_hit,
+                           unsigned acl_rule, unsigned acl_action, unsigned acl_value, unsigned acl_dbe,
+                           unsigned result_cfg, unsigned rpf_verdict, unsigned rpf_action, unsigned rpf_queue,
+                           unsigned* status, unsigned* reason, unsigned* source, unsigned* queue, unsigned* path,
+                           unsigned* adjacency_index, unsigned long long* adjacency_word, unsigned* out_acl_hit,
+                           unsigned* out_acl_rule, unsigned* out_acl_action, unsigned* member, unsigned* backup,
+                           unsigned* failover, unsigned* error_origin, unsigned* out_rpf_verdict) {
+  expect_route(key_dbe, precedence, ecmp_hash, cpu_hash, lpm_kind, lpm_value, lpm_dbe, exact_hit, exact_kind,
+               exact_value, exact_dbe, acl_hit, acl_rule, acl_action, acl_value, acl_dbe, result_cfg, status, reason,
+               source, queue, path, adjacency_index, adjacency_word, out_acl_hit, out_acl_rule, out_acl_action, member,
+               backup, failover, error_origin);
+  *out_rpf_verdict = rpf_verdict & 3;
+  if (*status == kStatusError) return;
+
+  if (rpf_verdict == kVerdictError) {
+    *status = kStatusError;
+    *reason = kReasonEcc;
+    *source = *queue = *path = *adjacency_index = 0;
+    *adjacency_word = 0;
+    *out_acl_hit = *out_acl_rule = *out_acl_action = *member = *backup = *failover = 0;
+    *error_origin = kOriginRpf;
+    return;
+  }
+  if (*status == kStatusDrop) return;
+  if (rpf_verdict != kVerdictFail || rpf_action == kRpfMark) return;
+
+  *adjacency_index = 0;
+  *adjacency_word = 0;
+  *member = *backup = *failover = 0;
+  if (rpf_action == kRpfPunt) {
+    *status = kStatusCpu;
+    *reason = kReasonRpfPunt;
+    *queue = rpf_queue & 0xF;
+  } else {
+    *status = kStatusDrop;
+    *reason = kReasonRpfDrop;
+    *queue = 0;
   }
 }
 

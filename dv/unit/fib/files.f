@@ -4,6 +4,7 @@ rtl/if/ar_kb_if.sv
 rtl/if/ar_src_if.sv
 rtl/if/ar_dec_if.sv
 rtl/if/ar_res_if.sv
+rtl/if/ar_rpf_if.sv
 rtl/if/ar_cfg_if.sv
 rtl/search/ar_crc16.sv
 rtl/result/ar_result_builder.sv
