@@ -191,6 +191,8 @@ module ar_top
     ar_cfg_if cfg ();
     ar_kb_if kb ();
     ar_src_if src ();
+    ar_src_if rpf_src ();
+    ar_rpf_if rpf ();
     ar_dec_if dec ();
     ar_res_if res ();
     ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(BIND_W)) vrf_bind_rd ();
@@ -198,6 +200,11 @@ module ar_top
     ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) root6_rd ();
     ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) lpm_col_rd[NUM_COLS] ();
     ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) acl_col_rd[NUM_COLS] ();
+    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) rpf_root4_rd ();
+    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) rpf_root6_rd ();
+    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) rpf_col_rd[NUM_COLS] ();
+    ar_rd_if #(.ADDR_BITS(RPF_MAP_LOG2), .DATA_BITS(RPF_MAP_W)) rpf_map_rd ();
+    ar_rd_if #(.ADDR_BITS(RPF_SET_LOG2), .DATA_BITS(RPF_SET_W)) rpf_set_rd ();
     ar_rd_if #(.ADDR_BITS(PATH_LOG2), .DATA_BITS(PATH_W)) path_rd ();
     ar_rd_if #(.ADDR_BITS(GROUP_LOG2), .DATA_BITS(GROUP_W)) group_rd ();
     ar_rd_if #(.ADDR_BITS(MEMBER_LOG2), .DATA_BITS(MEMBER_W)) member_rd[MEMBER_COPIES] ();
@@ -249,7 +256,6 @@ module ar_top
     assign res_backup[lane]     = res_data.backup;
     assign res_rpf_verdict[lane] = res_data.rpf_verdict;
 
-
     ar_table_mem #(
         .LANE       (lane),
         .TABLE_SHIFT(TABLE_SHIFT)
@@ -267,6 +273,11 @@ module ar_top
         .root6_rd      (root6_rd),
         .lpm_col_rd    (lpm_col_rd),
         .acl_col_rd    (acl_col_rd),
+        .rpf_root4_rd  (rpf_root4_rd),
+        .rpf_root6_rd  (rpf_root6_rd),
+        .rpf_col_rd    (rpf_col_rd),
+        .rpf_map_rd    (rpf_map_rd),
+        .rpf_set_rd    (rpf_set_rd),
         .path_rd       (path_rd),
         .group_rd      (group_rd),
         .member_rd     (member_rd),
@@ -303,6 +314,33 @@ module ar_top
         .root6_rd  (root6_rd),
         .lpm_col_rd(lpm_col_rd),
         .src       (src)
+    );
+
+    // Reverse-path walk of the source address, in lockstep with the LPM
+    ar_lpm_pipe #(
+        .RPF         (1'b1),
+        .RESULT_STAGE(ST_RPF_MAP)
+    ) u_rpf_lpm (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .slot      (slot),
+        .kb        (kb),
+        .root4_rd  (rpf_root4_rd),
+        .root6_rd  (rpf_root6_rd),
+        .lpm_col_rd(rpf_col_rd),
+        .src       (rpf_src)
+    );
+
+    ar_rpf_check u_rpf (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .kb         (kb),
+        .walk       (rpf_src),
+        .map_rd     (rpf_map_rd),
+        .set_rd     (rpf_set_rd),
+        .rpf        (rpf),
+        .rpf_checked(stat.rpf_checked[lane]),
+        .rpf_failed (stat.rpf_failed[lane])
     );
 
     ar_em_engine #(
@@ -369,6 +407,7 @@ module ar_top
         .adj_rd    (adj_rd),
         .live_index(live_read_index[lane]),
         .live_up   (live_read_up[lane]),
+        .rpf       (rpf),
         .res       (res),
         .failover  (stat.failover[lane])
     );
