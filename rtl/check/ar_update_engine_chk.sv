@@ -51,7 +51,12 @@ module ar_update_engine_chk
       TBL_STASH: return ST_STASH;
       TBL_ACL_ROOT: return ST_ACL_ROOT;
       TBL_ACL_RULE: return ST_ACL_RULE;
-      default: return col_stage(32'(table_id) - 32'(TBL_COL1));
+      TBL_RPF_ROOT4, TBL_RPF_ROOT6: return ST_ROOT;
+      TBL_RPF_MAP: return ST_RPF_MAP;
+      TBL_RPF_SET: return ST_RPF_SET;
+      TBL_COL1, TBL_COL2, TBL_COL3, TBL_COL4, TBL_COL5, TBL_COL6, TBL_COL7, TBL_COL8:
+      return col_stage(32'(table_id) - 32'(TBL_COL1));
+      default: return 0;
     endcase
   endfunction
 

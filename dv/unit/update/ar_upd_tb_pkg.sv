@@ -50,6 +50,7 @@ package ar_upd_tb_pkg;
   localparam int unsigned ERR_PART = 8;
 
   localparam int unsigned EM_TABLE = 14;
+  localparam int unsigned NUM_TABLE_IDS = 31;
 
   // Returned by the model where the planned beats end inside a message
   localparam int unsigned SEGMENT_END = 99;
@@ -81,6 +82,9 @@ package ar_upd_tb_pkg;
       19, 25: return 1;
       20: return scaled(65536);
       21, 22, 23, 24: return scaled(16384);
+      27, 28: return 4096;
+      29: return scaled(65536);
+      30: return scaled(4096);
       default: return 0;
     endcase
   endfunction
@@ -89,7 +93,7 @@ package ar_upd_tb_pkg;
     case (table_id)
       0, 1: return 5;
       2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12: return 512;
-      13: return 4;
+      13: return 8;
       16: return 512;
       17: return 371;
       19: return 29;
@@ -99,6 +103,9 @@ package ar_upd_tb_pkg;
       23: return 28;
       24: return 64;
       25: return 2;
+      27, 28: return 512;
+      29: return 14;
+      30: return 256;
       default: return 0;
     endcase
   endfunction
@@ -117,6 +124,8 @@ package ar_upd_tb_pkg;
       23: return 45;
       24: return 48;
       25: return 44;
+      29: return 30;
+      30: return 33;
       default: return 0;
     endcase
   endfunction
@@ -223,7 +232,7 @@ package ar_upd_tb_pkg;
 
     function int unsigned any_table();
       int unsigned table_id;
-      do table_id = random.range(0, 25); while (!writable(table_id));
+      do table_id = random.range(0, NUM_TABLE_IDS - 1); while (!writable(table_id));
       return table_id;
     endfunction
 

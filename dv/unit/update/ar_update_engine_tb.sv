@@ -97,6 +97,7 @@ module ar_update_engine_tb;
   int unsigned records_seen;
   int unsigned errors_seen;
   int unsigned reads_done;
+  int unsigned reverse_path_reads;
   int unsigned cycle;
   int unsigned checks;
   int unsigned failures;
@@ -189,6 +190,7 @@ module ar_update_engine_tb;
             read.upper
             ));
       reads_done++;
+      if (read.table_id >= 27) reverse_path_reads++;
       return;
     end
 
@@ -329,7 +331,7 @@ module ar_update_engine_tb;
       pending_reads[ind_lane_q].push_back(read_request);
       ind_valid_q <= 1'b0;
     end else if (!ind_valid_q && read_enable && init_done && random.chance(read_percent)) begin
-      read_request.table_id = random.range(0, 25);
+      read_request.table_id = random.range(0, NUM_TABLE_IDS - 1);
       read_request.addr = random.range(0, 32'hfffff);
       read_request.clear = random.chance(50);
       read_request.lower = ops_before(sent);
@@ -455,7 +457,7 @@ module ar_update_engine_tb;
       builder.beat(random.next(), 1'b1);
     end
     builder.commit(0);
-    builder.beat(header(KIND_BURST, 28, 0, 0, 1), 1'b0);
+    builder.beat(header(KIND_BURST, 31, 0, 0, 1), 1'b0);
     builder.beat(random.next(), 1'b0);
     builder.beat(random.next(), 1'b1);
     builder.commit(3);
@@ -483,12 +485,50 @@ module ar_update_engine_tb;
     builder.beat(random.next(), 1'b1);
     builder.commit(1);
 
+    // Reverse-path tables past their depth: the map and sets scaled, the roots not
+    builder.beat(header(KIND_WRITE, 29, 0, depth_of(29), 0), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_BURST, 30, 3, depth_of(30) - 1, 1), 1'b0);
+    repeat (7) builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_FILL, 27, 7, 4095, 1), 1'b0);
+    repeat (7) builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_WRITE, 28, 0, 4096, 0), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+
     // Bad length or count
     builder.beat(header(KIND_WRITE, 20, 1, 5, 0), 1'b0);
     builder.beat(random.next(), 1'b0);
     builder.beat(random.next(), 1'b1);
     builder.commit(1);
     builder.beat(header(KIND_WRITE, 20, 0, 5, 1), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+
+    // Reverse-path words and the carve word longer than their width allows
+    builder.beat(header(KIND_WRITE, 30, 4, 1, 0), 1'b0);
+    repeat (4) builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_BURST, 30, 7, 0, 0), 1'b0);
+    repeat (7) builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_FILL, 29, 1, 2, 3), 1'b0);
+    builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_WRITE, 13, 1, 4, 0), 1'b0);
+    builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.beat(header(KIND_WRITE, 27, 7, 9, 1), 1'b0);
+    repeat (7) builder.beat(random.next(), 1'b0);
     builder.beat(random.next(), 1'b1);
     builder.commit(1);
     builder.beat(header(KIND_INSERT, EM_TABLE, 4, 0, 0), 1'b0);
@@ -558,11 +598,40 @@ module ar_update_engine_tb;
     builder.commit_header(1);
     builder.fill(20, 3, 1);
     builder.commit(1);
+    builder.commit_header(2);
+    builder.part(29, 1, 1'b0);
+    builder.beat(header(KIND_WRITE, 30, 0, depth_of(30), 0), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
+    builder.commit_header(1);
+    builder.beat(header(KIND_WRITE, 29, 1, 0, 0), 1'b0);
+    builder.beat(random.next(), 1'b0);
+    builder.beat(random.next(), 1'b1);
+    builder.commit(1);
 
     // Several faults in one batch, the count saturating at 15
     for (int unsigned index = 0; index < 17; index++) builder.beat(header(12, 0, 0, 0, 0), 1'b1);
     builder.exact_match(KIND_INSERT);
     builder.commit(2);
+  endfunction
+
+  // Shadow messages of the reverse-path tables: ends of each range, whole words, short words
+  function automatic void add_reverse_path(stream_builder builder);
+    builder.write(27, 0);
+    builder.write(28, 4095);
+    builder.burst(27, 4093, 3);
+    builder.burst(28, 100, 2, 3);
+    builder.fill(27, 0, 4096);
+    builder.fill(28, 17, 9);
+    builder.write(29, depth_of(29) - 1);
+    builder.burst(29, 0, 12);
+    builder.fill(29, 0, depth_of(29));
+    builder.write(30, 0);
+    builder.burst(30, depth_of(30) - 5, 5);
+    builder.burst(30, 7, 3, 2);
+    builder.fill(30, 1, depth_of(30) - 1);
+    for (int unsigned column = 0; column < 8; column++) builder.write(13, column);
+    builder.commit(0);
   endfunction
 
   function automatic void add_commits(stream_builder builder);
@@ -590,6 +659,14 @@ module ar_update_engine_tb;
       table_ids.push_back(index % 2 == 0 ? 24 : 3);
       addrs.push_back(index % 4);
     end
+    builder.commit_parts(table_ids, addrs);
+
+    // Reverse-path words among the others, stages 0, 30 and 33 beside 2, 3, 26, 29, 34 and 35,
+    // and a map entry written twice
+    table_ids.delete();
+    addrs.delete();
+    table_ids = {30, 24, 29, 27, 17, 13, 19, 28, 3, 20, 29, 30, 16, 2, 29, 27};
+    addrs = {1, 2, 5, 4095, 3, 7, 0, 0, 5, 9, 5, depth_of(30) - 1, 2, 0, depth_of(29) - 1, 6};
     builder.commit_parts(table_ids, addrs);
 
     // Exact-match messages are counted, the count saturating at 255
@@ -685,6 +762,7 @@ module ar_update_engine_tb;
     // Directed messages, then random ones, with backpressure and indirect reads
     builder = new(random);
     builder.shadow();
+    add_reverse_path(builder);
     add_commits(builder);
     add_malformed(builder);
     add_random(builder, 150, 5);
@@ -813,7 +891,9 @@ module ar_update_engine_tb;
     join_none
     finish_segment("random");
 
-    $display("%0d checks, %0d reads, %0d failures", checks, reads_done, failures);
+    $display("%0d checks, %0d reads (%0d of reverse-path tables), %0d failures", checks,
+             reads_done, reverse_path_reads, failures);
+    check(reverse_path_reads > 0, "no indirect read of a reverse-path table");
     if (failures == 0 && checks >= MIN_CHECKS) begin
       passed = 1'b1;
       $display("TEST PASSED");
