@@ -80,7 +80,7 @@ module ar_csr
   localparam int unsigned LIVE_WORD_INDEX_W = 7;
 
   localparam logic [31:0] ID_VALUE = 32'h4152_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
   localparam logic [7:0] KICK_BOUND_RESET = 8'd10;
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd256;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -98,7 +98,7 @@ module ar_csr
   // Event counters, lane blocks A and B, then the shared block
   localparam int unsigned COUNTER_W = 48;
   localparam int unsigned LANE_A_COUNTERS = 5;
-  localparam int unsigned LANE_B_COUNTERS = 12;
+  localparam int unsigned LANE_B_COUNTERS = 14;
   localparam int unsigned LANE_COUNTERS = LANE_A_COUNTERS + LANE_B_COUNTERS;
   localparam int unsigned SHARED_COUNTERS = 3;
   localparam int unsigned SHARED_BASE = NUM_LANES * LANE_COUNTERS;
@@ -406,6 +406,8 @@ module ar_csr
 
     // The table error counters step by the number found in the cycle, the others by one
     assign count_steps[lane*LANE_COUNTERS+:LANE_COUNTERS] = {
+      ECC_COUNT_W'(stat.rpf_failed[lane]),
+      ECC_COUNT_W'(stat.rpf_checked[lane]),
       ECC_COUNT_W'(stat.scrub_pass[lane]),
       ECC_COUNT_W'(stat.failover[lane]),
       ECC_COUNT_W'(stat.acl_hit[lane]),

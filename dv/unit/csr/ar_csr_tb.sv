@@ -7,7 +7,7 @@ module ar_csr_tb;
 
   // Counters of a lane: block A first, then block B
   localparam int unsigned A_COUNTERS = 5;
-  localparam int unsigned B_COUNTERS = 12;
+  localparam int unsigned B_COUNTERS = 14;
   localparam int unsigned NUM_COUNTERS = A_COUNTERS + B_COUNTERS;
   localparam int unsigned SHARED_COUNTERS = 3;
   localparam int unsigned CPU_RECEIVE = 5;
@@ -17,6 +17,8 @@ module ar_csr_tb;
   localparam int unsigned CPU_OTHER = 9;
   localparam int unsigned LANE_SBE = 10;
   localparam int unsigned LANE_DBE = 11;
+  localparam int unsigned RPF_CHECKED = 17;
+  localparam int unsigned RPF_FAILED = 18;
 
   // Single-bit event sources of a lane, in this order
   localparam int unsigned SRC_KEY = 0;
@@ -196,6 +198,7 @@ module ar_csr_tb;
   logic [NUM_LANES-1:0][NUM_SOURCES-1:0] sources = '0;
   status_e result_status[NUM_LANES] = '{default: STATUS_FORWARD};
   reason_e result_reason[NUM_LANES] = '{default: RSN_NONE};
+  rpf_verdict_e rpf_verdict[NUM_LANES] = '{default: VERDICT_NONE};
   logic [SHARED_COUNTERS-1:0] shared_events = '0;
   logic [STASH_INDEX_W:0] stash_used = '0;
   logic [63:0] fo_queue[$];
@@ -239,6 +242,8 @@ module ar_csr_tb;
     assign stat_bus.scrub_pass[lane] = sources[lane][SRC_SCRUB];
     assign stat_bus.result_status[lane] = result_status[lane];
     assign stat_bus.result_reason[lane] = result_reason[lane];
+    assign stat_bus.rpf_checked[lane] = rpf_verdict[lane] != VERDICT_NONE;
+    assign stat_bus.rpf_failed[lane] = rpf_verdict[lane] == VERDICT_FAIL;
     assign rdret_bus[lane].valid = ret_valid[lane];
     assign rdret_bus[lane].ret = ret_data[lane];
   end
@@ -278,6 +283,8 @@ module ar_csr_tb;
     assign narrow_stat.scrub_pass[lane] = sources[lane][SRC_SCRUB];
     assign narrow_stat.result_status[lane] = result_status[lane];
     assign narrow_stat.result_reason[lane] = result_reason[lane];
+    assign narrow_stat.rpf_checked[lane] = rpf_verdict[lane] != VERDICT_NONE;
+    assign narrow_stat.rpf_failed[lane] = rpf_verdict[lane] == VERDICT_FAIL;
     assign narrow_rdret[lane].valid = ret_valid[lane];
     assign narrow_rdret[lane].ret = ret_data[lane];
   end
@@ -391,7 +398,7 @@ module ar_csr_tb;
     word = {addr[11:2], 2'b00};
     case (word)
       ID: return 32'h4152_4642;
-      VERSION: return 32'h0001_0000;
+      VERSION: return 32'h0001_0100;
       STATUS: return {28'b0, fo_queue.size() != 0, model_busy, comp_queue.size() != 0, init_done};
       IRQ_STATUS: return 32'(model_irq_status);
       IRQ_ENABLE: return 32'(model_irq_enable);
@@ -618,6 +625,7 @@ module ar_csr_tb;
       end
       result_status[lane] <= status_e'(draw_range(0, 3));
       result_reason[lane] <= draw_reason();
+      rpf_verdict[lane]   <= rpf_verdict_e'(draw_range(0, 3));
     end
     for (int index = 0; index < SHARED_COUNTERS; index++) begin
       shared_events[index] <= draw_range(0, 3) == 0;
@@ -627,6 +635,7 @@ module ar_csr_tb;
   task automatic quiet_events();
     sources <= '0;
     shared_events <= '0;
+    rpf_verdict <= '{default: VERDICT_NONE};
   endtask
 
   task automatic count_burst(input int unsigned cycles);
@@ -668,6 +677,8 @@ module ar_csr_tb;
     counts[14] = sources[lane][SRC_ACL];
     counts[15] = sources[lane][SRC_FAILOVER];
     counts[16] = sources[lane][SRC_SCRUB];
+    counts[RPF_CHECKED] = rpf_verdict[lane] inside {VERDICT_PASS, VERDICT_FAIL, VERDICT_ERROR};
+    counts[RPF_FAILED] = rpf_verdict[lane] == VERDICT_FAIL;
     return counts;
   endfunction
 
@@ -721,7 +732,7 @@ module ar_csr_tb;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       ecc_sbe[lane]   <= ECC_COUNT_W'(sbe[lane]);
       ecc_dbe[lane]   <= ECC_COUNT_W'(dbe[lane]);
-      ecc_table[lane] <= TABLE_W'(draw_range(0, 25));
+      ecc_table[lane] <= TABLE_W'(draw_range(0, 30));
       ecc_addr[lane]  <= ADDR_W'(draw());
       sbe_total += sbe[lane];
       dbe_total += dbe[lane];
@@ -924,6 +935,7 @@ module ar_csr_tb;
     fo_overflow = '0;
     sources <= '0;
     shared_events <= '0;
+    rpf_verdict <= '{default: VERDICT_NONE};
     stash_used <= '0;
     model_reset();
     rst_n <= 1'b1;
@@ -967,6 +979,8 @@ module ar_csr_tb;
     if (addr >= SHARED && addr < SHARED + 12'(8 * SHARED_COUNTERS)) return 1'b1;
     return counter_word(addr, counter_lane, counter_index);
   endfunction
+
+  rpf_verdict_e verdict_order[4] = '{VERDICT_PASS, VERDICT_FAIL, VERDICT_ERROR, VERDICT_NONE};
 
   // Stimulus
   initial begin
@@ -1097,6 +1111,30 @@ module ar_csr_tb;
       write_reg(CTRL, 32'h1, 4'h1);
       check_all();
     end
+
+    // Reverse-path counters with one verdict per lane at a time, then a clear
+    foreach (verdict_order[step]) begin
+      repeat (draw_range(
+          20, 200
+      )) begin
+        @(posedge clk);
+        rpf_verdict[0] <= verdict_order[step];
+        rpf_verdict[1] <= verdict_order[(step+1)%4];
+      end
+      @(posedge clk);
+      quiet_events();
+      repeat (3) @(posedge clk);
+      write_reg(CTRL, 32'h1, 4'h1);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        check_read(counter_address(lane, RPF_CHECKED));
+        check_read(counter_address(lane, RPF_CHECKED) + 12'd4);
+        check_read(counter_address(lane, RPF_FAILED));
+        check_read(counter_address(lane, RPF_FAILED) + 12'd4);
+      end
+    end
+    write_reg(CTRL, 32'h3, 4'h1);
+    write_reg(CTRL, 32'h1, 4'h1);
+    check_all();
 
     // Snapshots and clears while events arrive, so some meet a carry that is
     // still on its way. Only the twin comparison checks the values here, and a
@@ -1240,6 +1278,25 @@ module ar_csr_tb;
       for (int word = 0; word < NODE_W / 32; word++) check_read(IND_DATA + 12'(4 * word));
     end
     check_all();
+
+    // Indirect reads of the reverse-path tables from both lanes
+    for (int table_id = 27; table_id <= 30; table_id++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        value = {1'b1, 1'(lane), 5'(table_id), 5'b0, 20'(draw())};
+        write_reg(IND_CTRL, value, 4'hF);
+        do @(posedge clk); while (!request_open);
+        @(posedge clk);
+        checks++;
+        if (request_seen !== value || stat_bus.ind_table !== table_e'(table_id)) begin
+          fail($sformatf(
+               "request for table %0d lane %0d went out as 0x%08h", table_id, lane, request_seen));
+        end
+        return_read(NUM_LANES'(1) << lane, '0, 1'b1);
+        check_read(IND_CTRL);
+        check_read(IND_STATUS);
+        for (int word = 0; word < NODE_W / 32; word++) check_read(IND_DATA + 12'(4 * word));
+      end
+    end
 
     // Failover log window, its interrupts and clear
     write_reg(IRQ_STATUS, 32'h7F, 4'hF);
