@@ -63,6 +63,8 @@
 #define AR_LANE_ACL_HITS             0x48u
 #define AR_LANE_FAILOVERS            0x50u
 #define AR_LANE_SCRUB_PASSES         0x58u
+#define AR_LANE_RPF_CHECKED          0x60u
+#define AR_LANE_RPF_FAILED           0x68u
 #define AR_REG_LANE_B_LO(lane, cnt)  (AR_REG_LANE_B(lane) + (cnt))
 #define AR_REG_LANE_B_HI(lane, cnt)  (AR_REG_LANE_B(lane) + (cnt) + 4u)
 
@@ -76,7 +78,7 @@
 
 /* Fixed values */
 #define AR_ID_VALUE       0x41524642u
-#define AR_VERSION_VALUE  0x00010000u
+#define AR_VERSION_VALUE  0x00010100u
 
 /* CTRL */
 #define AR_CTRL_SNAPSHOT  (1u << 0)
@@ -177,5 +179,84 @@
 #define AR_FO_LO_VALID          (1u << 31)
 #define AR_FO_LO_STATE          (1u << 12)
 #define AR_FO_LO_INDEX_MASK     0x00000FFFu
+
+/* Table ids, in the table field of update headers, IND_CTRL and ECC_LOG */
+#define AR_TBL_VRF_BIND     0u
+#define AR_TBL_PORT_BIND    1u
+#define AR_TBL_PROFILE      2u
+#define AR_TBL_ROOT4        3u
+#define AR_TBL_ROOT6        4u
+#define AR_TBL_COL(c)       (5u + (unsigned)(c))
+#define AR_TBL_CARVE        13u
+#define AR_TBL_EM           14u
+#define AR_TBL_STASH        15u
+#define AR_TBL_ACL_ROOT     16u
+#define AR_TBL_ACL_RULE     17u
+#define AR_TBL_ACL_COUNT    18u
+#define AR_TBL_RESULT_CFG   19u
+#define AR_TBL_PATH         20u
+#define AR_TBL_GROUP        21u
+#define AR_TBL_MEMBER       22u
+#define AR_TBL_PAIR         23u
+#define AR_TBL_ADJ          24u
+#define AR_TBL_FRR_CFG      25u
+#define AR_TBL_EM_LIMIT     26u
+#define AR_TBL_RPF_ROOT4    27u
+#define AR_TBL_RPF_ROOT6    28u
+#define AR_TBL_RPF_MAP      29u
+#define AR_TBL_RPF_SET      30u
+
+/* Carve map word (table 13), column c + 1: two owner bits per bank */
+#define AR_CARVE_OWNER_SHIFT(bank)  (2u * (unsigned)(bank))
+#define AR_CARVE_OWNER_MASK(bank)   (3u << AR_CARVE_OWNER_SHIFT(bank))
+#define AR_CARVE_OWNER_LPM          0u
+#define AR_CARVE_OWNER_ACL          1u
+#define AR_CARVE_OWNER_RPF          2u
+#define AR_CARVE_OWNER_NONE         3u
+
+/* Profile word 0 (table 2, word 0), reverse-path fields as bit positions of the 512-bit word */
+#define AR_PROF0_RPF_OFFSET_LSB         467u
+#define AR_PROF0_RPF_OFFSET_WIDTH       6u
+#define AR_PROF0_RPF_MODE_LSB           473u
+#define AR_PROF0_RPF_MODE_WIDTH         2u
+#define AR_PROF0_RPF_ALLOW_DEFAULT_BIT  475u
+#define AR_PROF0_RPF_ACTION_LSB         476u
+#define AR_PROF0_RPF_ACTION_WIDTH       2u
+#define AR_PROF0_RPF_QUEUE_LSB          478u
+#define AR_PROF0_RPF_QUEUE_WIDTH        4u
+#define AR_RPF_MODE_OFF                 0u
+#define AR_RPF_MODE_LOOSE               1u
+#define AR_RPF_MODE_STRICT              2u
+#define AR_RPF_ACTION_DROP              0u
+#define AR_RPF_ACTION_PUNT              1u
+#define AR_RPF_ACTION_MARK              2u
+
+/* RPF map entry (table 29) */
+#define AR_RPF_MAP_SET_MASK   0x00000FFFu
+#define AR_RPF_MAP_SET_SHIFT  0
+#define AR_RPF_MAP_DEFAULT    (1u << 12)
+#define AR_RPF_MAP_VALID      (1u << 13)
+
+/* Result reasons (res_reason) */
+#define AR_RSN_NONE           0u
+#define AR_RSN_DEFAULT        1u
+#define AR_RSN_ROUTE_DROP     2u
+#define AR_RSN_RECEIVE        3u
+#define AR_RSN_ACL_DENY       4u
+#define AR_RSN_ACL_CPU        5u
+#define AR_RSN_BAD_PATH       6u
+#define AR_RSN_BAD_GROUP      7u
+#define AR_RSN_BAD_MEMBER     8u
+#define AR_RSN_BOTH_DOWN      9u
+#define AR_RSN_ECC            10u
+#define AR_RSN_EM_DROP        11u
+#define AR_RSN_RPF_DROP       12u
+#define AR_RSN_RPF_PUNT       13u
+
+/* Reverse-path verdicts (res_rpf_verdict) */
+#define AR_RPF_VERDICT_NONE   0u
+#define AR_RPF_VERDICT_PASS   1u
+#define AR_RPF_VERDICT_FAIL   2u
+#define AR_RPF_VERDICT_ERROR  3u
 
 #endif
