@@ -536,7 +536,9 @@ void Bench::route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
 void Bench::route_delete(int vrf, bool v6, u128 addr, int len) {
   builder_->delete_route(vrf, v6, addr, len);
   model_->delete_route(open_epoch(), vrf, v6, addr, len);
-  if (rpf_mirror_) rpf_route_delete(vrf, v6, addr, len);
+  if (rpf_mirror_ && builder_->has_route(vrf, v6, addr, len, true)) {
+    rpf_route_delete(vrf, v6, addr, len);
+  }
 }
 
 void Bench::rpf_route_add(int vrf, bool v6, u128 addr, int len, uint32_t result) {
@@ -807,11 +809,14 @@ int Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
   };
 
   read(kTabVrfBind, key.vrf);
+  bool binding_lost = worst == kUncorrectable;
   read(kTabRoot4, key.vrf);
   read(kTabRoot6, key.vrf);
 
   // RPF roots are read for every key, the rest only with the check on. The
-  // map and set entries are those the tree's leaf leads to.
+  // map and set entries are those the tree's leaf leads to. An unreadable
+  // binding turns the check off.
+  bool rpf_on = reads.rpf && !binding_lost;
   Severity rpf_worst = kClean;
   auto rpf_read = [&](int table, int addr) {
     Severity found = store_->read({lane, table, addr, 0}, epoch);
@@ -820,8 +825,8 @@ int Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
   };
   rpf_read(kTabRpfRoot4, key.vrf);
   rpf_read(kTabRpfRoot6, key.vrf);
-  if (!reads.rpf) rpf_worst = kClean;
-  if (reads.rpf) {
+  if (!rpf_on) rpf_worst = kClean;
+  if (rpf_on) {
     bool rpf_carved = false;
     uint32_t leaf = 0;
     for (const auto& node : rpf_nodes(key.vrf, reads, state, epoch, rpf_carved, leaf)) {
@@ -871,6 +876,7 @@ int Bench::uncorrectable_read(int lane, const Key& key, const Reads& reads,
     }
   }
   int cause = rpf_worst == kUncorrectable ? kPuntRpf : kNoPunt;
+  if (binding_lost) cause |= kPuntBinding;
   if (acl_worst == kUncorrectable) return cause | kPuntAcl;
   return cause | (worst == kUncorrectable ? kPuntOther : kNoPunt);
 }

@@ -362,5 +362,6 @@ class Bench {
 void run_test(Bench& bench, const std::string& name);
 bool run_exact_test(Bench& bench, const std::string& name);
 bool run_acl_test(Bench& bench, const std::string& name);
+bool run_rpf_test(Bench& bench, const std::string& name);
 
 }  // namespace ar

@@ -326,6 +326,7 @@ void Model::rpf_check(const TableState& state, const Word& word0, const Key& key
   reads.rpf_addr = addr;
   reads.rpf_strict = profile.mode == kRpfStrict;
   reads.rpf_allow_default = profile.allow_default;
+  reads.rpf_action = profile.action;
 
   uint32_t result = 0;
   auto routes = state.rpf_routes.find(std::make_pair(key.vrf, v6 ? 1 : 0));
@@ -471,6 +472,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
     }
   }
   bool round_robin = view.round_robin;
+  last_reads_ = view.reads;
   failover_ = view.answer.status == kStForward && view.reads.failover;
 
   // A punt for another table still counts the ACL hit
@@ -478,6 +480,7 @@ Answer Model::lookup(int lane, const Key& key, uint64_t epoch, uint64_t accepted
   if (view.answer.acl_hit && !(punt_cause & kPuntAcl)) acl_hits_[lane][view.answer.acl_rule]++;
 
   int verdict = (punt_cause & kPuntRpf) ? kVerdictError : view.reads.rpf_verdict;
+  if (punt_cause & kPuntBinding) verdict = kVerdictNone;
   if (verdict != kVerdictNone) rpf_checked_[lane]++;
   if (verdict == kVerdictFailed) rpf_failed_[lane]++;
 
@@ -530,6 +533,9 @@ Answer Model::answer_of(const TableState& state, const Key& key, uint64_t epoch,
                         bool exact_present, uint64_t& exact_open) const {
   Answer answer = destination_of(state, key, epoch, lane, reads, round_robin, live, exact_present,
                                  exact_open);
+  reads.decided_status = answer.status;
+  reads.decided_reason = answer.reason;
+  reads.decided_source = answer.source;
   const Word& word0 = state.profile[profile_of(state, key) * 4];
   rpf_check(state, word0, key, reads, epoch);
   apply_verdict(word0, reads.rpf_verdict, answer);

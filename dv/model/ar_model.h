@@ -172,17 +172,28 @@ struct Reads {
   bool rpf_v6 = false;
   bool rpf_strict = false;
   bool rpf_allow_default = false;
+  int rpf_action = 0;
   u128 rpf_addr = 0;
   uint32_t rpf_result = 0;               // interval result, miss included
   int rpf_map = -1;                      // map entry read
   int rpf_set = -1;                      // set entry read
   int rpf_verdict = 0;                   // before any read error
+  int decided_status = 0;                // the result before the check
+  int decided_reason = 0;
+  int decided_source = 0;
 };
 
 // Why a key is an error punt, as flags. A key punted for the ACL's own words
 // is not an ACL hit and is not counted. A read made for the reverse-path
-// check gives the verdict error, and the key keeps its round-robin step.
-enum PuntCause : int { kNoPunt = 0, kPuntOther = 1, kPuntAcl = 2, kPuntRpf = 4 };
+// check gives the verdict error, and the key keeps its round-robin step. A key
+// whose VRF binding is unreadable has no profile, so its check is off.
+enum PuntCause : int {
+  kNoPunt = 0,
+  kPuntOther = 1,
+  kPuntAcl = 2,
+  kPuntRpf = 4,
+  kPuntBinding = 8
+};
 
 // Answers from outside the model, which never sees node images: whether the
 // LPM or RPF walk ends early in a bank of another owner, and whether a read
@@ -250,6 +261,8 @@ class Model {
   // Liveness bits of the last key's valid candidates, primary/backup=states
   const std::string& live_detail() const { return detail_; }
   bool failover() const { return failover_; }
+  // Reads of the last key, with its RPF lookup and its result before the check
+  const Reads& last_reads() const { return last_reads_; }
 
   // Liveness events, in acceptance order, and the oldest acceptance cycle a
   // key still to be checked can have
@@ -344,6 +357,7 @@ class Model {
   int alternatives_ = 1;
   std::string detail_;
   bool failover_ = false;
+  Reads last_reads_;
 
   enum class Outcome { kOpen, kInserted, kFailed, kUnknown };
   bool exact_owned_ = false;

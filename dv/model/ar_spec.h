@@ -148,7 +148,7 @@ enum Register : uint32_t {
 };
 
 constexpr uint32_t kIdValue = 0x41524642;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kVersionValue = 0x00010100;
 
 inline uint32_t make_result(int kind, uint32_t value) {
   return (static_cast<uint32_t>(kind & 3) << 16) | (value & 0xFFFF);

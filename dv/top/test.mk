@@ -4,6 +4,7 @@ TOP_TESTS := smoke random reset upd_commit16 upd_adjacent upd_b2b upd_behind_wav
   upd_shrink upd_malformed rate ecc indirect live carve \
   frr_bound frr_spread frr_policy frr_shrink frr_events
 TOP_TESTS += acl acl_batch acl_count acl_carve
+TOP_TESTS += rpf_mix rpf_cases
 
 TOP_CXX := $(sort $(wildcard dv/model/*.cpp dv/harness/*.cpp))
 TOP_CXX_INCLUDES := dv/model dv/harness
