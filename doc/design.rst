@@ -34,8 +34,12 @@ Units
      - Profile choice, byte select and masks over the header vector, CRC
        hashes
    * - ``ar_lpm_pipe``
+     - two per lane
+     - Root node compare and eight search columns, once for the destination
+       and once for the reverse-path check
+   * - ``ar_rpf_check``
      - per lane
-     - Root node compare and eight search columns
+     - RPF map and set reads, the verdict and its delay to the result format
    * - ``ar_em_engine``
      - per lane
      - Exact-match table reads, single and pair compares, stash compare,
@@ -55,7 +59,8 @@ Units
      - Precedence merge and the default unit
    * - ``ar_fib_resolver``
      - per lane
-     - Path list, ECMP group, both member rows, the chosen pair, adjacency
+     - Path list, ECMP group, both member rows, the chosen pair, adjacency,
+       and the result format, where the RPF verdict is applied
    * - ``ar_frr_selector``
      - per lane
      - Candidate order, liveness reads, scores and the fast-reroute choice
@@ -63,7 +68,8 @@ Units
      - per lane
      - Every lookup RAM and configuration register of the lane, SECDED,
        per-RAM operation service, the wave path, carve map, clearing, the
-       exact-match quad read, hit-counter reads and the scrubber
+       exact-match quad read, hit-counter reads and the scrubber. The RPF
+       roots, map and sets sit in ``ar_tmem_rpf``
    * - ``ar_update_engine``
      - shared
      - Update stream parser, per-lane operation queues, commit sorting and
@@ -102,7 +108,7 @@ registers the next address. A search column therefore costs three cycles.
    * - Stage
      - Read or event
    * - 0
-     - VRF binding, port binding, both root tables
+     - VRF binding, port binding, both root tables, both RPF root tables
    * - 2
      - Profile registers, after the binding data returns
    * - 3
@@ -117,9 +123,16 @@ registers the next address. A search column therefore costs three cycles.
    * - 8, 9
      - Exact-match table compares, then priority
    * - 8 to 26
-     - Search columns 2 to 8, three cycles apart
+     - Search columns 2 to 8, three cycles apart, each read by the LPM, ACL
+       and RPF walks
    * - 29
      - LPM result of column 8 ready, the four ACL rule copies
+   * - 30
+     - RPF leaf registered, RPF map
+   * - 33
+     - RPF set, for strict checks with a usable map entry
+   * - 36
+     - RPF verdict registered, checked and failed counts
    * - 32, 33
      - ACL rule check, then the pick of the lowest matching rule
    * - 34
@@ -134,6 +147,8 @@ registers the next address. A search column therefore costs three cycles.
      - The chosen pair
    * - 48
      - Adjacency
+   * - 50
+     - Result format: the walk's result and the RPF verdict meet
    * - 51
      - Result into the result FIFO
 
@@ -145,6 +160,53 @@ the budget for later timing repairs without a change of the specification.
 We read both root tables at stage 0 because the family is only known once the
 profile has been read. That moves the root compare to stage 4 and saves three
 cycles against reading the family first.
+
+Reverse-path check
+------------------
+
+The reverse-path check is a second LPM walk on the source address, run in
+the same lane and the same cycles as the destination walk, followed by two
+reads that turn the source's route into a verdict. The lane therefore still
+takes one key per cycle and answers in 72 cycles, with the check on or off.
+
+The key builder cuts the RPF address from the header at ``rpf_offset`` in
+the same stage as the LPM address and hands the profile's RPF settings and
+the ingress port along with it. A second ``ar_lpm_pipe``, built with its RPF
+parameter, walks the RPF roots and the RPF banks of the columns. It is the
+destination pipeline unchanged, except that it takes the RPF address and
+enable and hands its leaf over at stage 30 instead of waiting for the merge
+at stage 34. Both RPF root words are read at stage 0 for every key, like the
+destination roots, because the profile is not known yet. Their errors only
+count for keys whose check is on (design review U3).
+
+Each search column now has three read ports. The carve map gives every bank
+one owner (destination, ACL, RPF or none), decoded per port and per bank in
+the address cycle, so the address of a bank is an AND-OR of the three port
+rows and every bank still sees at most one key read per cycle. A port that
+addresses a bank it does not own gets the zero word of an empty node, as the
+ACL and LPM ports did before. The two-bit owner per bank lets the large last
+columns be split between the destination and RPF trees while the ACL program
+uses the earlier columns (design review U1).
+
+``ar_rpf_check`` reads the RPF map at stage 30 for a path leaf of a key with
+the check on, registers the entry when it returns, and reads the port set at
+stage 33 only for a strict check whose entry is valid and allowed. The
+verdict is registered at stage 36 and then waits in a short delay line to
+stage 50, where the FIB resolver formats the result. The order there is
+fixed by the specification: an error punt, from any read including the
+check's own, wins; a drop keeps its reason; and only then does a failed
+check drop, punt or mark the result. Putting the verdict at the very end
+means the merge, the default unit and the walk need no change, and the
+check never reads a FIB table. The price is that the default unit's
+round-robin count advances at the merge for a key whose only error is an RPF
+error, which the specification states.
+
+The map is indexed by the path list, not by the set, so software repoints
+both the forwarding and the check of every prefix behind a path list with
+two in-place writes in one commit (design review U2). The RPF tables are
+written at their read stages like every other table, so commit waves need no
+new rule: the map at stage 30 and the sets at stage 33 sit between the ACL
+rules (29) and the result configuration (34) in the wave's stage order.
 
 Fast reroute
 ------------
@@ -556,7 +618,7 @@ bits. The check bits are generated on every write and checked on every read,
 so no other unit sees them. A corrected error is counted, and an
 uncorrectable one turns the key's result into an error punt and is logged.
 The error report of a lane counts the flags of all of its read ports in one
-cycle (39 sources), so several errors found together are all counted. The
+cycle (51 sources), so several errors found together are all counted. The
 table and address of the first are picked with a one-hot word over the
 sources, uncorrectable ones first, and the register block logs that one.
 
