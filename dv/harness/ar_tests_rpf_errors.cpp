@@ -459,7 +459,7 @@ void test_rpf_ecc(Bench& bench) {
     plan->off_only = true;
     EccPhase phase;
     phase.name = "RPF IPv4 root, uncorrectable, lane 1, keys with the check off";
-    phase.flips = {{{1, kTabRpfRoot4, kVrf, 0}, bits_mask({300, 320})}};
+    phase.flips = {{{1, kTabRpfRoot4, kVrf, 0}, bits_mask({300, 310})}};
     phase.log_first = true;
     return phase;
   });
@@ -777,7 +777,7 @@ void test_rpf_scrub(Bench& bench) {
   keys->others.clear();
   bench.set_min_results(3000);
   bench.set_max_cycles(900000);
-  bench.set_rate(0.3, 8);
+  bench.set_rate(0.15, 8);
   rpf_source(bench, keys);
 
   // The walk is held near the start of the bindings while the tables load
