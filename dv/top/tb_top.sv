@@ -23,6 +23,10 @@ module tb_top;
   localparam int FlipExact = 9;
   localparam int FlipAclCount = 10;
   localparam int FlipAclRule = 11;
+  localparam int FlipRpfRoot4 = 12;
+  localparam int FlipRpfRoot6 = 13;
+  localparam int FlipRpfMap = 14;
+  localparam int FlipRpfSet = 15;
 
   typedef enum logic [1:0] {
     AxiIdle,
@@ -391,6 +395,12 @@ module tb_top;
           FlipGroup:
           u_dut.g_lane[lane].u_table_mem.u_fib.u_group.u_ram.u_ram.flip(flip_row, flip_mask);
           FlipAdj: u_dut.g_lane[lane].u_table_mem.u_fib.u_adj.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRpfRoot4:
+          u_dut.g_lane[lane].u_table_mem.u_rpf.u_root4.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRpfRoot6:
+          u_dut.g_lane[lane].u_table_mem.u_rpf.u_root6.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRpfMap: u_dut.g_lane[lane].u_table_mem.u_rpf.u_map.u_ram.u_ram.flip(flip_row, flip_mask);
+          FlipRpfSet: u_dut.g_lane[lane].u_table_mem.u_rpf.u_set.u_ram.u_ram.flip(flip_row, flip_mask);
           // The hit counters' RAM wrapper holds its words in mem
           FlipAclCount: u_dut.g_lane[lane].u_acl_count.u_ram.mem[flip_row] ^= flip_mask;
           default: ;
