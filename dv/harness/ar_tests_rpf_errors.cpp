@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <set>
@@ -107,7 +108,7 @@ void place_source(Bench& bench, Key& key, u128 addr, bool v6) {
   bench.place_address(key, rpf_spec(key.profile).rpf.offset, v6, addr);
 }
 
-void rpf_source(Bench& bench, std::shared_ptr<RpfPlan> plan) {
+void rpf_keys(Bench& bench, std::shared_ptr<RpfPlan> plan) {
   bench.set_key_source([&bench, plan](int lane, Key& key) {
     (void)lane;
     for (auto& byte : key.header) byte = static_cast<uint8_t>(bench.next());
@@ -128,6 +129,10 @@ void rpf_source(Bench& bench, std::shared_ptr<RpfPlan> plan) {
     bench.aim_source(key);
     return true;
   });
+}
+
+void rpf_source(Bench& bench, std::shared_ptr<RpfPlan> plan) {
+  rpf_keys(bench, plan);
   bench.on_result([plan](int lane, const Key& key, uint64_t, const Answer& answer) {
     plan->seen.push_back({lane, key.vrf, key.profile, answer});
   });
@@ -369,6 +374,184 @@ void rpf_phase(Bench& bench, std::shared_ptr<RpfPlan> plan, EccPhase::Repair rep
   });
 }
 
+// Two keys whose reads meet in one cycle
+
+// Routes of the order VRF, the same in the RPF view: 10.0.0.0/8 to path 3,
+// 20.0.0.0/8 dropped, 30.0.0.0/8 to path 4, and enough others that the
+// tree has a column level
+constexpr int kOrderVrf = 50;
+
+void order_routes(Bench& bench) {
+  bench.route_add(kOrderVrf, false, 0x0A000000, 8, make_result(kKindPath, 3));
+  bench.route_add(kOrderVrf, false, 0x14000000, 8, make_result(kKindDrop, 0));
+  bench.route_add(kOrderVrf, false, 0x1E000000, 8, make_result(kKindPath, 4));
+  for (uint32_t block = 0; block < 8; block++) {
+    bench.route_add(kOrderVrf, false, 0x28000000 | (block << 17), 16,
+                    make_result(kKindPath, block % kMapEntries));
+  }
+}
+
+// A key of the order VRF with its destination and source in the given /8
+Key order_key(Bench& bench, int profile, int destination, int source) {
+  Key key;
+  for (auto& byte : key.header) byte = static_cast<uint8_t>(bench.next());
+  key.vrf = kOrderVrf;
+  key.port = static_cast<int>(bench.random(kPorts));
+  key.profile = profile;
+  u128 low = bench.random(1 << 24);
+  bench.place_address(key, kLpmOffset4, false, (static_cast<u128>(destination) << 24) | low);
+  place_source(bench, key, (static_cast<u128>(source) << 24) | low, false);
+  return key;
+}
+
+struct OrderCase {
+  std::string name;
+  int lane = 0;
+  std::vector<std::pair<Site, Word>> flips;
+  std::vector<std::pair<int, Key>> keys;  // cycle from the first key, and the key
+  std::vector<Site> logged;               // sites one of which ECC_LOG must name
+};
+
+// The keys run alone in their lane, so the only cycle with errors is the one
+// in which both damaged words are read, and ECC_LOG names the first of them
+// in the order of the error reports
+void order_case(Bench& bench, std::shared_ptr<RpfPlan> plan, std::function<OrderCase()> make) {
+  auto test = std::make_shared<OrderCase>();
+  auto base = std::make_shared<std::array<uint64_t, 2>>();
+  auto seen = std::make_shared<std::array<uint32_t, 4>>();
+  bench.wait_drained();
+  bench.then_do([&bench, test, base, make]() {
+    *test = make();
+    bench.log("rpf order: " + test->name);
+    bench.axi_write(kRegEccLog, 1u << 31);
+    (*base)[0] = store_total(bench, kUncorrectable);
+    bench.axi_read(kRegEccDbeCount, [base](uint32_t value) { (*base)[1] = value; });
+    for (const auto& [site, mask] : test->flips) {
+      bench.store().flip(site, mask, bench.current_epoch());
+    }
+  });
+  bench.then([&bench]() { return bench.store().flips_pending() == 0 && bench.axi_idle(); });
+  bench.wait_cycles(4);
+
+  auto script = std::make_shared<std::deque<std::pair<bool, Key>>>();
+  bench.then_do([&bench, test, script]() {
+    int cycle = 0;
+    for (const auto& [at, key] : test->keys) {
+      while (cycle < at) {
+        script->push_back({false, Key()});
+        cycle++;
+      }
+      script->push_back({true, key});
+      cycle++;
+    }
+    int lane = test->lane;
+    bench.set_key_source([script, lane](int source_lane, Key& key) {
+      if (source_lane != lane || script->empty()) return false;
+      auto [valid, next] = script->front();
+      script->pop_front();
+      key = next;
+      return valid;
+    });
+    bench.set_rate(1.0, 1);
+    bench.set_keys(true);
+  });
+  bench.then([script]() { return script->empty(); });
+  bench.wait_drained();
+
+  bench.then_do([&bench, seen]() {
+    bench.axi_read(kRegEccDbeCount, [seen](uint32_t value) { (*seen)[0] = value; });
+    bench.axi_read(kRegEccLog, [seen](uint32_t value) { (*seen)[1] = value; });
+    bench.axi_read(kRegEccLost, [seen](uint32_t value) { (*seen)[2] = value; });
+  });
+  bench.then([&bench]() { return bench.axi_idle(); });
+  bench.then_do([&bench, plan, test, base, seen]() {
+    uint64_t expected = store_total(bench, kUncorrectable) - (*base)[0];
+    uint64_t dbe = (*seen)[0] - (*base)[1];
+    uint32_t log = (*seen)[1];
+    char text[240];
+    snprintf(text, sizeof text, "rpf order %s: %llu uncorrectable reports (expected %llu), ECC_LOG %08x, ECC_LOST %u",
+             test->name.c_str(), static_cast<unsigned long long>(dbe),
+             static_cast<unsigned long long>(expected), log, (*seen)[2]);
+    bench.log(text);
+    bool named = false;
+    for (const Site& site : test->logged) {
+      uint32_t want = (1u << 31) | (static_cast<uint32_t>(site.lane) << 30) |
+                      (static_cast<uint32_t>(site.table) << 25) | static_cast<uint32_t>(site.addr);
+      named = named || log == want;
+    }
+    if (expected < 2 || dbe != expected || !named || (*seen)[2] != expected - 1) {
+      bench.fail(std::string(text) + ", the log must name the first read in the order of the reports");
+    }
+
+    // Words rewritten, and the usual keys again
+    std::set<std::pair<int, int>> done;
+    for (const auto& [site, mask] : test->flips) {
+      if (done.insert({site.table, site.addr}).second) rewrite_site(bench, site, true);
+    }
+    bench.commit();
+    rpf_keys(bench, plan);
+    bench.set_rate(0.7, 16);
+  });
+  bench.wait_completions();
+}
+
+void order_cases(Bench& bench, std::shared_ptr<RpfPlan> plan) {
+  // Path list of one key at stage 35, RPF map of a key five cycles behind at stage 30
+  order_case(bench, plan, [&bench]() {
+    OrderCase test;
+    test.name = "path list before RPF map";
+    test.lane = 0;
+    test.flips = {{{0, kTabPath, 3, 0}, bits_mask({1, 2})}, {{0, kTabRpfMap, 4, 0}, bits_mask({3, 4})}};
+    test.keys = {{0, order_key(bench, kOff4, 10, 10)}, {5, order_key(bench, kLoose4, 20, 30)}};
+    test.logged = {test.flips[0].first};
+    return test;
+  });
+
+  // RPF set of one key at stage 33, RPF map of a key three cycles behind at stage 30
+  order_case(bench, plan, [&bench]() {
+    OrderCase test;
+    test.name = "RPF map before RPF set";
+    test.lane = 1;
+    test.flips = {{{1, kTabRpfSet, rpf_map_set(map_entry_of(3)), 0}, bits_mask({200, 201})},
+                  {{1, kTabRpfMap, 4, 0}, bits_mask({0, 5})}};
+    test.keys = {{0, order_key(bench, kDeny4, 20, 10)}, {3, order_key(bench, kLoose4, 20, 30)}};
+    test.logged = {test.flips[1].first};
+    return test;
+  });
+
+  // Adjacency of one key at stage 48, RPF set of a key fifteen cycles behind at stage 33
+  order_case(bench, plan, [&bench]() {
+    OrderCase test;
+    test.name = "adjacency before RPF set";
+    test.lane = 0;
+    for (int adjacency = 12; adjacency < 16; adjacency++) {
+      test.flips.push_back({{0, kTabAdj, adjacency, 0}, bits_mask({30, 31})});
+      test.logged.push_back(test.flips.back().first);
+    }
+    test.flips.push_back({{0, kTabRpfSet, rpf_map_set(map_entry_of(3)), 0}, bits_mask({10, 11})});
+    test.keys = {{0, order_key(bench, kOff4, 10, 10)}, {15, order_key(bench, kDeny4, 20, 10)}};
+    return test;
+  });
+
+  // RPF IPv4 root of a key with the check off at stage 0, a search column of
+  // a key ahead of it at the column's stage
+  order_case(bench, plan, [&bench]() {
+    OrderCase test;
+    auto nodes = bench.builder().walk(kOrderVrf, false, 0x0A000000, bench.current_epoch());
+    if (nodes.empty()) throw std::runtime_error("test: the order VRF's tree has no column level");
+    int column = nodes.front().column;
+    test.name = "RPF root before search column " + std::to_string(column);
+    test.lane = 1;
+    test.flips = {{{1, kTabColumn1 + column - 1, nodes.front().addr, 0}, bits_mask({100, 101})},
+                  {{1, kTabRpfRoot4, kVrf, 0}, bits_mask({5, 6})}};
+    test.keys = {{0, order_key(bench, kOff4, 10, 10)},
+                 {5 + 3 * (column - 1), order_key(bench, kOff4, 20, 20)}};
+    test.keys[1].second.vrf = kVrf;
+    test.logged = {test.flips[1].first};
+    return test;
+  });
+}
+
 void rpf_open(Bench& bench, std::shared_ptr<RpfPlan> plan) {
   bench.set_rate(0.7, 16);
   rpf_source(bench, plan);
@@ -376,6 +559,7 @@ void rpf_open(Bench& bench, std::shared_ptr<RpfPlan> plan) {
     std::vector<int> vrfs = plan->others;
     vrfs.push_back(kVrf);
     rpf_tables(bench, vrfs, 48, 16);
+    order_routes(bench);
   });
   bench.then_do([&bench]() { bench.axi_write(kRegScrubInterval, 0); });
   bench.wait_cycles(400);
@@ -658,6 +842,8 @@ void test_rpf_ecc(Bench& bench) {
   expect_none(bench, plan, "with an unreadable binding has a verdict", [in_lane](const Seen& seen) {
     return in_lane(0)(seen) && punted(seen) && seen.answer.rpf_verdict != kVerdictNone;
   });
+
+  order_cases(bench, plan);
 
   bench.then_do([&bench, plan]() {
     if (plan->ecc->phases != 17) {
