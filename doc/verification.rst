@@ -315,6 +315,35 @@ Top-level tests
        prefixes in one VRF beside 8K rules in 16 sets of 512, keys on both
        ends of every interval in turn with keys aimed at the rules, then
        160 hit counters per lane read back
+   * - ``top_rpf_ecc``
+     - Corrected and uncorrectable errors in the RPF roots, in RPF nodes of
+       IPv4 and IPv6 trees, in the RPF map and in the RPF sets, one lane at a
+       time, under keys with the check on (loose and strict), with it off and
+       under an ACL deny. A key with the check off is never punted for an RPF
+       error, but an error in its RPF root is still counted and logged. Every
+       map entry in use is damaged at once, so keys whose source leaf is not
+       a path must fail without a punt, and every set likewise for loose
+       keys. ``ECC_LOG`` must name the destination roots before the RPF
+       roots and a destination node before its RPF replica in the same
+       column. Pairs of keys whose damaged reads meet in one cycle check the
+       path list before the RPF map, the RPF map before the RPF set, the
+       adjacency before the RPF set and an RPF root before a search column.
+       A VRF binding error turns the check off
+   * - ``top_rpf_scrub``
+     - Single errors in RPF nodes of two columns, in RPF roots, map entries
+       and sets, and one double error in each of these RAMs, both lanes,
+       words that no key reads. The scrubber, at an interval of one, must
+       report and rewrite every single error once and report every double
+       error in each of two passes. Indirect reads, the error counters of
+       both lanes, ``ECC_LOG`` (the double error first in the walk) and
+       ``ECC_LOST`` are checked
+   * - ``rpf_capacity4``, ``rpf_capacity6``
+     - Full size, runs of ``make capacity`` with the check on: 128K random
+       IPv4 or 32K random IPv6 prefixes in one VRF with an unmerged RPF view,
+       beside 8K rules in 16 sets of 512, at the carving given in the design
+       notes. Keys on both ends of every interval as destination and as
+       source, strict in even profiles and loose in odd ones, with keys aimed
+       at the rules, then 160 hit counters per lane read back
 
 ACL compiler figures
 --------------------

@@ -151,7 +151,7 @@ These targets run outside CI:
 | `make pnr`, `make pnr-UNIT` | Layout unit by unit, and the table memory part by part, each synthesized alone at full size or at the reduced depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
 | `make equiv-units`, `make equiv-netlist` | Equivalence of synthesized or routed unit netlists with their RTL (`doc/gate.rst`) |
 | `make gate-sim` | `top_smoke` and a reset check on the synthesized netlist of the whole block at `TABLE_SHIFT` 4 (`doc/gate.rst`) |
-| `make capacity` | Full-size LPM capacity, and 8K ACL rules over 16 rule sets beside 128K IPv4 prefixes |
+| `make capacity` | Full-size LPM capacity, 8K ACL rules over 16 rule sets beside 128K IPv4 prefixes, and with the reverse-path check on, 128K IPv4 or 32K IPv6 prefixes with an unmerged RPF view beside the 8K rules |
 | `make em-fill` | Exact-match fill runs at full size |
 | `make acl-compile-stats` | How often the harness's ACL compiler places rule sets of each size |
 
