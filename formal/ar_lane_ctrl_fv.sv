@@ -59,6 +59,8 @@ module ar_lane_ctrl_fv
   result_t res_data;
   logic key_accepted;
   logic result_sent;
+  status_e result_status;
+  reason_e result_reason;
   logic wave_slot_event;
   logic default_answer;
   logic error_punt;
@@ -69,7 +71,8 @@ module ar_lane_ctrl_fv
 
   logic unused_outputs;
 
-  assign unused_outputs = ^{key_accepted, result_sent, wave_slot_event, default_answer, error_punt,
+  assign unused_outputs = ^{key_accepted, result_sent, result_status, result_reason,
+      wave_slot_event, default_answer, error_punt,
       slot.slot.hdr, slot.slot.port, slot.slot.profile};
 
   ar_lane_ctrl #(
@@ -93,6 +96,8 @@ module ar_lane_ctrl_fv
       .res_in        (res_in),
       .key_accepted  (key_accepted),
       .result_sent   (result_sent),
+      .result_status (result_status),
+      .result_reason (result_reason),
       .wave_slot     (wave_slot_event),
       .default_answer(default_answer),
       .error_punt    (error_punt)

@@ -30,6 +30,8 @@ module ar_lane_ctrl
            ar_res_if.dst                 res_in,
     output logic                         key_accepted,
     output logic                         result_sent,
+    output status_e                      result_status,
+    output reason_e                      result_reason,
     output logic                         wave_slot,
     output logic                         default_answer,
     output logic                         error_punt
@@ -124,6 +126,8 @@ module ar_lane_ctrl
 
   logic key_accepted_q;
   logic result_sent_q;
+  status_e result_status_q;
+  reason_e result_reason_q;
   logic default_answer_q;
   logic error_punt_q;
 
@@ -330,8 +334,17 @@ module ar_lane_ctrl
     end
   end
 
+  // The status and reason of a taken result go out beside its result_sent pulse, because the
+  // output register may already hold the next result by then
+  always_ff @(posedge clk) begin
+    result_status_q <= res_data_q.status;
+    result_reason_q <= res_data_q.reason;
+  end
+
   assign key_accepted = key_accepted_q;
   assign result_sent = result_sent_q;
+  assign result_status = result_status_q;
+  assign result_reason = result_reason_q;
   assign wave_slot = wave_slot_q;
   assign default_answer = default_answer_q;
   assign error_punt = error_punt_q;

@@ -235,6 +235,8 @@ module ar_top
         .res_in        (res),
         .key_accepted  (stat.key_accepted[lane]),
         .result_sent   (stat.result_sent[lane]),
+        .result_status (stat.result_status[lane]),
+        .result_reason (stat.result_reason[lane]),
         .wave_slot     (stat.wave_slot[lane]),
         .default_answer(stat.default_answer[lane]),
         .error_punt    (stat.error_punt[lane])
@@ -381,8 +383,6 @@ module ar_top
     );
 
 
-    assign stat.result_status[lane] = res_data.status;
-    assign stat.result_reason[lane] = res_data.reason;
 
     ar_result_builder #(
         .LANE(lane)

@@ -29,6 +29,8 @@ module ar_lane_ctrl_tb;
   result_t res_data;
   logic key_accepted;
   logic result_sent;
+  status_e result_status;
+  reason_e result_reason;
   logic wave_slot;
   logic default_answer;
   logic error_punt;
@@ -58,6 +60,8 @@ module ar_lane_ctrl_tb;
       .res_in        (result_bus),
       .key_accepted  (key_accepted),
       .result_sent   (result_sent),
+      .result_status (result_status),
+      .result_reason (result_reason),
       .wave_slot     (wave_slot),
       .default_answer(default_answer),
       .error_punt    (error_punt)
@@ -258,6 +262,8 @@ module ar_lane_ctrl_tb;
           default_answer !== (take_before && taken_before.source == SRC_NONE &&
                              taken_before.status != STATUS_ERROR) ||
           error_punt !== (take_before && taken_before.status == STATUS_ERROR) ||
+          (take_before && (result_status !== taken_before.status ||
+                           result_reason !== taken_before.reason)) ||
           wave_slot !== (slot_bus.slot.kind == SLOT_WAVE)) begin
         fail("counter event mismatch");
       end
