@@ -53,9 +53,9 @@ endmodule
 bind ar_lpm_pipe ar_lpm_cover u_lpm_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .root_valid(root_valid[ST_KB_KEYS] && kb.keys.lpm_en && kb.keys.lpm_v6),
+    .root_valid(root_valid[ST_KB_KEYS] && key_en && kb.keys.lpm_v6),
     .root_node(NODE_W'(root_stage[ST_KB_KEYS].v6_node)),
-    .root_key(kb.keys.lpm_key),
+    .root_key(key_address),
     .col_valid({
       compare_stage[7].read && compare_stage[7].v6,
       compare_stage[6].read && compare_stage[6].v6,
