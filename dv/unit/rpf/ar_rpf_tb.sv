@@ -151,6 +151,21 @@ module ar_rpf_tb;
     $error("%s", message);
   endtask
 
+  function automatic record_t idle_record();
+    return
+    '{
+        key: 1'b0,
+        keys: '0,
+        walk: '0,
+        map_read: 1'b0,
+        set_read: 1'b0,
+        entry: '0,
+        verdict: VERDICT_NONE,
+        cause: CASE_OFF
+    }
+    ;
+  endfunction
+
   // Tables: a few map entries of each kind, sets with about half their ports
   function automatic void build_tables();
     for (int unsigned addr = 0; addr < MAP_USED; addr++) begin
@@ -159,7 +174,7 @@ module ar_rpf_tb;
       entry.default_route = $urandom_range(0, 4) == 0;
       entry.set = RPF_SET_INDEX_W'($urandom_range(0, SETS_USED));
       map_words[addr] = entry;
-      if ($urandom_range(0, 24) == 0) map_bad[addr] = 1'b1;
+      if (addr % 24 == 5) map_bad[addr] = 1'b1;
     end
     for (int unsigned set = 0; set < SETS_USED; set++) begin
       set_words[set] = random_mask();
@@ -173,7 +188,7 @@ module ar_rpf_tb;
   function automatic record_t random_key();
     record_t record;
     int unsigned roll;
-    record = '{default: '0};
+    record = idle_record();
     roll = $urandom_range(0, 9);
     record.key = roll < 8;
     if (!record.key) return record;
@@ -243,7 +258,7 @@ module ar_rpf_tb;
 
   function automatic record_t record_at(int unsigned age);
     record_t none;
-    none = '{default: '0};
+    none = idle_record();
     if (now < age) return none;
     return history[(now-age)%HISTORY];
   endfunction
@@ -332,11 +347,11 @@ module ar_rpf_tb;
       rst_n <= 1'b0;
     end
 
-    next = '{default: '0};
+    next = idle_record();
     if (reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) rst_n <= 1'b1;
-      foreach (history[n]) history[n] = '{default: '0};
+      foreach (history[n]) history[n] = idle_record();
     end else if (now < RUN_CYCLES) begin
       next = random_key();
     end
@@ -365,7 +380,7 @@ module ar_rpf_tb;
     end
 
     build_tables();
-    foreach (history[n]) history[n] = '{default: '0};
+    foreach (history[n]) history[n] = idle_record();
     kb.keys = '0;
     walk.lpm = '0;
     rst_n = 1'b0;
