@@ -37,6 +37,8 @@ module ar_csr_chk
     input logic                                       fo_clear,
     input logic                                       snapshot_go,
     input logic                                       clear_go,
+    input logic   [   NUM_LANES-1:0]                  rpf_checked,
+    input logic   [   NUM_LANES-1:0]                  rpf_failed,
     input logic   [NUM_COUNTERS-1:0][ECC_COUNT_W-1:0] count_steps,
     input logic   [NUM_COUNTERS-1:0][  COUNTER_W-1:0] snapshot
 );
@@ -186,6 +188,11 @@ module ar_csr_chk
   assert property (@(posedge clk) disable iff (!live) fo_clear |=> !fo_pop)
   else $error("csr: failover log pop right after a clear");
 
+  // A key whose reverse-path check failed is also a checked key
+  a_rpf_failed_checked :
+  assert property (@(posedge clk) disable iff (!live) (rpf_failed & ~rpf_checked) == '0)
+  else $error("csr: RPF failed pulse without a checked pulse");
+
   // Counters against whole-width counters that see each step, snapshot
   // and clear in its own cycle. The block takes all three a cycle late, so its
   // snapshot must equal the reference snapshot of the cycle before.
@@ -253,6 +260,8 @@ bind ar_csr ar_csr_chk #(
     .fo_clear   (fo_clear_q),
     .snapshot_go(snapshot_go),
     .clear_go   (clear_go),
+    .rpf_checked(stat.rpf_checked),
+    .rpf_failed (stat.rpf_failed),
     .count_steps(count_steps),
     .snapshot   (snapshot)
 );
