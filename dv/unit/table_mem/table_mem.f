@@ -20,6 +20,7 @@ rtl/mem/ar_tmem_table.sv
 rtl/mem/ar_tmem_copies.sv
 rtl/mem/ar_tmem_column.sv
 rtl/mem/ar_tmem_fib.sv
+rtl/mem/ar_tmem_rpf.sv
 rtl/mem/ar_tmem_port.sv
 rtl/mem/ar_tmem_cfg_regs.sv
 rtl/mem/ar_tmem_cfg_small.sv
@@ -32,6 +33,8 @@ rtl/mem/ar_tmem_quad.sv
 rtl/mem/ar_tmem_read.sv
 rtl/mem/ar_tmem_scrub.sv
 rtl/mem/ar_tmem_report.sv
+rtl/mem/ar_tmem_init.sv
 rtl/mem/ar_table_mem.sv
 rtl/check/ar_table_mem_chk.sv
+rtl/check/ar_tmem_column_chk.sv
 dv/unit/table_mem/tb_table_mem.sv

@@ -1,9 +1,38 @@
 // RAM wrappers over a spread of shapes, run behavioural and again built from the macro models
 module tb_ram_map;
 
-  localparam int unsigned SP_SHAPES = 9;
-  localparam int unsigned SP_DEPTH[SP_SHAPES] = '{4096, 16, 256, 4096, 1024, 256, 100, 64, 32};
-  localparam int unsigned SP_WIDTH[SP_SHAPES] = '{10, 576, 576, 576, 21, 68, 50, 40, 72};
+  // The last four are the RPF map and sets, at full depth and as the unit test scales them
+  localparam int unsigned SP_SHAPES = 13;
+  localparam int unsigned SP_DEPTH[SP_SHAPES] = '{
+      4096,
+      16,
+      256,
+      4096,
+      1024,
+      256,
+      100,
+      64,
+      32,
+      65536,
+      4096,
+      1024,
+      64
+  };
+  localparam int unsigned SP_WIDTH[SP_SHAPES] = '{
+      10,
+      576,
+      576,
+      576,
+      21,
+      68,
+      50,
+      40,
+      72,
+      20,
+      288,
+      20,
+      288
+  };
   localparam int unsigned TP_SHAPES = 5;
   localparam int unsigned TP_DEPTH[TP_SHAPES] = '{128, 48, 32, 256, 200};
   localparam int unsigned TP_WIDTH[TP_SHAPES] = '{190, 30, 16, 64, 100};
@@ -64,7 +93,7 @@ module tb_ram_map;
     fork
       wait (&done);
       begin
-        repeat (50000) @(posedge clk);
+        repeat (80000) @(posedge clk);
         $error("watchdog: RAM shapes did not finish");
       end
     join_any

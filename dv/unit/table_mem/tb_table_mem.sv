@@ -2,6 +2,7 @@
 module tb_table_mem;
   import ar_pkg::*;
   import ar_tmem_pkg::TGT_EM_FIRST;
+  import ar_tmem_pkg::carve_t;
 
   localparam int unsigned TABLE_SHIFT = 6;
   localparam int unsigned RING = 64;
@@ -19,6 +20,10 @@ module tb_table_mem;
   localparam int unsigned MIN_ECC_CHECKS = 40;
 `endif
   localparam int unsigned MIN_WAVES = 150;
+  localparam int unsigned MIN_RPF_KEY_CHECKS = 1000;
+  localparam int unsigned MIN_RPF_EPOCH_CHECKS = 10;
+  localparam int unsigned MIN_RPF_READ_CHECKS = 20;
+  localparam int unsigned MIN_OWNER_CHECKS = 200;
   localparam int unsigned MIN_FILL_WORDS = 500;
   localparam int unsigned MIN_EM_KEY_CHECKS = 5000;
   localparam int unsigned MIN_QUAD_CHECKS = 100;
@@ -34,6 +39,8 @@ module tb_table_mem;
   localparam int unsigned MIN_RACE_READS = 0;
   localparam int unsigned MIN_WRITE_BACK_WAITS = 0;
   localparam int unsigned MIN_MULTI_REPORTS = 0;
+  localparam int unsigned MIN_FOREIGN_CHECKS = 0;
+  localparam int unsigned MIN_ORDER_ROUNDS = 0;
 `else
   localparam int unsigned MIN_SCRUB_PASSES = 5;
   localparam int unsigned CLEAN_PASSES = 1;
@@ -41,9 +48,13 @@ module tb_table_mem;
   localparam int unsigned MIN_RACE_READS = 10;
   localparam int unsigned MIN_WRITE_BACK_WAITS = 5;
   localparam int unsigned MIN_MULTI_REPORTS = 8;
+  localparam int unsigned MIN_FOREIGN_CHECKS = 20;
+  localparam int unsigned MIN_ORDER_ROUNDS = 60;
 `endif
 
   typedef logic [NODE_W-1:0] word_t;
+
+  table_e rpf_tables[4] = '{TBL_RPF_ROOT4, TBL_RPF_ROOT6, TBL_RPF_MAP, TBL_RPF_SET};
 
   // Random numbers, the same sequence in every simulator
 
@@ -105,7 +116,7 @@ module tb_table_mem;
   function automatic int unsigned table_words(table_e table_id);
     if (is_col(table_id)) return 4 << col_rows(col_of(table_id));
     case (table_id)
-      TBL_VRF_BIND, TBL_ROOT4, TBL_ROOT6: return 4096;
+      TBL_VRF_BIND, TBL_ROOT4, TBL_ROOT6, TBL_RPF_ROOT4, TBL_RPF_ROOT6: return 4096;
       TBL_PORT_BIND: return 256;
       TBL_PROFILE: return 64;
       TBL_CARVE: return 8;
@@ -116,6 +127,8 @@ module tb_table_mem;
       TBL_STASH: return 64;
       TBL_ACL_ROOT: return 16;
       TBL_ACL_RULE, TBL_ACL_COUNT: return 1 << scaled(13);
+      TBL_RPF_MAP: return 1 << scaled(16);
+      TBL_RPF_SET: return 1 << scaled(12);
       default: return 0;
     endcase
   endfunction
@@ -123,7 +136,7 @@ module tb_table_mem;
   function automatic int unsigned table_bits(table_e table_id);
     case (table_id)
       TBL_VRF_BIND, TBL_PORT_BIND: return 5;
-      TBL_CARVE: return 4;
+      TBL_CARVE: return 8;
       TBL_RESULT_CFG: return 29;
       TBL_PATH: return 15;
       TBL_GROUP: return 18;
@@ -135,6 +148,8 @@ module tb_table_mem;
       TBL_STASH: return 1;
       TBL_ACL_RULE: return 371;
       TBL_ACL_COUNT: return 48;
+      TBL_RPF_MAP: return 14;
+      TBL_RPF_SET: return 256;
       default: return 512;
     endcase
   endfunction
@@ -155,6 +170,8 @@ module tb_table_mem;
       TBL_STASH: return 7;
       TBL_ACL_ROOT: return 3;
       TBL_ACL_RULE: return 29;
+      TBL_RPF_MAP: return 30;
+      TBL_RPF_SET: return 33;
       default: return 0;
     endcase
   endfunction
@@ -309,6 +326,26 @@ module tb_table_mem;
       .DATA_BITS(NODE_W)
   ) acl_col_rd[NUM_COLS] ();
   ar_rd_if #(
+      .ADDR_BITS(COL_ADDR_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_col_rd[NUM_COLS] ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_root4_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(VRF_W),
+      .DATA_BITS(NODE_W)
+  ) rpf_root6_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(RPF_MAP_LOG2),
+      .DATA_BITS(RPF_MAP_W)
+  ) rpf_map_rd ();
+  ar_rd_if #(
+      .ADDR_BITS(RPF_SET_LOG2),
+      .DATA_BITS(RPF_SET_W)
+  ) rpf_set_rd ();
+  ar_rd_if #(
       .ADDR_BITS(PATH_LOG2),
       .DATA_BITS(PATH_W)
   ) path_rd ();
@@ -357,13 +394,18 @@ module tb_table_mem;
       .vrf_bind_rd   (vrf_bind_rd),
       .root4_rd      (root4_rd),
       .root6_rd      (root6_rd),
+      .rpf_root4_rd  (rpf_root4_rd),
+      .rpf_root6_rd  (rpf_root6_rd),
       .lpm_col_rd    (lpm_col_rd),
       .acl_col_rd    (acl_col_rd),
+      .rpf_col_rd    (rpf_col_rd),
       .path_rd       (path_rd),
       .group_rd      (group_rd),
       .member_rd     (member_rd),
       .pair_rd       (pair_rd),
       .adj_rd        (adj_rd),
+      .rpf_map_rd    (rpf_map_rd),
+      .rpf_set_rd    (rpf_set_rd),
       .em_rd         (em_rd),
       .emq           (emq),
       .stash_op      (stash_op),
@@ -391,7 +433,12 @@ module tb_table_mem;
   localparam int unsigned P_ADJ = P_PAIR + PAIR_COPIES;
   localparam int unsigned P_EM = P_ADJ + 1;
   localparam int unsigned P_RULE = P_EM + NUM_EM_TABLES;
-  localparam int unsigned NUM_PORTS_TB = P_RULE + ACL_RULE_COPIES;
+  localparam int unsigned P_RPF_ROOT4 = P_RULE + ACL_RULE_COPIES;
+  localparam int unsigned P_RPF_ROOT6 = P_RPF_ROOT4 + 1;
+  localparam int unsigned P_RPF = P_RPF_ROOT6 + 1;
+  localparam int unsigned P_RPF_MAP = P_RPF + NUM_COLS;
+  localparam int unsigned P_RPF_SET = P_RPF_MAP + 1;
+  localparam int unsigned NUM_PORTS_TB = P_RPF_SET + 1;
 
   logic  [NUM_PORTS_TB-1:0]       port_en;
   logic  [NUM_PORTS_TB-1:0][15:0] port_addr;
@@ -411,7 +458,30 @@ module tb_table_mem;
     if (port >= P_PAIR && port < P_ADJ) return TBL_PAIR;
     if (port == P_ADJ) return TBL_ADJ;
     if (port >= P_EM && port < P_RULE) return TBL_EM;
-    return TBL_ACL_RULE;
+    if (port >= P_RULE && port < P_RPF_ROOT4) return TBL_ACL_RULE;
+    if (port == P_RPF_ROOT4) return TBL_RPF_ROOT4;
+    if (port == P_RPF_ROOT6) return TBL_RPF_ROOT6;
+    if (port >= P_RPF && port < P_RPF_MAP) return table_e'(int'(TBL_COL1) + port - P_RPF);
+    if (port == P_RPF_MAP) return TBL_RPF_MAP;
+    return TBL_RPF_SET;
+  endfunction
+
+  // Carve owner code that a column port reads with: 0 LPM, 1 ACL, 2 RPF
+  function automatic int unsigned port_owner(int unsigned port);
+    if (port >= P_ACL && port < P_PATH) return 1;
+    if (port >= P_RPF && port < P_RPF_MAP) return 2;
+    return 0;
+  endfunction
+
+  function automatic logic is_col_port(int unsigned port);
+    return (port >= P_LPM && port < P_PATH) || (port >= P_RPF && port < P_RPF_MAP);
+  endfunction
+
+  // Column port of an owner code
+  function automatic int unsigned owner_port(int unsigned owner, int unsigned col);
+    if (owner == 1) return P_ACL + col;
+    if (owner == 2) return P_RPF + col;
+    return P_LPM + col;
   endfunction
 
   assign vrf_bind_rd.en = port_en[P_VRF_BIND];
@@ -435,6 +505,11 @@ module tb_table_mem;
     assign port_data[P_LPM+col] = lpm_col_rd[col].data;
     assign port_sbe[P_LPM+col]  = lpm_col_rd[col].sbe;
     assign port_dbe[P_LPM+col]  = lpm_col_rd[col].dbe;
+    assign rpf_col_rd[col].en   = port_en[P_RPF+col];
+    assign rpf_col_rd[col].addr = port_addr[P_RPF+col];
+    assign port_data[P_RPF+col] = rpf_col_rd[col].data;
+    assign port_sbe[P_RPF+col]  = rpf_col_rd[col].sbe;
+    assign port_dbe[P_RPF+col]  = rpf_col_rd[col].dbe;
     assign acl_col_rd[col].en   = port_en[P_ACL+col];
     assign acl_col_rd[col].addr = port_addr[P_ACL+col];
     assign port_data[P_ACL+col] = acl_col_rd[col].data;
@@ -479,6 +554,26 @@ module tb_table_mem;
     assign port_sbe[P_PAIR+copy] = pair_rd[copy].sbe;
     assign port_dbe[P_PAIR+copy] = pair_rd[copy].dbe;
   end
+  assign rpf_root4_rd.en = port_en[P_RPF_ROOT4];
+  assign rpf_root4_rd.addr = port_addr[P_RPF_ROOT4][VRF_W-1:0];
+  assign port_data[P_RPF_ROOT4] = rpf_root4_rd.data;
+  assign port_sbe[P_RPF_ROOT4] = rpf_root4_rd.sbe;
+  assign port_dbe[P_RPF_ROOT4] = rpf_root4_rd.dbe;
+  assign rpf_root6_rd.en = port_en[P_RPF_ROOT6];
+  assign rpf_root6_rd.addr = port_addr[P_RPF_ROOT6][VRF_W-1:0];
+  assign port_data[P_RPF_ROOT6] = rpf_root6_rd.data;
+  assign port_sbe[P_RPF_ROOT6] = rpf_root6_rd.sbe;
+  assign port_dbe[P_RPF_ROOT6] = rpf_root6_rd.dbe;
+  assign rpf_map_rd.en = port_en[P_RPF_MAP];
+  assign rpf_map_rd.addr = port_addr[P_RPF_MAP][RPF_MAP_LOG2-1:0];
+  assign port_data[P_RPF_MAP] = NODE_W'(rpf_map_rd.data);
+  assign port_sbe[P_RPF_MAP] = rpf_map_rd.sbe;
+  assign port_dbe[P_RPF_MAP] = rpf_map_rd.dbe;
+  assign rpf_set_rd.en = port_en[P_RPF_SET];
+  assign rpf_set_rd.addr = port_addr[P_RPF_SET][RPF_SET_LOG2-1:0];
+  assign port_data[P_RPF_SET] = NODE_W'(rpf_set_rd.data);
+  assign port_sbe[P_RPF_SET] = rpf_set_rd.sbe;
+  assign port_dbe[P_RPF_SET] = rpf_set_rd.dbe;
   assign adj_rd.en = port_en[P_ADJ];
   assign adj_rd.addr = port_addr[P_ADJ][ADJ_LOG2-1:0];
   assign port_data[P_ADJ] = NODE_W'(adj_rd.data);
@@ -500,6 +595,18 @@ module tb_table_mem;
   int unsigned            em_key_checks;
   int unsigned            beyond_reads;
   int unsigned            beyond_writes;
+
+  // Reverse-path tables and column owners
+  int unsigned            owner_checks  [3] [4];
+  int unsigned            table_key_checks [32];
+  int unsigned            table_epoch_checks [32];
+  int unsigned            table_read_checks [32];
+  int unsigned            foreign_checks;
+  int unsigned            rpf_col_checks;
+  int unsigned            rpf_col_epoch_checks;
+  int unsigned            carve_epoch_checks;
+  int unsigned            order_rounds;
+  int unsigned            clear_checks;
 
   // Traffic knobs, set by the phases
   int unsigned            key_percent;
@@ -534,10 +641,18 @@ module tb_table_mem;
 
   // Directed single reads, with the flags they must show
   logic                   probe_pending;
+  int unsigned            probe_owner;
   int unsigned            probe_port;
   logic            [15:0] probe_addr;
   logic                   probe_sbe;
   logic                   probe_dbe;
+  logic                   probe_zero;
+
+  // Reads of several ports in one cycle, each with its own flags, for the report order
+  logic                   group_sbe     [NUM_PORTS_TB];
+  logic                   group_dbe     [NUM_PORTS_TB];
+  logic                   group_zero    [NUM_PORTS_TB];
+  logic                   group_probe   [NUM_PORTS_TB];
 
   // Operations
   op_t                    op_queue      [           $];
@@ -624,7 +739,7 @@ module tb_table_mem;
 
   // Operation generation
 
-  localparam int unsigned NUM_OP_TABLES = 24;
+  localparam int unsigned NUM_OP_TABLES = 28;
 
   table_e op_tables[NUM_OP_TABLES] = '{
       TBL_VRF_BIND,
@@ -650,7 +765,11 @@ module tb_table_mem;
       TBL_EM,
       TBL_STASH,
       TBL_ACL_ROOT,
-      TBL_ACL_RULE
+      TBL_ACL_RULE,
+      TBL_RPF_ROOT4,
+      TBL_RPF_ROOT6,
+      TBL_RPF_MAP,
+      TBL_RPF_SET
   };
 
   function automatic table_e pick_table();
@@ -887,7 +1006,7 @@ module tb_table_mem;
     int unsigned at;
     int unsigned stage;
     logic [15:0] lpm_addr;
-    logic [15:0] acl_addr;
+    logic [15:0] other_addr;
     int unsigned rows;
     at = int'(now % RING);
     key_ring_valid[at] = 1'b1;
@@ -898,20 +1017,21 @@ module tb_table_mem;
     key_ring_stash[at] = pick_addr(TBL_STASH, 50);
     if (chance(30) && hot.exists(TBL_PORT_BIND)) key_ring_port[at] = hot[TBL_PORT_BIND][0];
     for (int unsigned port = 0; port < NUM_PORTS_TB; port++) begin
-      if (port >= P_ACL && port < P_PATH) continue;
+      if (is_col_port(port) && port_owner(port) != 0) continue;
       if (!chance(port_percent)) continue;
       stage = table_stage(port_table(port), 0);
-      if (port >= P_LPM && port < P_ACL) begin
-        // Column reads, the ACL port sometimes on the same bank
+      if (is_col_port(port)) begin
+        // Column reads: the LPM port, then the ACL and RPF ports, sometimes on the same bank
         lpm_addr = pick_port_addr(port);
         schedule_read(port, int'(now) + stage, lpm_addr, epoch, 1'b0);
-        if (chance(60)) begin
-          acl_addr = pick_port_addr(port + NUM_COLS);
-          if (chance(25)) begin
-            rows = col_rows(port - P_LPM);
-            acl_addr = (acl_addr & ~(16'(3) << rows)) | (lpm_addr & (16'(3) << rows));
-          end
-          schedule_read(port + NUM_COLS, int'(now) + stage, acl_addr, epoch, 1'b0);
+        rows = col_rows(port - P_LPM);
+        for (int unsigned owner = 1; owner < 3; owner++) begin
+          if (!chance(60)) continue;
+          other_addr = pick_port_addr(owner_port(owner, port - P_LPM));
+          if (chance(25))
+            other_addr = (other_addr & ~(16'(3) << rows)) | (lpm_addr & (16'(3) << rows));
+          schedule_read(owner_port(owner, port - P_LPM), int'(now) + stage, other_addr, epoch,
+                        1'b0);
         end
       end else begin
         schedule_read(port, int'(now) + stage, pick_port_addr(port), epoch, 1'b0);
@@ -1090,7 +1210,6 @@ module tb_table_mem;
     int unsigned col;
     word_t seen;
     word_t want;
-    logic acl_port;
     table_id = port_table(port);
     word_addr = port_word(port, addr);
     seen = port_data[port] & width_mask(table_id);
@@ -1100,14 +1219,15 @@ module tb_table_mem;
       col = col_of(table_id);
       rows = col_rows(col);
       bank = word_addr >> rows;
-      acl_port = port >= P_ACL;
       possible(TBL_CARVE, col, key_epoch, carves, carve_sensitive);
       foreach (carves[carve_index]) begin
         foreach (words[word_index]) begin
-          want = (carves[carve_index][bank] == acl_port) ? words[word_index] : '0;
+          want = (int'(carves[carve_index][2*bank+:2]) == port_owner(port)) ? words[word_index] : '0;
           if (seen == want) match = 1'b1;
         end
       end
+      if (carves.size() == 1) owner_checks[port_owner(port)][(carves[0] >> (2 * bank)) & 3]++;
+      if (carve_sensitive && carves.size() == 1) carve_epoch_checks++;
       if (carves.size() > 1) sensitive = 1'b0;
     end else begin
       foreach (words[word_index]) if (seen == words[word_index]) match = 1'b1;
@@ -1115,6 +1235,14 @@ module tb_table_mem;
     key_checks++;
     if (table_id == TBL_EM) em_key_checks++;
     if (sensitive) epoch_checks++;
+    if (port_owner(port) == 2) begin
+      rpf_col_checks++;
+      if (sensitive) rpf_col_epoch_checks++;
+    end
+    if (table_id >= TBL_RPF_ROOT4) begin
+      table_key_checks[table_id]++;
+      if (sensitive) table_epoch_checks[table_id]++;
+    end
     if (!match)
       fail($sformatf(
            "port %0d (table %0d) word %0d epoch %0d read %h, %0d candidates, first %h",
@@ -1155,37 +1283,76 @@ module tb_table_mem;
            ));
   endfunction
 
-  // Directed reads with injected errors
+  // Rank of a search port in the error report order: bindings and roots, columns (LPM, ACL,
+  // RPF in each), exact match and rule copies, FIB tables with the RPF map and sets last
+  function automatic int unsigned report_rank(int unsigned port);
+    if (port == P_VRF_BIND) return 0;
+    if (port == P_ROOT4) return 1;
+    if (port == P_ROOT6) return 2;
+    if (port == P_RPF_ROOT4) return 3;
+    if (port == P_RPF_ROOT6) return 4;
+    if (is_col_port(port)) return 5 + 3 * col_of(port_table(port)) + port_owner(port);
+    if (port >= P_EM && port < P_RULE) return 29 + port - P_EM;
+    if (port >= P_RULE && port < P_RPF_ROOT4) return 33 + port - P_RULE;
+    if (port == P_PATH) return 37;
+    if (port == P_GROUP) return 38;
+    if (port >= P_MEMBER && port < P_PAIR) return 39 + port - P_MEMBER;
+    if (port >= P_PAIR && port < P_ADJ) return 39 + MEMBER_COPIES + port - P_PAIR;
+    if (port == P_ADJ) return 39 + MEMBER_COPIES + PAIR_COPIES;
+    if (port == P_RPF_MAP) return 40 + MEMBER_COPIES + PAIR_COPIES;
+    return 41 + MEMBER_COPIES + PAIR_COPIES;
+  endfunction
+
+  typedef struct {
+    int unsigned rank;
+    ecc_expect_t report;
+  } ranked_t;
+
+  ranked_t cycle_reports[$];
+
+  // Directed reads with injected errors. A read of a bank that the port does not own must give
+  // zeros without flags, whatever the word holds.
   function automatic void check_probe(int unsigned port, logic [15:0] addr);
+    check_probe_flags(port, addr, group_probe[port] ? group_sbe[port] : probe_sbe,
+                      group_probe[port] ? group_dbe[port] : probe_dbe,
+                      group_probe[port] ? group_zero[port] : probe_zero);
+  endfunction
+
+  function automatic void check_probe_flags(int unsigned port, logic [15:0] addr, logic want_sbe,
+                                            logic want_dbe, logic want_zero);
     table_e table_id;
     word_t want;
     int unsigned word_addr;
     table_id = port_table(port);
     word_addr = port_word(port, addr);
-    want = newest(table_id, word_addr);
+    want = want_zero ? '0 : newest(table_id, word_addr);
     ecc_checks++;
-    if (port_sbe[port] !== probe_sbe || port_dbe[port] !== probe_dbe)
+    if (want_zero) foreign_checks++;
+    if (port_sbe[port] !== want_sbe || port_dbe[port] !== want_dbe)
       fail($sformatf(
-           "probe of table %0d word %0d: sbe %b dbe %b, want %b %b",
+           "probe of port %0d table %0d word %0d: sbe %b dbe %b, want %b %b",
+           port,
            table_id,
            word_addr,
            port_sbe[port],
            port_dbe[port],
-           probe_sbe,
-           probe_dbe
+           want_sbe,
+           want_dbe
            ));
-    if (!probe_dbe && (port_data[port] & width_mask(table_id)) !== want)
+    if (!want_dbe && (port_data[port] & width_mask(table_id)) !== want)
       fail($sformatf(
-           "probe of table %0d word %0d: data %h, want %h",
+           "probe of port %0d table %0d word %0d: data %h, want %h",
+           port,
            table_id,
            word_addr,
            port_data[port],
            want
            ));
-    if (probe_sbe || probe_dbe) ecc_expect.push_back('{probe_dbe, table_id, word_addr});
+    if (want_sbe || want_dbe)
+      cycle_reports.push_back('{report_rank(port), '{want_dbe, table_id, word_addr}});
   endfunction
 
-  logic [NUM_BANKS*NUM_COLS-1:0] carve_seen;
+  carve_t carve_seen;
   bind_t port_bind_seen[NUM_PORTS];
   profile_t profile_seen[NUM_PROFILES];
   result_cfg_t result_seen;
@@ -1209,6 +1376,11 @@ module tb_table_mem;
           chk_valid[port][at] = 1'b0;
         end
       end
+
+      // Errors of one cycle's reads queue in report order
+      cycle_reports.sort(item) with (item.rank);
+      foreach (cycle_reports[index]) ecc_expect.push_back(cycle_reports[index].report);
+      cycle_reports = {};
 
       // Configuration at its stage
       if (key_ring_valid[at]) begin
@@ -1248,6 +1420,7 @@ module tb_table_mem;
         end else begin
           expect_read = read_expect.pop_front();
           read_checks++;
+          table_read_checks[expect_read.table_id]++;
           if (beyond(expect_read.table_id, expect_read.op_addr)) beyond_reads++;
           if (rdret.ret.rtag !== expect_read.rtag || rdret.ret.sbe !== expect_read.sbe
               || rdret.ret.dbe !== expect_read.dbe
@@ -1325,6 +1498,7 @@ module tb_table_mem;
         else if ((ecc_dbe != 0) !== (scrub_words[key] < 0))
           fail($sformatf("scrub report table %0d word %h: dbe %0d", ecc_table, ecc_addr, ecc_dbe));
         else scrub_words[key] += (scrub_words[key] < 0) ? -1 : 1;
+        scrub_log.push_back(walk_rank(ecc_table, int'(ecc_addr)));
       end else if (ecc_sbe != 0 || ecc_dbe != 0) begin
         // Every error of the cycle is counted, and the first uncorrectable one is named, else
         // the first corrected one. The expectations of one cycle are queued in report order.
@@ -1369,7 +1543,7 @@ module tb_table_mem;
         key_at = int'((cycle - 1) % RING);
         if (cfg.carve != carve_seen) begin
           for (int unsigned col = 0; col < NUM_COLS; col++) begin
-            if (cfg.carve[col] != carve_seen[col*NUM_BANKS+:NUM_BANKS]
+            if (cfg.carve[col] != carve_seen[col]
                 && key_ring_valid[int'((cycle - 1 - col_stage(
                     col
                 ))%RING)])
@@ -1427,7 +1601,8 @@ module tb_table_mem;
     int unsigned rows;
     rows = col_rows(col);
     return (port_en[P_LPM+col] && ((int'(port_addr[P_LPM+col]) >> rows) % 4) == bank)
-        || (port_en[P_ACL+col] && ((int'(port_addr[P_ACL+col]) >> rows) % 4) == bank);
+        || (port_en[P_ACL+col] && ((int'(port_addr[P_ACL+col]) >> rows) % 4) == bank)
+        || (port_en[P_RPF+col] && ((int'(port_addr[P_RPF+col]) >> rows) % 4) == bank);
   endfunction
 
   `define TB_FREE_CHECK(RAM, READ, NAME) \
@@ -1441,6 +1616,10 @@ module tb_table_mem;
   `TB_FREE_CHECK(dut.u_fib.u_group.u_ram.u_ram, port_en[P_GROUP], "group")
   `TB_FREE_CHECK(dut.u_fib.u_member.g_copy[0].u_table.u_ram.u_ram, port_en[P_MEMBER], "member")
   `TB_FREE_CHECK(dut.u_fib.u_adj.u_ram.u_ram, port_en[P_ADJ], "adjacency")
+  `TB_FREE_CHECK(dut.u_rpf.u_root4.u_ram.u_ram, port_en[P_RPF_ROOT4], "RPF IPv4 root")
+  `TB_FREE_CHECK(dut.u_rpf.u_root6.u_ram.u_ram, port_en[P_RPF_ROOT6], "RPF IPv6 root")
+  `TB_FREE_CHECK(dut.u_rpf.u_map.u_ram.u_ram, port_en[P_RPF_MAP], "RPF map")
+  `TB_FREE_CHECK(dut.u_rpf.u_set.u_ram.u_ram, port_en[P_RPF_SET], "RPF set")
   for (genvar copy = 1; copy < MEMBER_COPIES; copy++) begin : g_member_free
     `TB_FREE_CHECK(dut.u_fib.u_member.g_copy[copy].u_table.u_ram.u_ram, port_en[P_MEMBER+copy],
                    "member copy")
@@ -1544,6 +1723,10 @@ module tb_table_mem;
              flip_table == TBL_ACL_RULE && flip_copy == copy)
   end
   `TB_FLIP(dut.u_fib.u_adj.u_ram.u_ram, flip_table == TBL_ADJ)
+  `TB_FLIP(dut.u_rpf.u_root4.u_ram.u_ram, flip_table == TBL_RPF_ROOT4)
+  `TB_FLIP(dut.u_rpf.u_root6.u_ram.u_ram, flip_table == TBL_RPF_ROOT6)
+  `TB_FLIP(dut.u_rpf.u_map.u_ram.u_ram, flip_table == TBL_RPF_MAP)
+  `TB_FLIP(dut.u_rpf.u_set.u_ram.u_ram, flip_table == TBL_RPF_SET)
   for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_pair_flip
     `TB_FLIP(dut.u_fib.u_pair.g_copy[copy].u_table.u_ram.u_ram,
              flip_table == TBL_PAIR && flip_copy == copy)
@@ -1640,7 +1823,11 @@ module tb_table_mem;
       TBL_ADJ: port = P_ADJ;
       TBL_EM: port = P_EM + addr / (1 << 14);
       TBL_ACL_RULE: port = P_RULE + copy;
-      default: port = P_LPM + col_of(table_id);
+      TBL_RPF_ROOT4: port = P_RPF_ROOT4;
+      TBL_RPF_ROOT6: port = P_RPF_ROOT6;
+      TBL_RPF_MAP: port = P_RPF_MAP;
+      TBL_RPF_SET: port = P_RPF_SET;
+      default: port = owner_port(probe_owner, col_of(table_id));
     endcase
     probe_port = port;
     probe_addr = 16'(table_id == TBL_EM ? addr % table_words(TBL_EM) : addr);
@@ -1709,6 +1896,207 @@ module tb_table_mem;
     drain();
     probe(table_id, copy, addr, 1'b0, 1'b0);
     read_op(table_id, addr, 1'b0, 1'b0);
+  endtask
+
+  // Carve word of one column, the given bank to `owner` and the others at random
+  function automatic word_t carve_with(int unsigned bank, int unsigned owner);
+    word_t value;
+    value = '0;
+    for (int unsigned index = 0; index < NUM_BANKS; index++)
+      value[2*index+:2] = 2'(index == bank ? owner : rand_below(4));
+    return value;
+  endfunction
+
+  task automatic set_carve(int unsigned col, word_t value);
+    op_queue.push_back(make_op(OP_WRITE, TBL_CARVE, col, value, 0));
+    drain();
+  endtask
+
+  // Read of a word by a port that does not own its bank, which must see zeros without flags
+  task automatic probe_foreign(table_e table_id, int unsigned owner, int unsigned addr);
+    probe_owner = owner;
+    probe_zero  = 1'b1;
+    probe(table_id, 0, addr, 1'b0, 1'b0);
+    probe_zero = 1'b0;
+  endtask
+
+  // Error walk of a column word through the port of `owner`, then the same word with a double
+  // error read by the two other ports and with the bank given to none
+  task automatic col_error_walk(table_e table_id, int unsigned owner, int unsigned addr);
+    int unsigned col;
+    int unsigned bank;
+    col  = col_of(table_id);
+    bank = addr >> col_rows(col);
+    set_carve(col, carve_with(bank, owner));
+    probe_owner = owner;
+    error_walk(table_id, 0, addr);
+
+    inject(table_id, 0, addr, '{2, 5});
+    for (int unsigned other = 0; other < 3; other++)
+      if (other != owner) probe_foreign(table_id, other, addr);
+    set_carve(col, carve_with(bank, 3));
+    for (int unsigned other = 0; other < 3; other++) probe_foreign(table_id, other, addr);
+    set_carve(col, carve_with(bank, owner));
+    probe_owner = owner;
+    probe(table_id, 0, addr, 1'b0, 1'b1);
+    inject(table_id, 0, addr, '{2, 5});
+    probe(table_id, 0, addr, 1'b0, 1'b0);
+    probe_owner = 0;
+    set_carve(col, '0);
+  endtask
+
+  // Reads of several ports in one cycle with errors in some of them. The counts cover every
+  // read and the report names the first uncorrectable one in the report order, else the first
+  // corrected one. A port reading a bad word in a bank it does not own adds nothing.
+  typedef struct {
+    int unsigned port;
+    table_e table_id;
+    int unsigned copy;
+    int unsigned word;
+    logic [15:0] addr;
+    int unsigned kind;
+  } group_read_t;
+
+  function automatic int unsigned port_copy(int unsigned port);
+    if (port >= P_MEMBER && port < P_PAIR) return port - P_MEMBER;
+    if (port >= P_PAIR && port < P_ADJ) return port - P_PAIR;
+    if (port >= P_RULE && port < P_RPF_ROOT4) return port - P_RULE;
+    return 0;
+  endfunction
+
+  task automatic group_flips(group_read_t reads[$]);
+    foreach (reads[index]) begin
+      if (reads[index].kind == 1)
+        inject(reads[index].table_id, reads[index].copy, reads[index].word, '{7});
+      if (reads[index].kind == 2)
+        inject(reads[index].table_id, reads[index].copy, reads[index].word, '{0, 1});
+    end
+  endtask
+
+  task automatic report_order_round();
+    group_read_t reads[$];
+    group_read_t item;
+    int unsigned owners[NUM_COLS][4];
+    int unsigned rpf_ports[$];
+    int unsigned count;
+    int unsigned port;
+    int unsigned col;
+    int unsigned rows;
+    logic used[NUM_PORTS_TB];
+    word_t value;
+
+    // Every column gets one bank per owner
+    for (col = 0; col < NUM_COLS; col++) begin
+      int unsigned order[4] = '{0, 1, 2, 3};
+      value = '0;
+      for (int unsigned index = 3; index > 0; index--) begin
+        int unsigned pick;
+        int unsigned held;
+        pick = rand_below(index + 1);
+        held = order[index];
+        order[index] = order[pick];
+        order[pick] = held;
+      end
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        owners[col][order[bank]] = bank;
+        value[2*bank+:2] = 2'(order[bank]);
+      end
+      op_queue.push_back(make_op(OP_WRITE, TBL_CARVE, col, value, 0));
+    end
+
+    // A reverse-path read in every round, and up to five others
+    foreach (used[index]) used[index] = 1'b0;
+    rpf_ports = '{P_RPF_ROOT4, P_RPF_ROOT6, P_RPF_MAP, P_RPF_SET};
+    rpf_ports.push_back(P_RPF + rand_below(NUM_COLS));
+    count = 2 + rand_below(5);
+    while (reads.size() < count) begin
+      port = reads.size() == 0 ? rpf_ports[rand_below(rpf_ports.size())] :
+          rand_below(NUM_PORTS_TB);
+      if (used[port]) continue;
+      used[port] = 1'b1;
+      item.port = port;
+      item.table_id = port_table(port);
+      item.copy = port_copy(port);
+      if (is_col_port(port)) begin
+        col = col_of(item.table_id);
+        rows = col_rows(col);
+        item.word = (owners[col][port_owner(port)] << rows) | rand_below(1 << rows);
+        item.addr = 16'(item.word);
+      end else if (item.table_id == TBL_EM) begin
+        item.addr = 16'(rand_below(table_words(TBL_EM)));
+        item.word = em_addr(port - P_EM, item.addr);
+      end else begin
+        item.word = rand_below(table_words(item.table_id));
+        item.addr = 16'(item.word);
+      end
+      item.kind = (reads.size() == 0) ? 1 + rand_below(2) : rand_below(3);
+      reads.push_back(item);
+    end
+    foreach (reads[index])
+      op_queue.push_back(make_op(OP_WRITE, reads[index].table_id, reads[index].word,
+                                 rand_word() & width_mask(reads[index].table_id), 0));
+    drain();
+    group_flips(reads);
+
+    // Bad column words read again by a port that does not own their bank
+    count = reads.size();
+    for (int unsigned index = 0; index < count; index++) begin
+      if (!is_col_port(reads[index].port) || reads[index].kind == 0 || !chance(60)) continue;
+      col = col_of(reads[index].table_id);
+      port = owner_port((port_owner(reads[index].port) + 1 + rand_below(2)) % 3, col);
+      if (used[port]) continue;
+      used[port] = 1'b1;
+      item = reads[index];
+      item.port = port;
+      item.kind = 3;
+      reads.push_back(item);
+    end
+
+    foreach (reads[index]) begin
+      port = reads[index].port;
+      group_probe[port] = 1'b1;
+      group_sbe[port] = reads[index].kind == 1;
+      group_dbe[port] = reads[index].kind == 2;
+      group_zero[port] = reads[index].kind == 3;
+      schedule_read(port, int'(cycle) + 3, reads[index].addr, epoch, 1'b1);
+    end
+    run_cycles(12);
+    foreach (group_probe[index]) group_probe[index] = 1'b0;
+    reads = reads[0:count-1];
+    group_flips(reads);
+    order_rounds++;
+  endtask
+
+  task automatic report_order();
+    for (int unsigned round = 0; round < 60; round++) report_order_round();
+    op_queue.push_back(make_op(OP_FILL, TBL_CARVE, 0, '0, NUM_COLS - 1));
+    drain();
+  endtask
+
+  // Every RPF table reads zero after the clear, by key and indirectly
+  task automatic rpf_clear_check();
+    table_e tables[4] = '{TBL_RPF_ROOT4, TBL_RPF_ROOT6, TBL_RPF_MAP, TBL_RPF_SET};
+    int unsigned ports[4] = '{P_RPF_ROOT4, P_RPF_ROOT6, P_RPF_MAP, P_RPF_SET};
+    int unsigned keys_before[4];
+    int unsigned reads_before[4];
+    int unsigned addr;
+    foreach (tables[index]) begin
+      keys_before[index] = table_key_checks[tables[index]];
+      reads_before[index] = table_read_checks[tables[index]];
+      for (int unsigned count = 0; count < 8; count++) begin
+        addr = count == 0 ? table_words(tables[index]) - 1 : rand_below(table_words(tables[index]));
+        if (newest(tables[index], addr) != '0) fail("RPF clear check after writes");
+        op_queue.push_back(make_op(OP_READ, tables[index], addr, '0, 0));
+        schedule_read(ports[index], int'(cycle) + 2 + count, 16'(addr), epoch, 1'b0);
+      end
+    end
+    drain();
+    foreach (tables[index]) begin
+      if (table_key_checks[tables[index]] != keys_before[index] + 8 ||
+          table_read_checks[tables[index]] != reads_before[index] + 8)
+        fail($sformatf("table %0d: clear not seen by every read", tables[index]));
+      else clear_checks += 16;
+    end
   endtask
 
   // Quad read of one word in table `table_index`, the other slots at random
@@ -1901,7 +2289,7 @@ module tb_table_mem;
     op_percent = 70;
     target = scrub_passes + CLEAN_PASSES;
     start = cycle;
-    while (scrub_passes < target && cycle - start < CLEAN_PASSES * 200_000) feed(100, 25);
+    while (scrub_passes < target && cycle - start < CLEAN_PASSES * 11 * longint'(pass_length())) feed(100, 25);
     if (scrub_passes < target) fail("scrub passes under traffic never completed");
     scrub_interval = '0;
     drain();
@@ -1926,6 +2314,10 @@ module tb_table_mem;
     words.push_back('{TBL_PAIR, PAIR_COPIES - 1, rand_below(table_words(TBL_PAIR))});
     words.push_back('{TBL_EM, 0, em_addr(rand_below(NUM_EM_TABLES), rand_below(256))});
     words.push_back('{TBL_ACL_RULE, ACL_RULE_COPIES - 1, rand_below(table_words(TBL_ACL_RULE))});
+    words.push_back('{TBL_RPF_ROOT4, 0, rand_below(4096)});
+    words.push_back('{TBL_RPF_ROOT6, 0, rand_below(4096)});
+    words.push_back('{TBL_RPF_MAP, 0, rand_below(table_words(TBL_RPF_MAP))});
+    words.push_back('{TBL_RPF_SET, 0, rand_below(table_words(TBL_RPF_SET))});
     bad = '{TBL_PATH, 0, rand_below(table_words(TBL_PATH))};
     foreach (words[index])
       op_queue.push_back(make_op(
@@ -1951,7 +2343,7 @@ module tb_table_mem;
 
     scrub_phase = 1'b1;
     scrub_interval = 16'd2;
-    wait_passes(2, 200_000);
+    wait_passes(2, 11 * longint'(pass_length()));
     scrub_interval = '0;
     run_cycles(20);
     scrub_phase = 1'b0;
@@ -2057,7 +2449,7 @@ module tb_table_mem;
       step();
     end
     // The rest of this pass and one more find none of the bad words again
-    wait_passes(2, 400_000);
+    wait_passes(2, 22 * longint'(pass_length()));
     scrub_interval = '0;
     drain();
     scrub_phase = 1'b0;
@@ -2072,16 +2464,52 @@ module tb_table_mem;
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
 
+  // Place of a reported word in the scrub walk, for tables whose copies are not both in play
+  function automatic longint walk_rank(table_e table_id, int unsigned addr);
+    table_e order[22] = '{
+        TBL_VRF_BIND,
+        TBL_ROOT4,
+        TBL_ROOT6,
+        TBL_COL1,
+        TBL_COL2,
+        TBL_COL3,
+        TBL_COL4,
+        TBL_COL5,
+        TBL_COL6,
+        TBL_COL7,
+        TBL_COL8,
+        TBL_PATH,
+        TBL_GROUP,
+        TBL_MEMBER,
+        TBL_PAIR,
+        TBL_ADJ,
+        TBL_EM,
+        TBL_ACL_RULE,
+        TBL_RPF_ROOT4,
+        TBL_RPF_ROOT6,
+        TBL_RPF_MAP,
+        TBL_RPF_SET
+    };
+    foreach (order[index])
+      if (order[index] == table_id) return (longint'(index) << 20) | longint'(addr);
+    return -1;
+  endfunction
+
+  longint scrub_log[$];
+
   // Scrub reads since the last pass pulse, and the count of each finished pass
   int unsigned scrub_reads;
   int unsigned pass_reads[$];
 
+  // The walk starts over in the cycle of the pass pulse, so a read made then opens the next pass
   always @(negedge clk) begin
-    if (!rst_n) scrub_reads = 0;
-    else if (dut.u_scrub.started) scrub_reads++;
-    if (rst_n && scrub_pass) begin
-      pass_reads.push_back(scrub_reads);
+    if (!rst_n) begin
       scrub_reads = 0;
+    end else if (scrub_pass) begin
+      pass_reads.push_back(scrub_reads);
+      scrub_reads = dut.u_scrub.started ? 1 : 0;
+    end else if (dut.u_scrub.started) begin
+      scrub_reads++;
     end
   end
 
@@ -2095,6 +2523,8 @@ module tb_table_mem;
     total += MEMBER_COPIES * table_words(TBL_MEMBER) + PAIR_COPIES * table_words(TBL_PAIR);
     total += table_words(TBL_ADJ) + NUM_EM_TABLES * table_words(TBL_EM);
     total += ACL_RULE_COPIES * table_words(TBL_ACL_RULE);
+    total += table_words(TBL_RPF_ROOT4) + table_words(TBL_RPF_ROOT6);
+    total += table_words(TBL_RPF_MAP) + table_words(TBL_RPF_SET);
     return total;
   endfunction
 
@@ -2118,6 +2548,10 @@ module tb_table_mem;
     words.push_back('{TBL_MEMBER, MEMBER_COPIES - 1, rand_below(table_words(TBL_MEMBER))});
     words.push_back('{TBL_EM, 0, em_addr(NUM_EM_TABLES - 1, rand_below(table_words(TBL_EM)))});
     words.push_back('{TBL_ACL_RULE, ACL_RULE_COPIES - 1, table_words(TBL_ACL_RULE) - 1});
+    words.push_back('{TBL_RPF_ROOT4, 0, 0});
+    words.push_back('{TBL_RPF_ROOT6, 0, rand_below(4096)});
+    words.push_back('{TBL_RPF_MAP, 0, rand_below(table_words(TBL_RPF_MAP))});
+    words.push_back('{TBL_RPF_SET, 0, table_words(TBL_RPF_SET) - 1});
     bad = '{TBL_VRF_BIND, 0, 1 + rand_below(8)};
 
     // Known data, then the flips
@@ -2128,6 +2562,7 @@ module tb_table_mem;
         make_op(OP_WRITE, bad.table_id, bad.addr, rand_word() & width_mask(bad.table_id), 0));
     drain();
     scrub_words.delete();
+    scrub_log = {};
     foreach (words[index]) begin
       inject(words[index].table_id, words[index].copy, words[index].addr,
              '{rand_below(table_bits(words[index].table_id))});
@@ -2137,7 +2572,9 @@ module tb_table_mem;
     scrub_words[word_key(bad.table_id, bad.addr)] = -1;
     if (scrub_reads != 0 || pass_reads.size() != 0) fail("scrub reads before the interval was set");
 
-    // First half of the pass
+    // First half of the pass. The interval is set just after a clock edge, so the monitor sees
+    // the first read.
+    step();
     scrub_phase = 1'b1;
     scrub_interval = 16'd1;
     start = cycle;
@@ -2181,6 +2618,17 @@ module tb_table_mem;
       fail($sformatf("double error reported %0d times, want once in each pass",
                      -1 - scrub_words[word_key(bad.table_id, bad.addr)]));
     if (scrub_passes != 1) fail($sformatf("%0d scrub passes, want 1", scrub_passes));
+
+    // Reports of the first pass in walk order, then the double error again
+    if (scrub_log.size() != words.size() + 2) begin
+      fail($sformatf("%0d scrub reports, want %0d", scrub_log.size(), words.size() + 2));
+    end else begin
+      for (int index = 1; index <= words.size(); index++)
+        if (scrub_log[index] <= scrub_log[index-1])
+          fail($sformatf("scrub report %0d out of walk order", index));
+      if (scrub_log[words.size()+1] != walk_rank(bad.table_id, bad.addr))
+        fail("second pass did not begin with the double error");
+    end
     probe(bad.table_id, bad.copy, bad.addr, 1'b0, 1'b1);
     read_op(bad.table_id, bad.addr, 1'b0, 1'b1);
 
@@ -2307,6 +2755,18 @@ module tb_table_mem;
     em_key_checks = 0;
     beyond_reads = 0;
     beyond_writes = 0;
+    foreach (owner_checks[port, owner]) owner_checks[port][owner] = 0;
+    foreach (table_key_checks[index]) begin
+      table_key_checks[index] = 0;
+      table_epoch_checks[index] = 0;
+      table_read_checks[index] = 0;
+    end
+    foreign_checks = 0;
+    rpf_col_checks = 0;
+    rpf_col_epoch_checks = 0;
+    carve_epoch_checks = 0;
+    order_rounds = 0;
+    clear_checks = 0;
     quad_checks = 0;
     count_reads_total = 0;
     stash_ops_total = 0;
@@ -2326,10 +2786,13 @@ module tb_table_mem;
     port_percent = 0;
     op_percent = 100;
     probe_pending = 1'b0;
+    probe_owner = 0;
     probe_port = 0;
     probe_addr = '0;
     probe_sbe = 1'b0;
     probe_dbe = 1'b0;
+    probe_zero = 1'b0;
+    foreach (group_probe[index]) group_probe[index] = 1'b0;
     read_flags_sbe = 1'b0;
     read_flags_dbe = 1'b0;
     op_valid_q = 1'b0;
@@ -2389,6 +2852,7 @@ module tb_table_mem;
 `endif
 
     // Clear after reset: every sampled word reads zero
+    rpf_clear_check();
     traffic_on   = 1'b1;
     key_percent  = 90;
     port_percent = 80;
@@ -2431,6 +2895,14 @@ module tb_table_mem;
     error_walk(TBL_MEMBER, 1, rand_below(table_words(TBL_MEMBER)));
     error_walk(TBL_ACL_RULE, 0, rand_below(table_words(TBL_ACL_RULE)));
     error_walk(TBL_ACL_RULE, 3, rand_below(table_words(TBL_ACL_RULE)));
+    error_walk(TBL_RPF_ROOT4, 0, rand_below(4096));
+    error_walk(TBL_RPF_ROOT6, 0, rand_below(4096));
+    error_walk(TBL_RPF_MAP, 0, rand_below(table_words(TBL_RPF_MAP)));
+    error_walk(TBL_RPF_SET, 0, rand_below(table_words(TBL_RPF_SET)));
+    col_error_walk(TBL_COL2, 2, rand_below(table_words(TBL_COL2)));
+    col_error_walk(TBL_COL7, 2, rand_below(table_words(TBL_COL7)));
+    col_error_walk(TBL_COL4, 1, rand_below(table_words(TBL_COL4)));
+    report_order();
     for (int unsigned table_index = 0; table_index < NUM_EM_TABLES; table_index++) begin
       error_walk(TBL_EM, 0, em_addr(table_index, rand_below(table_words(TBL_EM))));
       quad_error_walk(table_index);
@@ -2474,6 +2946,8 @@ module tb_table_mem;
     @(negedge clk);
     if (!(op_bus.valid && op_bus.ready))
       fail("first operation not taken in the first cycle of init done");
+    step();
+    rpf_clear_check();
     traffic_on = 1'b1;
     run_cycles(300);
     read_op(TBL_ADJ, int'(first_op.addr), 1'b0, 1'b0);
@@ -2496,6 +2970,23 @@ module tb_table_mem;
     $display("table_mem: %0d reads of other words inside a scrub window", race_reads);
     $display("table_mem: %0d reads and %0d writes of profile word 3 or past a register's depth",
              beyond_reads, beyond_writes);
+    $display("table_mem: RPF key reads root4 %0d root6 %0d map %0d set %0d column %0d,",
+             table_key_checks[TBL_RPF_ROOT4], table_key_checks[TBL_RPF_ROOT6],
+             table_key_checks[TBL_RPF_MAP], table_key_checks[TBL_RPF_SET], rpf_col_checks);
+    $display("table_mem: decided by a wave root4 %0d root6 %0d map %0d set %0d column %0d,",
+             table_epoch_checks[TBL_RPF_ROOT4], table_epoch_checks[TBL_RPF_ROOT6],
+             table_epoch_checks[TBL_RPF_MAP], table_epoch_checks[TBL_RPF_SET],
+             rpf_col_epoch_checks);
+    $display("table_mem: indirect reads root4 %0d root6 %0d map %0d set %0d,",
+             table_read_checks[TBL_RPF_ROOT4], table_read_checks[TBL_RPF_ROOT6],
+             table_read_checks[TBL_RPF_MAP], table_read_checks[TBL_RPF_SET]);
+    $display("table_mem: %0d cleared words read, %0d column reads decided by a carve wave,",
+             clear_checks, carve_epoch_checks);
+    $display("table_mem: %0d reads of banks owned by another port or none, %0d report order rounds",
+             foreign_checks, order_rounds);
+    for (int unsigned owner = 0; owner < 4; owner++)
+      $display("table_mem: bank owner %0d read by LPM %0d, ACL %0d, RPF %0d times", owner,
+               owner_checks[0][owner], owner_checks[1][owner], owner_checks[2][owner]);
     if (ecc_expect.size() != 0) fail($sformatf("%0d ECC reports never came", ecc_expect.size()));
     if (key_checks < MIN_KEY_CHECKS) fail("too few key reads checked");
     if (epoch_checks < MIN_EPOCH_CHECKS) fail("too few reads decided by a wave");
@@ -2518,6 +3009,26 @@ module tb_table_mem;
     if (race_reads < MIN_RACE_READS) fail("too few reads between a scrub read and its write-back");
     if (write_back_waits < MIN_WRITE_BACK_WAITS) fail("too few write-backs that waited");
     if (multi_reports < MIN_MULTI_REPORTS) fail("too few reports of several errors in a cycle");
+    foreach (rpf_tables[index]) begin
+      if (table_key_checks[rpf_tables[index]] < MIN_RPF_KEY_CHECKS)
+        fail($sformatf("too few key reads of table %0d", rpf_tables[index]));
+      if (table_epoch_checks[rpf_tables[index]] < MIN_RPF_EPOCH_CHECKS)
+        fail($sformatf("too few reads of table %0d decided by a wave", rpf_tables[index]));
+      if (table_read_checks[rpf_tables[index]] < MIN_RPF_READ_CHECKS)
+        fail($sformatf("too few indirect reads of table %0d", rpf_tables[index]));
+    end
+    if (rpf_col_checks < MIN_RPF_KEY_CHECKS) fail("too few RPF column reads");
+    if (rpf_col_epoch_checks < MIN_RPF_EPOCH_CHECKS)
+      fail("too few RPF column reads decided by a wave");
+    if (carve_epoch_checks < MIN_RPF_EPOCH_CHECKS)
+      fail("too few column reads decided by a carve wave");
+    for (int unsigned port = 0; port < 3; port++)
+      for (int unsigned owner = 0; owner < 4; owner++)
+        if (owner_checks[port][owner] < MIN_OWNER_CHECKS)
+          fail($sformatf("too few reads by port %0d of banks owned by %0d", port, owner));
+    if (clear_checks < 2 * 4 * 16) fail("too few reads of cleared RPF words");
+    if (foreign_checks < MIN_FOREIGN_CHECKS) fail("too few error reads by a port without the bank");
+    if (order_rounds < MIN_ORDER_ROUNDS) fail("too few report order rounds");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
