@@ -69,7 +69,7 @@ module ar_tmem_column_chk
     // One key read per RAM, from the owner
     a_one_key_read :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_selects))
-    else $error("bank %0d selected for ports %b in one cycle", bank, bank_selects);
+    else $error("bank %0d selected for ports %b in one cycle", bank, $sampled(bank_selects));
 
     a_owner_read :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,9 +78,15 @@ module ar_tmem_column_chk
       $error(
           "bank %0d owned by %0d: key read %b, ports %b address it",
           bank,
-          carve[bank],
-          bank_key_en[bank],
-          bank_hits
+          $sampled(
+              carve[bank]
+          ),
+          $sampled(
+              bank_key_en[bank]
+          ),
+          $sampled(
+              bank_hits
+          )
       );
 
     a_owner_row :
@@ -90,14 +96,28 @@ module ar_tmem_column_chk
       $error(
           "bank %0d read at row %0d, its owner asked for row %0d",
           bank,
-          bank_key_row[bank],
-          owner_row
+          $sampled(
+              bank_key_row[bank]
+          ),
+          $sampled(
+              owner_row
+          )
       );
 
     // Busy for operations whenever any port addresses it
     a_bank_busy :
     assert property (@(posedge clk) disable iff (!rst_n) key_busy[bank] == (bank_hits != '0))
-    else $error("bank %0d busy %b with ports %b addressing it", bank, key_busy[bank], bank_hits);
+    else
+      $error(
+          "bank %0d busy %b with ports %b addressing it",
+          bank,
+          $sampled(
+              key_busy[bank]
+          ),
+          $sampled(
+              bank_hits
+          )
+      );
   end
 
 endmodule
