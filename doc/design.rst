@@ -556,12 +556,25 @@ bits. The check bits are generated on every write and checked on every read,
 so no other unit sees them. A corrected error is counted, and an
 uncorrectable one turns the key's result into an error punt and is logged.
 The error report of a lane counts the flags of all of its read ports in one
-cycle (39 sources), so several errors found together are all counted. The
+cycle (51 sources), so several errors found together are all counted. The
 table and address of the first are picked with a one-hot word over the
 sources, uncorrectable ones first, and the register block logs that one.
 
-The carve map gives each bank of a search column to the LPM or the ACL. A read
-by the other owner returns a zero word, which is an empty node.
+The carve map gives each bank of a search column to the destination LPM, the
+ACL or the reverse-path check, or to none of them, with two bits per bank. A
+column has a read port for each of the three, and only the owner's read
+reaches the bank, so a bank still sees one key read per cycle. A port reading
+a bank it does not own gets a zero word without error flags, which is an empty
+node. Every port that addresses a bank keeps it busy for operations in that
+cycle, owner or not, so the busy bit that gates the pending registers does
+not wait for the owner compare.
+
+The reverse-path check has RAMs of its own beside the column nodes: the RPF
+IPv4 and IPv6 roots (4,096 words of 512 bits, read at stage 0 with the
+destination roots), the RPF map (one 14-bit entry per path-list index, read
+at stage 30) and the RPF sets (4,096 masks of 256 ports, read at stage 33).
+They are ordinary table RAMs with their own pending registers, wave writes,
+clearing, scrubbing and error reports.
 
 After reset the table memory writes every word of every RAM to zero with
 valid check bits, all RAMs in parallel, before any port accepts a transfer.
@@ -588,6 +601,10 @@ The table memory is split into these modules:
        of four banks
    * - ``ar_tmem_fib``
      - Path list, ECMP groups, member and pair copies, adjacencies
+   * - ``ar_tmem_rpf``
+     - RPF roots, RPF map and RPF sets
+   * - ``ar_tmem_init``
+     - Clearing of every RAM after reset
    * - ``ar_tmem_cfg``, ``ar_tmem_cfg_regs``, ``ar_tmem_cfg_small``
      - Configuration registers in groups (port bindings, profiles, rule-set
        roots, and the carve map, result and fast-reroute words and stash
