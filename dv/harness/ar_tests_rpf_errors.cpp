@@ -496,6 +496,12 @@ void order_case(Bench& bench, std::shared_ptr<RpfPlan> plan, std::function<Order
 }
 
 void order_cases(Bench& bench, std::shared_ptr<RpfPlan> plan) {
+  // Every link up and no more events, so that a walk reads the primary
+  // adjacency of its hashed member
+  bench.wait_drained();
+  bench.then_do([&bench]() { bench.set_live_rate(0.0); });
+  live_all_up(bench);
+
   // Path list of one key at stage 35, RPF map of a key five cycles behind at stage 30
   order_case(bench, plan, [&bench]() {
     OrderCase test;
