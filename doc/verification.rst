@@ -344,6 +344,12 @@ Top-level tests
        notes. Keys on both ends of every interval as destination and as
        source, strict in even profiles and loose in odd ones, with keys aimed
        at the rules, then 160 hit counters per lane read back
+   * - ``top_rpf_disjoint4``
+     - Full size, outside ``make capacity``: as ``rpf_capacity4`` with 128K
+       disjoint IPv4 prefixes that touch nowhere, one in each /17 block. The
+       262,145 intervals of each tree need a sixth level, which no carving
+       holds beside the 8K rules, so the run fails at its load and is in
+       ``KNOWN_FAIL``
 
 ACL compiler figures
 --------------------

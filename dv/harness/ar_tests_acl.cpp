@@ -1243,7 +1243,9 @@ void log_owner_words(Bench& bench, AclPlane& plane, const std::string& when) {
   bench.log(text);
 }
 
-void test_rpf_capacity(Bench& bench, bool v6) {
+// With `disjoint`, the IPv4 prefixes are the worst case for the trees: no
+// two touch, so each adds two intervals
+void test_rpf_capacity(Bench& bench, bool v6, bool disjoint) {
   auto plane = std::make_shared<AclPlane>(bench);
   auto universe = std::make_shared<AclUniverse>(bench);
   const int rules_total = bench.geometry().depth(kTabAclRule);
@@ -1294,7 +1296,8 @@ void test_rpf_capacity(Bench& bench, bool v6) {
       if (carve[column - 1][bank] == 'R') bench.builder().set_owner(column, bank, kOwnerRpf);
     }
   }
-  acl_open(bench, [&bench, plane, universe, per_set, lpm_offset, rpf_offset, prefixes, v6]() {
+  acl_open(bench, [&bench, plane, universe, per_set, lpm_offset, rpf_offset, prefixes, v6,
+                   disjoint]() {
     fib_setup(bench);
     for (int column = 1; column <= kColumns; column++) {
       bench.word(kTabCarve, column - 1, word_of(bench.builder().carve_word(column)), false);
@@ -1329,6 +1332,17 @@ void test_rpf_capacity(Bench& bench, bool v6) {
     }
 
     bench.set_rpf_mirror(true);
+    if (disjoint) {
+      // One prefix of /19 to /32 in each /17 block, clear of both block edges
+      for (uint32_t block = 0; block < static_cast<uint32_t>(prefixes); block++) {
+        int len = 19 + static_cast<int>(bench.random(14));
+        uint32_t slots = 1u << (len - 17);
+        uint32_t slot = 1 + static_cast<uint32_t>(bench.random(slots - 2));
+        u128 addr = (static_cast<u128>(block) << 15) | (static_cast<u128>(slot) << (32 - len));
+        uint32_t path = static_cast<uint32_t>(bench.random(kPaths));
+        bench.route_add(kCapacityVrf, false, addr, len, make_result(kKindPath, path));
+      }
+    }
     u128 mask = v6 ? ~static_cast<u128>(0) : static_cast<u128>(0xFFFFFFFFULL);
     while (!bench.builder().prefixes(kCapacityVrf, v6) ||
            static_cast<int>(bench.builder().prefixes(kCapacityVrf, v6)->size()) < prefixes) {
@@ -1411,8 +1425,8 @@ bool run_acl_test(Bench& bench, const std::string& name) {
     test_acl_full(bench, FullTest::kSpread);
     return true;
   }
-  if (name == "rpf_capacity4" || name == "rpf_capacity6") {
-    test_rpf_capacity(bench, name == "rpf_capacity6");
+  if (name == "rpf_capacity4" || name == "rpf_capacity6" || name == "rpf_disjoint4") {
+    test_rpf_capacity(bench, name == "rpf_capacity6", name == "rpf_disjoint4");
     return true;
   }
   if (name == "acl_capacity") {

@@ -41,12 +41,16 @@ endef
 
 CAPACITY_TIMEOUT ?= 14400
 CAPACITY_RUNS := capacity acl_capacity rpf_capacity4 rpf_capacity6
-FULL_SIZE_TESTS := $(CAPACITY_RUNS) acl_8k acl_spread
+FULL_SIZE_TESTS := $(CAPACITY_RUNS) acl_8k acl_spread rpf_disjoint4
 $(foreach test,$(FULL_SIZE_TESTS),$(eval $(call full_size_test,$(test))))
 top_acl_8k_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_8k.seeds)
 # No draw of 8K rules in one set compiles within the eight columns yet
 KNOWN_FAIL += top_acl_8k
 top_acl_spread_SEEDS := $(shell cat $(TOP_SEED_DIR)/acl_spread.seeds)
+# 128K disjoint IPv4 prefixes that touch nowhere need a sixth tree level,
+# which no carving holds beside the 8K rules with the check on
+top_rpf_disjoint4_SEEDS := $(shell cat $(TOP_SEED_DIR)/rpf_disjoint4.seeds)
+KNOWN_FAIL += top_rpf_disjoint4
 
 # make capacity: the LPM alone (128K IPv4, then 32K IPv6 prefixes), 8K ACL
 # rules over 16 rule sets beside the 128K IPv4 prefixes, and with the check
