@@ -56,7 +56,7 @@ ProfileSpec rpf_spec(int profile) {
       spec.precedence = {kSrcAcl, kSrcLpm, 0};
       spec.acl_set = kDenySet;
       break;
-    case kOff6: spec.rpf = {24, 3, true, kRpfDrop, 0}; break;
+    case kOff6: spec.rpf = {24, 3, true, kRpfDrop, 0}; break;  // the reserved mode, read as off
     default: spec.rpf = {kLpmOffset6, kRpfLoose, false, kRpfDrop, 0}; break;
   }
   return spec;
@@ -469,7 +469,8 @@ void order_case(Bench& bench, std::shared_ptr<RpfPlan> plan, std::function<Order
     uint64_t dbe = (*seen)[0] - (*base)[1];
     uint32_t log = (*seen)[1];
     char text[240];
-    snprintf(text, sizeof text, "rpf order %s: %llu uncorrectable reports (expected %llu), ECC_LOG %08x, ECC_LOST %u",
+    snprintf(text, sizeof text,
+             "rpf order %s: %llu uncorrectable reports (expected %llu), ECC_LOG %08x, ECC_LOST %u",
              test->name.c_str(), static_cast<unsigned long long>(dbe),
              static_cast<unsigned long long>(expected), log, (*seen)[2]);
     bench.log(text);
@@ -480,7 +481,7 @@ void order_case(Bench& bench, std::shared_ptr<RpfPlan> plan, std::function<Order
       named = named || log == want;
     }
     if (expected < 2 || dbe != expected || !named || (*seen)[2] != expected - 1) {
-      bench.fail(std::string(text) + ", the log must name the first read in the order of the reports");
+      bench.fail(std::string(text) + ", the log must name the first read in report order");
     }
 
     // Words rewritten, and the usual keys again
@@ -507,7 +508,8 @@ void order_cases(Bench& bench, std::shared_ptr<RpfPlan> plan) {
     OrderCase test;
     test.name = "path list before RPF map";
     test.lane = 0;
-    test.flips = {{{0, kTabPath, 3, 0}, bits_mask({1, 2})}, {{0, kTabRpfMap, 4, 0}, bits_mask({3, 4})}};
+    test.flips = {{{0, kTabPath, 3, 0}, bits_mask({1, 2})},
+                  {{0, kTabRpfMap, 4, 0}, bits_mask({3, 4})}};
     test.keys = {{0, order_key(bench, kOff4, 10, 10)}, {5, order_key(bench, kLoose4, 20, 30)}};
     test.logged = {test.flips[0].first};
     return test;
@@ -669,7 +671,8 @@ void test_rpf_ecc(Bench& bench) {
     plan->focus = with_family(addresses_through(bench, kVrf, false, true, column, addr), false);
     return phase;
   });
-  expect_seen(bench, plan, "of lane 0 with the check off, most with a source under the leaf", 20, [in_lane](const Seen& seen) {
+  expect_seen(bench, plan, "of lane 0 with the check off, most with a source under the leaf", 20,
+              [in_lane](const Seen& seen) {
                 return in_lane(0)(seen) && seen.profile == kOff4;
               });
   rpf_phase(bench, plan, EccPhase::kShadow, [&bench, plan]() {
@@ -758,7 +761,8 @@ void test_rpf_ecc(Bench& bench) {
   rpf_phase(bench, plan, EccPhase::kShadow, [&bench, plan]() {
     EccPhase phase;
     phase.name = "RPF map entries 0 and 4, corrected, lane 0, rewritten in shadow";
-    phase.flips = {{{0, kTabRpfMap, 0, 0}, bits_mask({13})}, {{0, kTabRpfMap, 4, 0}, bits_mask({1})}};
+    phase.flips = {{{0, kTabRpfMap, 0, 0}, bits_mask({13})},
+                   {{0, kTabRpfMap, 4, 0}, bits_mask({1})}};
     phase.min_corrected = 20;
     plan->focus = sources_where(bench, kVrf, [](uint32_t result) {
       return result_kind(result) == kKindPath &&
@@ -804,7 +808,8 @@ void test_rpf_ecc(Bench& bench) {
   rpf_phase(bench, plan, EccPhase::kInPlace, [&bench, plan]() {
     EccPhase phase;
     phase.name = "RPF sets 0 and 2, corrected, lane 1, probed";
-    phase.flips = {{{1, kTabRpfSet, 2, 0}, bits_mask({255})}, {{1, kTabRpfSet, 0, 0}, bits_mask({0})}};
+    phase.flips = {{{1, kTabRpfSet, 2, 0}, bits_mask({255})},
+                   {{1, kTabRpfSet, 0, 0}, bits_mask({0})}};
     phase.probe = true;
     phase.min_corrected = 20;
     plan->focus = sources_where(bench, kVrf, [](uint32_t result) {
