@@ -141,6 +141,8 @@ class Bench {
     acl_leaf_ = std::move(leaf);
   }
   uint64_t failovers(int lane) const { return failovers_[lane]; }
+  // Epoch of the result being checked, for result hooks
+  uint64_t result_epoch(int lane) const { return last_epoch_[lane]; }
   void set_active_vrfs(std::vector<int> vrfs) { active_vrfs_ = std::move(vrfs); }
   bool random_key(int lane, Key& key);
   void aim(Key& key);  // LPM address inside one of the VRF's prefixes, most of the time

@@ -2639,6 +2639,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (run_error_test(bench, name)) return;
   if (run_check_test(bench, name)) return;
   if (run_acl_test(bench, name)) return;
+  if (run_rpf_update_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }
 

@@ -169,3 +169,8 @@ $(ACL_STATS_DIR)/ar_acl_stats: $(ACL_STATS_CXX) $(wildcard dv/harness/*.h dv/mod
 .PHONY: acl-compile-stats
 acl-compile-stats: $(ACL_STATS_DIR)/ar_acl_stats
 	$(ACL_STATS_DIR)/ar_acl_stats $(ACL_STATS_SEEDS) | tee $(ACL_STATS_DIR)/stats.txt
+
+# The reverse-path check under updates: repointed path lists and sets, a
+# shrinking group, banks moved between owners, node writes under load, reset
+RPF_UPDATE_TESTS := rpf_repoint rpf_shrink rpf_carve rpf_rate rpf_reset
+$(foreach test,$(RPF_UPDATE_TESTS),$(eval $(call top_test,$(test))))
