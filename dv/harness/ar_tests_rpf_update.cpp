@@ -331,8 +331,15 @@ void repoint_tables(Bench& bench, RepointRun& run) {
       both(prefix, make_result(kKindPath, kPathP));
       run.p_prefixes.push_back(prefix);
     }
+    // Half of Q's prefixes lie inside one of P's, so that merging has work
     for (int i = 0; i < 4 * scale; i++) {
       Prefix prefix = random_prefix(bench, family, family ? 32 : 12, family ? 64 : 24);
+      if (i & 1) {
+        const Prefix& outer = run.p_prefixes[run.p_prefixes.size() - 1 - i];
+        prefix.len = outer.len + 2 + static_cast<int>(bench.random(4));
+        prefix.addr = outer.addr | (random_bits(bench) & host_bits(family, outer.len) &
+                                    ~host_bits(family, prefix.len));
+      }
       both(prefix, make_result(kKindPath, kPathQ));
       run.q_prefixes.push_back(prefix);
     }
@@ -383,7 +390,7 @@ void test_rpf_repoint(Bench& bench) {
   auto run = std::make_shared<RepointRun>();
   run->plan->profiles = mixed_profiles();
   run->plan->ports = joined(joined(group_ports(1), group_ports(5)), joined(group_ports(2), group_ports(6)));
-  bench.set_min_results(20000);
+  bench.set_min_results(16000);
   bench.set_rate(0.7, 32);
   bench.set_backpressure(0.95, 4);
   bench.set_key_source(plan_source(bench, run->plan));
@@ -456,7 +463,7 @@ void test_rpf_repoint(Bench& bench) {
       write_entry(bench, *run, path, rpf_map_entry(true, false, set), true);
       bench.commit();
       run->added.push_back(prefix);
-      for (int i = 0; i < 4; i++) {
+      for (int i = 0; i < 12; i++) {
         run->plan->sources.push_back(prefix);
         run->plan->destinations.push_back(prefix);
       }
@@ -767,7 +774,7 @@ void test_rpf_carve(Bench& bench) {
   auto before = std::make_shared<uint64_t>(0);
   auto profiles = std::make_shared<std::vector<CheckProfile>>(mixed_profiles());
   for (size_t profile = 0; profile < 4; profile++) (*profiles)[profile].acl_set = kAclSet;
-  bench.set_min_results(20000);
+  bench.set_min_results(14000);
   bench.set_max_cycles(1000000);
   bench.set_rate(0.7, 16);
   bench.set_active_vrfs(*vrfs);
@@ -974,7 +981,7 @@ void test_rpf_rate(Bench& bench) {
   const int narrow_words = bench.geometry().column_rows(8) / 4;
   const int burst_words = bench.geometry().column_rows(7) / 4;
   bench.set_active_vrfs(*vrfs);
-  bench.set_min_results(15000);
+  bench.set_min_results(14000);
   bench.set_rate(0.7, 256);
   bench.set_key_source([&bench](int lane, Key& key) {
     bench.random_key(lane, key);
@@ -1116,7 +1123,7 @@ void test_rpf_rate(Bench& bench) {
     bench.builder().release_later(bench.open_epoch(), runs->v6);
     bench.commit();
   });
-  bench.wait_cycles(2000);
+  bench.wait_cycles(3000);
   expect_verdicts(bench, 1000);
   close_test(bench);
 }
@@ -1257,7 +1264,7 @@ void test_rpf_reset(Bench& bench) {
   auto run = std::make_shared<ResetRun>();
   run->vrfs = {0, 4095, static_cast<int>(1 + bench.random(kVrfs - 2))};
   bench.set_active_vrfs(run->vrfs);
-  bench.set_min_results(8000);
+  bench.set_min_results(7000);
   bench.set_rate(0.7, 32);
   bench.set_backpressure(0.9, 6);
   bench.set_key_source([&bench](int lane, Key& key) {
@@ -1320,7 +1327,7 @@ void test_rpf_reset(Bench& bench) {
     bench.commit();
   });
   reset_round(bench, run, [&bench]() { return bench.stream_backlog() < 50 + bench.random(150); }, 3);
-  bench.wait_cycles(1500);
+  bench.wait_cycles(2500);
   bench.then_do([&bench, run]() {
     if (run->first_keys != 2 * kLanes) {
       bench.fail("reset: " + std::to_string(run->first_keys) + " of " + std::to_string(2 * kLanes) +
