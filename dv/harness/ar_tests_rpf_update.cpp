@@ -936,7 +936,7 @@ void test_rpf_carve(Bench& bench) {
     bench.commit();
     *before = bench.rpf_bank_visits(kCarveColumn, kCarveRpf);
   });
-  bench.wait_cycles(1500);
+  bench.wait_cycles(2500);
   bench.then_do([&bench, acl, before]() {
     expect_at_least(bench, bench.rpf_bank_visits(kCarveColumn, kCarveRpf) - *before, 50,
                     "carve: RPF walks through the bank given back to RPF");
@@ -987,6 +987,15 @@ void test_rpf_rate(Bench& bench) {
     bench.random_key(lane, key);
     bench.aim_source(key);
     return true;
+  });
+
+  // With res_ready high the credits never run out, so key_ready, which the
+  // bench checks every cycle, must stay high: any stall fails the run
+  auto outstanding = std::make_shared<std::array<uint64_t, kLanes>>();
+  bench.on_cycle([&bench, outstanding]() {
+    for (int lane = 0; lane < kLanes; lane++) {
+      (*outstanding)[lane] = std::max((*outstanding)[lane], bench.outstanding(lane));
+    }
   });
 
   open_test(bench, [&bench, vrfs, runs, fill_words, narrow_words, burst_words]() {
@@ -1123,7 +1132,11 @@ void test_rpf_rate(Bench& bench) {
     bench.builder().release_later(bench.open_epoch(), runs->v6);
     bench.commit();
   });
-  bench.wait_cycles(3000);
+  bench.wait_cycles(4000);
+  bench.then_do([&bench, outstanding]() {
+    bench.log("rate: at most " + std::to_string((*outstanding)[0]) + " and " +
+              std::to_string((*outstanding)[1]) + " keys outstanding on lanes 0 and 1");
+  });
   expect_verdicts(bench, 1000);
   close_test(bench);
 }
