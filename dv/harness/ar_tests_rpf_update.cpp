@@ -5,7 +5,6 @@
 #include <cstdio>
 #include <map>
 #include <memory>
-#include <set>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -49,12 +48,6 @@ u128 address_in(Bench& bench, const Prefix& prefix) {
 
 // Table words
 
-Word port_set(const std::vector<int>& ports) {
-  Word word;
-  for (int port : ports) word.set(port, 1, 1);
-  return word;
-}
-
 std::vector<int> port_run(int first, int count) {
   std::vector<int> ports;
   for (int i = 0; i < count; i++) ports.push_back(first + i);
@@ -92,8 +85,8 @@ void write_check_profile(Bench& bench, int profile, const CheckProfile& spec, bo
   base.offset = spec.lpm_offset;
   base.acl_set = spec.acl_set;
   base.precedence = {kSrcLpm, spec.acl_set >= 0 ? kSrcAcl : 0, 0};
+  base.rpf = spec.rpf;
   auto words = profile_words(bench, base);
-  spec.rpf.put(words[0]);
   for (int w = 0; w < 3; w++) bench.word(kTabProfile, profile * 4 + w, words[w], in_place);
 }
 
@@ -120,7 +113,9 @@ void write_adjacencies(Bench& bench) {
   bench.burst(kTabAdj, 0, words);
   words.clear();
   int pairs = bench.geometry().depth(kTabPair);
-  for (int p = 0; p < pairs; p++) words.push_back(pair_word(p % adjacencies, (p + 512) % adjacencies));
+  for (int p = 0; p < pairs; p++) {
+    words.push_back(pair_word(p % adjacencies, (p + 512) % adjacencies));
+  }
   bench.burst(kTabPair, 0, words);
 }
 
@@ -293,20 +288,24 @@ uint32_t repoint_other_result(Bench& bench) {
 
 void repoint_tables(Bench& bench, RepointRun& run) {
   write_adjacencies(bench);
-  for (int group = 0; group < 8; group++) write_member_group(bench, group, 4 * group, 2, 16 * group, false);
-  for (int path = 0; path < 16; path++) bench.word(kTabPath, path, path_word(true, path % 8), false);
+  for (int group = 0; group < 8; group++) {
+    write_member_group(bench, group, 4 * group, 2, 16 * group, false);
+  }
+  for (int path = 0; path < 16; path++) {
+    bench.word(kTabPath, path, path_word(true, path % 8), false);
+  }
   bench.word(kTabPath, kPathP, path_word(true, 1), false);
   bench.word(kTabPath, kPathQ, path_word(true, 2), false);
 
   // Map and sets: P and Q share S, the default route's list has the flag
   give_rpf_banks(bench);
   for (int path = 0; path < 16; path++) {
-    bench.word(kTabRpfSet, path, port_set(group_ports(path % 8)), false);
+    bench.word(kTabRpfSet, path, rpf_set_word(group_ports(path % 8)), false);
     run.entries[path] = rpf_map_entry(true, false, path);
   }
-  bench.word(kTabRpfSet, kSetShared, port_set(joined(group_ports(1), group_ports(2))), false);
-  bench.word(kTabRpfSet, kSetMoved, port_set(group_ports(5)), false);
-  bench.word(kTabRpfSet, kSetAll, port_set(port_run(0, kPorts)), false);
+  bench.word(kTabRpfSet, kSetShared, rpf_set_word(joined(group_ports(1), group_ports(2))), false);
+  bench.word(kTabRpfSet, kSetMoved, rpf_set_word(group_ports(5)), false);
+  bench.word(kTabRpfSet, kSetAll, rpf_set_word(port_run(0, kPorts)), false);
   run.entries[kPathP] = rpf_map_entry(true, false, kSetShared);
   run.entries[kPathQ] = rpf_map_entry(true, false, kSetShared);
   run.entries[kPathDefault] = rpf_map_entry(true, true, kSetAll);
@@ -389,7 +388,8 @@ void repoint_tally(Bench& bench, std::shared_ptr<RepointRun> run, int lane, cons
 void test_rpf_repoint(Bench& bench) {
   auto run = std::make_shared<RepointRun>();
   run->plan->profiles = mixed_profiles();
-  run->plan->ports = joined(joined(group_ports(1), group_ports(5)), joined(group_ports(2), group_ports(6)));
+  run->plan->ports =
+      joined(joined(group_ports(1), group_ports(5)), joined(group_ports(2), group_ports(6)));
   bench.set_min_results(16000);
   bench.set_rate(0.7, 32);
   bench.set_backpressure(0.95, 4);
@@ -411,7 +411,9 @@ void test_rpf_repoint(Bench& bench) {
   open_test(bench, [&bench, run]() {
     repoint_tables(bench, *run);
     auto& plan = *run->plan;
-    for (int i = 0; i < 3; i++) plan.sources.insert(plan.sources.end(), run->p_prefixes.begin(), run->p_prefixes.end());
+    for (int i = 0; i < 3; i++) {
+      plan.sources.insert(plan.sources.end(), run->p_prefixes.begin(), run->p_prefixes.end());
+    }
     plan.sources.insert(plan.sources.end(), run->q_prefixes.begin(), run->q_prefixes.end());
     plan.sources.insert(plan.sources.end(), run->other_prefixes.begin(), run->other_prefixes.end());
     plan.destinations = plan.sources;
@@ -426,7 +428,8 @@ void test_rpf_repoint(Bench& bench) {
     bench.then_do([&bench, run, flip]() {
       int side = (flip & 1) == 0 ? 1 : 0;
       bench.word(kTabPath, kPathP, path_word(true, side ? 5 : 1), true);
-      write_entry(bench, *run, kPathP, rpf_map_entry(true, false, side ? kSetMoved : kSetShared), true);
+      write_entry(bench, *run, kPathP,
+                  rpf_map_entry(true, false, side ? kSetMoved : kSetShared), true);
       run->side_from[bench.open_epoch()] = side;
       bench.commit();
     });
@@ -437,12 +440,14 @@ void test_rpf_repoint(Bench& bench) {
     for (int side = 0; side < 2; side++) {
       for (int port_side = 0; port_side < 2; port_side++) {
         for (int passed = 0; passed < 2; passed++) {
-          bench.log("repoint: P on the " + std::string(side ? "new" : "old") + " side, port of the " +
+          bench.log("repoint: P on the " + std::string(side ? "new" : "old") +
+                    " side, port of the " +
                     (port_side ? "new" : "old") + " side, " + (passed ? "passed " : "failed ") +
                     std::to_string(run->seen[side][port_side][passed]));
         }
         if (run->seen[side][port_side][side == port_side ? 1 : 0] < 40) {
-          bench.fail("repoint: too few strict keys of P's sources with P on one side and the port on one side");
+          bench.fail("repoint: too few strict keys of P's sources for one side of P and one side "
+                     "of the port");
         }
       }
     }
@@ -456,7 +461,7 @@ void test_rpf_repoint(Bench& bench) {
       bool v6 = (round & 1) != 0;
       Prefix prefix = random_prefix(bench, v6, v6 ? 40 : 16, v6 ? 56 : 22);
       uint32_t result = make_result(kKindPath, path);
-      bench.word(kTabRpfSet, set, port_set(run->added_ports), false);
+      bench.word(kTabRpfSet, set, rpf_set_word(run->added_ports), false);
       bench.route_add(kVrf, v6, prefix.addr, prefix.len, result);
       bench.rpf_route_add(kVrf, v6, prefix.addr, prefix.len, result);
       bench.word(kTabPath, path, path_word(true, 6), true);
@@ -489,8 +494,8 @@ void test_rpf_repoint(Bench& bench) {
   // S, shared by P and Q, rewritten in place while keys use it
   for (int round = 0; round < 3; round++) {
     bench.then_do([&bench, round]() {
-      auto ports = round & 1 ? joined(group_ports(1), group_ports(2)) : joined(group_ports(3), group_ports(2));
-      bench.word(kTabRpfSet, kSetShared, port_set(ports), true);
+      auto ports = joined(group_ports(round & 1 ? 1 : 3), group_ports(2));
+      bench.word(kTabRpfSet, kSetShared, rpf_set_word(ports), true);
       bench.commit();
     });
     bench.wait_cycles(400 + static_cast<int>(bench.random(200)));
@@ -501,7 +506,7 @@ void test_rpf_repoint(Bench& bench) {
     bench.wait_completions();
     bench.then_do([&bench, run, round]() {
       int set = 50 + (round & 1);
-      bench.word(kTabRpfSet, set, port_set(group_ports(round & 1 ? 4 : 7)), false);
+      bench.word(kTabRpfSet, set, rpf_set_word(group_ports(round & 1 ? 4 : 7)), false);
       write_entry(bench, *run, kPathP, rpf_map_entry(true, false, set), true);
       bench.commit();
     });
@@ -510,7 +515,7 @@ void test_rpf_repoint(Bench& bench) {
 
   // P's set rewritten in place together with P's group
   bench.then_do([&bench]() {
-    bench.word(kTabRpfSet, 51, port_set(group_ports(3)), true);
+    bench.word(kTabRpfSet, 51, rpf_set_word(group_ports(3)), true);
     bench.word(kTabPath, kPathP, path_word(true, 3), true);
     bench.commit();
   });
@@ -579,11 +584,13 @@ void test_rpf_shrink(Bench& bench) {
     bench.word(kTabMember, kShrinkSingleRow, member_row_word(single), false);
     write_member_group(bench, 0, 0, 0, 120, false);
     bench.word(kTabPath, kShrinkPath, path_word(true, kShrinkGroup), false);
-    for (int path : {0, 1, kShrinkDefaultPath}) bench.word(kTabPath, path, path_word(true, 0), false);
+    for (int path : {0, 1, kShrinkDefaultPath}) {
+      bench.word(kTabPath, path, path_word(true, 0), false);
+    }
 
-    bench.word(kTabRpfSet, 10, port_set(shrink_ports(4)), false);
-    bench.word(kTabRpfSet, 1, port_set(port_run(220, 4)), false);
-    bench.word(kTabRpfSet, 2, port_set(port_run(0, kPorts)), false);
+    bench.word(kTabRpfSet, 10, rpf_set_word(shrink_ports(4)), false);
+    bench.word(kTabRpfSet, 1, rpf_set_word(port_run(220, 4)), false);
+    bench.word(kTabRpfSet, 2, rpf_set_word(port_run(0, kPorts)), false);
     bench.word(kTabRpfMap, kShrinkPath, map_word(true, false, 10), false);
     bench.word(kTabRpfMap, 0, map_word(true, false, 1), false);
     bench.word(kTabRpfMap, 1, map_word(true, false, 1), false);
@@ -615,7 +622,9 @@ void test_rpf_shrink(Bench& bench) {
       bench.rpf_route_add(kVrf, family, 0, 0, make_result(kKindPath, kShrinkDefaultPath));
     }
     auto& plan = *run->plan;
-    for (int i = 0; i < 3; i++) plan.sources.insert(plan.sources.end(), group_prefixes.begin(), group_prefixes.end());
+    for (int i = 0; i < 3; i++) {
+      plan.sources.insert(plan.sources.end(), group_prefixes.begin(), group_prefixes.end());
+    }
     plan.sources.insert(plan.sources.end(), others.begin(), others.end());
     plan.destinations = plan.sources;
     std::vector<int> links;
@@ -646,7 +655,7 @@ void test_rpf_shrink(Bench& bench) {
       } else {
         bench.word(kTabGroup, kShrinkGroup, group_word(true, kShrinkBaseRow, step.log2), true);
       }
-      Word ports = port_set(shrink_ports(step.log2));
+      Word ports = rpf_set_word(shrink_ports(step.log2));
       switch (step.set) {
         case ShrinkStep::kInPlace: bench.word(kTabRpfSet, run->set, ports, true); break;
         case ShrinkStep::kShadow: {
@@ -694,9 +703,10 @@ constexpr int kCarveAcl = 3;
 class AclLeaf {
  public:
   explicit AclLeaf(Bench& bench) : bench_(bench) {
-    bench.model().set_acl_hook([this](int, const AclKey&, int, const TableState& state, uint64_t epoch) {
-      return missed(state, epoch);
-    });
+    bench.model().set_acl_hook(
+        [this](int, const AclKey&, int, const TableState& state, uint64_t epoch) {
+          return missed(state, epoch);
+        });
   }
 
   // The leaf written in shadow and the root in place
@@ -757,7 +767,8 @@ void carve_rebuild(Bench& bench, const std::vector<int>& vrfs, bool rpf) {
 }
 
 void carve_write(Bench& bench, bool in_place) {
-  bench.word(kTabCarve, kCarveColumn - 1, word_of(bench.builder().carve_word(kCarveColumn)), in_place);
+  bench.word(kTabCarve, kCarveColumn - 1, word_of(bench.builder().carve_word(kCarveColumn)),
+             in_place);
 }
 
 // Throws when the builder still holds blocks of an owner in the moving bank
@@ -796,7 +807,7 @@ void test_rpf_carve(Bench& bench) {
       for (int port = 0; port < kPorts; port++) {
         if (bench.chance(0.5)) ports.push_back(port);
       }
-      bench.word(kTabRpfSet, set, port_set(ports), false);
+      bench.word(kTabRpfSet, set, rpf_set_word(ports), false);
       bench.word(kTabRpfMap, set, map_word(set != 5, set == 7, set), false);
     }
     for (size_t profile = 0; profile < profiles->size(); profile++) {
@@ -1026,7 +1037,8 @@ void test_rpf_rate(Bench& bench) {
     }
     for (int path = 0; path < SmallFib::kPaths; path++) {
       bench.word(kTabRpfMap, path,
-                 map_word(!bench.chance(0.1), path == 7, static_cast<int>(bench.random(16))), false);
+                 map_word(!bench.chance(0.1), path == 7, static_cast<int>(bench.random(16))),
+                 false);
     }
     for (int profile = 0; profile < kProfiles; profile++) {
       ProfileSpec base = random_profile(bench, 50);
@@ -1110,21 +1122,26 @@ void test_rpf_rate(Bench& bench) {
     uint64_t cycles = bench.record_cycle(runs->epochs[0]) - bench.mark_cycle(1);
     double per_bank = static_cast<double>(fill_words) / static_cast<double>(cycles);
     snprintf(text, sizeof text,
-             "rate: fills of %d words on 4 RPF banks landed in %llu cycles, %.3f writes per bank per cycle",
+             "rate: fills of %d words on 4 RPF banks landed in %llu cycles, "
+             "%.3f writes per bank per cycle",
              fill_words, static_cast<unsigned long long>(cycles), per_bank);
     bench.log(text);
     if (per_bank < 0.25) bench.fail("rate: RPF fill below one write every four cycles per bank");
     const char* names[] = {"one-beat", "IPv4", "IPv6"};
     for (size_t index = 0; index < bursts.size(); index++) {
-      cycles = bench.record_cycle(runs->epochs[1 + index]) - bench.mark_cycle(2 + static_cast<int>(index));
+      int mark = 2 + static_cast<int>(index);
+      cycles = bench.record_cycle(runs->epochs[1 + index]) - bench.mark_cycle(mark);
       double rate = static_cast<double>(bursts[index].words) / static_cast<double>(cycles);
       snprintf(text, sizeof text,
-               "rate: %s node burst of %d words into one RPF bank in %llu cycles, %.3f writes per cycle",
+               "rate: %s node burst of %d words into one RPF bank in %llu cycles, "
+               "%.3f writes per cycle",
                names[index], bursts[index].words, static_cast<unsigned long long>(cycles), rate);
       bench.log(text);
       // The stream carries an IPv4 node in four beats and an IPv6 node in
       // eight, so only the one-beat burst can show the bank's own rate
-      if (index == 0 && rate < 0.25) bench.fail("rate: RPF burst below one write every four cycles");
+      if (index == 0 && rate < 0.25) {
+        bench.fail("rate: RPF burst below one write every four cycles");
+      }
     }
     for (const auto& block : runs->fills) bench.builder().release_later(bench.open_epoch(), block);
     bench.builder().release_later(bench.open_epoch(), runs->narrow);
@@ -1310,8 +1327,9 @@ void test_rpf_reset(Bench& bench) {
       if (accepted == bench.init_cycle()) {
         run->first_keys++;
       } else {
-        bench.fail("reset: lane " + std::to_string(lane) + " first result after the reset is of cycle " +
-                   std::to_string(accepted) + ", init done in " + std::to_string(bench.init_cycle()));
+        bench.fail("reset: lane " + std::to_string(lane) +
+                   " first result after the reset is of cycle " + std::to_string(accepted) +
+                   ", init done in " + std::to_string(bench.init_cycle()));
       }
     }
   });
@@ -1333,13 +1351,15 @@ void test_rpf_reset(Bench& bench) {
       }
     }
     for (int i = 0; i < 4; i++) {
-      bench.word(kTabRpfSet, static_cast<int>(bench.random(16)), port_set({static_cast<int>(bench.random(kPorts))}), true);
+      int port = static_cast<int>(bench.random(kPorts));
+      bench.word(kTabRpfSet, static_cast<int>(bench.random(16)), rpf_set_word({port}), true);
       bench.word(kTabRpfMap, static_cast<int>(bench.random(SmallFib::kPaths)),
                  map_word(true, false, static_cast<int>(bench.random(16))), true);
     }
     bench.commit();
   });
-  reset_round(bench, run, [&bench]() { return bench.stream_backlog() < 50 + bench.random(150); }, 3);
+  reset_round(
+      bench, run, [&bench]() { return bench.stream_backlog() < 50 + bench.random(150); }, 3);
   bench.wait_cycles(2500);
   bench.then_do([&bench, run]() {
     if (run->first_keys != 2 * kLanes) {
