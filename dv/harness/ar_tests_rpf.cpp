@@ -455,7 +455,6 @@ void test_rpf_mix(Bench& bench) {
   bench.set_min_results(30000);
   bench.set_rate(0.7, 256, true);
   bench.set_update_gaps(0.1);
-  bench.set_cpu_counters(true);
   bench.set_rpf_mirror(true);
   bench.builder().set_rpf_merge(
       [plane](uint32_t result) { return merge_class(plane->map, result); });
