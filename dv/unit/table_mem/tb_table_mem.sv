@@ -716,6 +716,39 @@ module tb_table_mem;
   int unsigned stash_writes;
   int unsigned stash_ops;
 
+  // Place of a reported word in the scrub walk, for tables whose copies are not both in play
+  function automatic longint walk_rank(table_e table_id, int unsigned addr);
+    table_e order[22] = '{
+        TBL_VRF_BIND,
+        TBL_ROOT4,
+        TBL_ROOT6,
+        TBL_COL1,
+        TBL_COL2,
+        TBL_COL3,
+        TBL_COL4,
+        TBL_COL5,
+        TBL_COL6,
+        TBL_COL7,
+        TBL_COL8,
+        TBL_PATH,
+        TBL_GROUP,
+        TBL_MEMBER,
+        TBL_PAIR,
+        TBL_ADJ,
+        TBL_EM,
+        TBL_ACL_RULE,
+        TBL_RPF_ROOT4,
+        TBL_RPF_ROOT6,
+        TBL_RPF_MAP,
+        TBL_RPF_SET
+    };
+    foreach (order[index])
+      if (order[index] == table_id) return (longint'(index) << 20) | longint'(addr);
+    return -1;
+  endfunction
+
+  longint scrub_log[$];
+
   // Scrub phases: error reports are matched against the injected words instead of the queue
   logic scrub_phase;
   int scrub_words[int];
@@ -2463,39 +2496,6 @@ module tb_table_mem;
     for (int unsigned index = 0; index < words; index++)
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
-
-  // Place of a reported word in the scrub walk, for tables whose copies are not both in play
-  function automatic longint walk_rank(table_e table_id, int unsigned addr);
-    table_e order[22] = '{
-        TBL_VRF_BIND,
-        TBL_ROOT4,
-        TBL_ROOT6,
-        TBL_COL1,
-        TBL_COL2,
-        TBL_COL3,
-        TBL_COL4,
-        TBL_COL5,
-        TBL_COL6,
-        TBL_COL7,
-        TBL_COL8,
-        TBL_PATH,
-        TBL_GROUP,
-        TBL_MEMBER,
-        TBL_PAIR,
-        TBL_ADJ,
-        TBL_EM,
-        TBL_ACL_RULE,
-        TBL_RPF_ROOT4,
-        TBL_RPF_ROOT6,
-        TBL_RPF_MAP,
-        TBL_RPF_SET
-    };
-    foreach (order[index])
-      if (order[index] == table_id) return (longint'(index) << 20) | longint'(addr);
-    return -1;
-  endfunction
-
-  longint scrub_log[$];
 
   // Scrub reads since the last pass pulse, and the count of each finished pass
   int unsigned scrub_reads;
