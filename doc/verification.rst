@@ -507,13 +507,15 @@ Unit tests
        table memory side)
    * - ``table_mem_scrub_pass``
      - One whole scrub pass at interval 1 and the start of the next, with
-       single errors in five RAMs up to the last word of the walk and a
-       double error in the first RAM. The pass is stopped halfway for 70,000
-       cycles and must then resume at once at interval 65,535. Each single
-       error is reported once and reads clean afterwards, the double error is
-       reported in both passes and stays, and the pass holds exactly one read
-       per word of the scrubbed RAMs (18,816 at ``TABLE_SHIFT`` 6), counted
-       from the table sizes of the specification
+       single errors in nine RAMs up to the last word of the walk (the last
+       RPF set) and a double error in the first RAM. The pass is stopped
+       halfway for 70,000 cycles and must then resume at once at interval
+       65,535. Each single error is reported once, in walk order, and reads
+       clean afterwards, the double error is reported in both passes and
+       stays, and the pass holds exactly one read per word of the scrubbed
+       RAMs (28,096 at ``TABLE_SHIFT`` 6), counted from the table sizes of the
+       specification. A read made in the cycle of the pass pulse belongs to
+       the next pass
    * - ``cuckoo_half_after_single``
      - A single-width key whose cheapest path moves a single and then a
        double-width half, at bounds 1, 2 and 3. At bound 2 it goes to the
