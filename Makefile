@@ -550,6 +550,8 @@ $(PNR_DIR)/ar_tmem_glue/equivalence.pass: $(PNR_DIR)/ar_tmem_glue/netlist.v
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_COUNT ?= 30
+# A commit, to draw only from the lines added or changed since it
+MUTANT_SINCE ?=
 # Wall-clock limit of one mutant run, which never counts as a kill
 MUTANT_TIMEOUT ?= 600
 MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 && $$7 != "" { split($$7, test, ":"); print $$1 ":" test[1] ":" test[2] }' $(MUTANT_TABLE) 2>/dev/null)
@@ -602,7 +604,7 @@ mutants-seed:
 
 mutants-draw:
 	@test -n '$(MUTANT_UNITS)' || { echo "mutants-draw: set MUTANT_UNITS to the RTL files or folders to draw from"; exit 1; }
-	dv/mutants/draw.sh -n $(MUTANT_COUNT) $(MUTANT_UNITS)
+	dv/mutants/draw.sh -n $(MUTANT_COUNT) $(if $(MUTANT_SINCE),-d $(MUTANT_SINCE)) $(MUTANT_UNITS)
 
 # Equivalence and netlist simulation
 include tools/gate.mk

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Usage: draw.sh [-n COUNT] RTL_FILE_OR_FOLDER...
+# Usage: draw.sh [-n COUNT] [-d COMMIT] RTL_FILE_OR_FOLDER...
 # Draws COUNT new one-line faults, half in control logic, and appends them to
 # mutants.tsv. Rows already in the table are kept and their lines not drawn again.
+# With -d, only lines added or changed since COMMIT are drawn.
 set -euo pipefail
 
 here=$(dirname "$0")
@@ -9,10 +10,12 @@ table=$here/mutants.tsv
 retired=$here/retired.tsv
 seed_file=$here/seed
 count=30
+since=
 
-while getopts n: option; do
+while getopts n:d: option; do
   case $option in
     n) count=$OPTARG ;;
+    d) since=$OPTARG ;;
     *) sed -n '2p' "$0"; exit 2 ;;
   esac
 done
@@ -44,6 +47,21 @@ trap 'rm -rf "$work"' EXIT
 awk -F'\t' 'NR > 1 { print $2 "\t" $3 }' "$table" > "$work/taken"
 python3 "$here/mutate.py" candidates "${files[@]}" |
   awk -F'\t' 'FILENAME != "-" { taken[$0] = 1; next } !(($1 "\t" $2) in taken)' "$work/taken" - > "$work/candidates"
+
+# Lines added since the commit, from the hunk headers of a diff without context
+if [[ -n $since ]]; then
+  for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" |
+      awk -v file="$file" '/^@@ / {
+        split(substr($3, 2), range, ",")
+        size = (2 in range) ? range[2] : 1
+        for (line = range[1]; line < range[1] + size; line++) print file "\t" line
+      }'
+  done > "$work/added"
+  awk -F'\t' 'FILENAME != "-" { added[$0] = 1; next } ($1 "\t" $2) in added' "$work/added" - \
+    < "$work/candidates" > "$work/changed"
+  mv "$work/changed" "$work/candidates"
+fi
 
 # Half control, and where a unit has too few lines of one kind the other
 # kind makes up the count
