@@ -179,6 +179,11 @@ $(ACL_STATS_DIR)/ar_acl_stats: $(ACL_STATS_CXX) $(wildcard dv/harness/*.h dv/mod
 acl-compile-stats: $(ACL_STATS_DIR)/ar_acl_stats
 	$(ACL_STATS_DIR)/ar_acl_stats $(ACL_STATS_SEEDS) | tee $(ACL_STATS_DIR)/stats.txt
 
+# The reverse-path check under updates: repointed path lists and sets, a
+# shrinking group, banks moved between owners, node writes under load, reset
+RPF_UPDATE_TESTS := rpf_repoint rpf_shrink rpf_carve rpf_rate rpf_reset
+$(foreach test,$(RPF_UPDATE_TESTS),$(eval $(call top_test,$(test))))
+
 # Table errors and scrubbing of the reverse-path check
 RPF_ERROR_TESTS := rpf_ecc rpf_scrub
 $(foreach test,$(RPF_ERROR_TESTS),$(eval $(call top_test,$(test))))
