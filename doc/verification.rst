@@ -18,6 +18,20 @@ has been read. The model never sees node images. The builder keeps the image
 of each committed tree instead, so the harness can walk it and tell which
 column words a key reads, and whether the walk runs into a carved bank.
 
+The reverse-path check is modelled the same way. The model keeps each VRF's
+source routes per family apart from the destination's, answers the source
+address by a scan for the longest match, and applies the map entry, the set
+and the profile's mode, action and default flag as specified, after the merge,
+the default unit and the FIB walk. It also predicts the checked and failed
+counters of each lane. The builder builds the RPF trees into the banks that
+it gives to RPF and writes their roots into tables 27 and 28. A test either
+declares source routes of its own or mirrors every destination route into the
+RPF view, and it can let the builder merge adjacent intervals whose map
+entries are equal. A merged interval then names another path list than the
+model's scan finds, but with an equal map entry, so the verdict is the same.
+Such a test rebuilds the merged trees in the commit that changes a map entry
+they name.
+
 The harness also mirrors every word written through the update stream, which
 gives the expected data of indirect reads.
 
@@ -49,7 +63,10 @@ Every top-level test checks, for every result, all fields against the model
 at the result's epoch, that epochs never decrease in a lane, that no result is
 lost, duplicated or reordered, that the latency follows the specification's
 release rule, and that ``key_ready`` is high exactly when fewer than 128 keys
-are outstanding. Completion records are read and checked in order. A cycle
+are outstanding. Every result's RPF verdict is compared too, which is "not
+checked" in every test whose profiles leave the check off, and every test
+that reads the counters checks the RPF checked and failed counters of lane
+counters B. Completion records are read and checked in order. A cycle
 watchdog fails a test that stops making progress, and a test passes only after
 a stated minimum of results has been checked.
 
@@ -130,8 +147,8 @@ Top-level tests
        the pairs name, with each both-down policy and table changes under
        traffic. No result may change.
    * - ``top_carve``
-     - A bank without nodes given to the ACL, then a bank with nodes of one
-       VRF, whose walks must miss until the bank is given back
+     - A bank without nodes given to no owner, then a bank with nodes of one
+       VRF given to RPF, whose walks must miss until the bank is given back
    * - ``top_acl``
      - The whole rule table in set 0 (512 rules at ``TABLE_SHIFT`` 4), then
        sets 1 to 15 of up to 32 rules each, with prefixes, ranges, exact and
@@ -162,6 +179,27 @@ Top-level tests
    * - ``top_acl_spread``
      - The same with 8K rules spread as 512 in each of the 16 sets, one
        profile per set. Outside CI
+   * - ``top_rpf_mix``
+     - Random profiles with the check off (both codes), loose and strict,
+       every action and both default settings, 256-key bursts at 0.7 keys
+       per cycle on both lanes, RPF trees mirrored from the destination's
+       with merged intervals, source routes of their own, and 40 batches
+       under traffic: map entries rewritten in place with the merged trees
+       that name them, sets rewritten in place, a free set written in shadow
+       and a map entry moved onto it, a new path list and map entry written
+       in shadow for a new route, RPF profile fields rewritten in place. Each
+       verdict, mode and action must be reached, and no walk may leave its
+       owner's banks
+   * - ``top_rpf_cases``
+     - Directed sources in two VRFs: /0 and /32 IPv4 and /0 and /128 IPv6
+       sources, the default route on a path list of its own on the group of
+       a specific route with the default flag allowed and not (U5), one host
+       address with other answers in the two VRFs, path, miss, drop and
+       receive leaves in both modes (U4), an invalid map entry, an empty set,
+       an IPv6 check with LPM disabled, and each action (drop, punt with its
+       queue, mark) against forward, route drop, receive, default unit, ACL
+       deny, ACL redirect and ACL CPU results, in four phases of default-unit
+       mode. Also checks the five CPU counters of lane counters B
    * - ``top_em``
      - Random exact-match inserts, rewrites, deletes of present and absent
        keys beside in-place writes, both lanes with backpressure, and the
