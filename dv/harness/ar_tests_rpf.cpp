@@ -106,12 +106,11 @@ RpfProfile random_rpf(Bench& bench, bool v6) {
   return rpf;
 }
 
-// Class of an RPF result for merging: every result that fails whatever the
-// port shares class 0, a path with a usable map entry is told by that entry
+// Class of an RPF result for merging. Only path lists with equal map entries
+// may share an interval, so any other result is a class of its own.
 uint64_t merge_class(const std::vector<uint32_t>& map, uint32_t result) {
-  if (result_kind(result) != kKindPath) return 0;
-  uint32_t entry = map[result_value(result) & (map.size() - 1)];
-  return rpf_map_valid(entry) ? 1 + entry : 0;
+  if (result_kind(result) != kKindPath) return (1ULL << 32) | result;
+  return map[result_value(result) & (map.size() - 1)];
 }
 
 // Decided result of a key before its check, as the coverage of the tests sees it
@@ -214,9 +213,11 @@ struct MixPlane {
     }
   }
 
+  // Most entries come from a few sets, so that neighbouring intervals often
+  // have equal entries and merge
   uint32_t random_entry(int live_sets) {
-    return rpf_map_entry(!bench.chance(0.12), bench.chance(0.1),
-                         static_cast<int>(bench.random(live_sets)));
+    int set = static_cast<int>(bench.random(bench.chance(0.7) ? 3 : live_sets));
+    return rpf_map_entry(!bench.chance(0.12), bench.chance(0.1), set);
   }
 
   void write_map(int path, uint32_t entry, bool in_place) {
@@ -531,6 +532,10 @@ void test_rpf_mix(Bench& bench) {
       plane->coverage.need(std::string("mix verdict: ") + verdict, 1000);
     }
     plane->coverage.need("mix mode: loose", 1000);
+    for (uint64_t i = 0; i < bench.builder().rpf_intervals_merged(); i++) {
+      plane->coverage.hit("mix intervals merged");
+    }
+    plane->coverage.need("mix intervals merged", 100);
     plane->coverage.need("mix mode: strict", 1000);
     for (const char* action : kActionNames) {
       plane->coverage.need(std::string("mix failed, action ") + action, 100);
