@@ -226,7 +226,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Rule copy per candidate | Which of the four rule copies serves which leaf candidate is not specified, so `top_ecc_tables` damages all four alike and does not check the choice of copy. |
 | Interrupt clear in an event's cycle | `top_irq` checks a cause that is present in every cycle through its clear, but cannot tell a one-cycle event lost in the cycle of its `IRQ_STATUS` clear from one just before it, because the specification gives no cycle for either. |
 | 8K ACL rules in one rule set | The harness's rule compiler places no draw of 4K or 8K rules of the test shapes in one set at full size, and 1 of 20 at 2K, always for lack of depth (`make acl-compile-stats`). So `top_acl_8k` (full size, outside CI) fails at load and is in `KNOWN_FAIL`. 8K rules over 16 sets compile (17 of 20 draws, 15 of 20 beside the IPv4 table) and are tested. Whether the instruction format can hold every 8K-rule set is not shown. |
-| Check-on capacity for disjoint IPv4 prefixes | 128K IPv4 prefixes that touch nowhere give 262,145 intervals, one more than a tree of the root and five columns holds, so the destination tree and its unmerged RPF view each need a sixth level with leaves in three 16K banks. No carving then leaves the ACL room for 8K rules in 16 sets: at the carving of `make capacity` the tree does not fit, and at the best carving for six levels (44K ACL words, none in column 6) only 8 of the 16 sets compile. So `top_rpf_disjoint4` (full size, outside CI) fails at its load and is in `KNOWN_FAIL`. Random 128K prefixes, or disjoint ones of which two touch, fit (`make capacity`). |
+| Check-on capacity for disjoint IPv4 prefixes | 128K IPv4 prefixes that touch nowhere give 262,145 intervals, one more than a tree of the root and five columns holds, so the destination tree and its unmerged RPF view each need a sixth level with leaves in three 16K banks. No carving then leaves the ACL room for 8K rules in 16 sets: at the carving of `make capacity` the tree does not fit, and at the best carving for six levels (44K ACL words, none in column 6) only 8 of the 16 sets compile. So `top_rpf_disjoint4` (full size, outside CI) fails at its load and is in `KNOWN_FAIL`. 128K random prefixes fit (`make capacity`). |
 | Counter reads under an unbroken stream of hits | Every hit uses the counter RAM's one read port, so a counter read waits for a cycle without a hit. With the offered traffic in bursts of at most 256 keys, that is the burst plus the 32-entry slip FIFO (`doc/interface.rst`, Hit counters), but an unbroken stream would hold it without bound. |
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
