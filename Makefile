@@ -336,8 +336,11 @@ $(BUILD)/murphi/%.result: model/%.m FORCE
 SYNTH_UNITS_DIR := $(BUILD)/synth-units
 SYNTH_UNITS := ar_lane_ctrl ar_key_builder ar_lpm_pipe ar_result_builder ar_fib_resolver \
   ar_table_mem ar_update_engine ar_csr ar_live_map ar_em_engine ar_em_stash ar_cuckoo_insert \
-  ar_emq_merge ar_acl_pipe ar_acl_count ar_frr_selector ar_tmem_quad ar_tmem_scrub
-SYNTH_UNIT_PATHS := g_lane[0].u_table_mem=g_lane[0].u_lpm g_lane[0].u_lpm=g_lane[0].u_table_mem
+  ar_emq_merge ar_acl_pipe ar_acl_count ar_frr_selector ar_tmem_quad ar_tmem_scrub ar_rpf_check \
+  ar_tmem_rpf
+SYNTH_UNIT_PATHS := g_lane[0].u_table_mem=g_lane[0].u_lpm g_lane[0].u_lpm=g_lane[0].u_table_mem \
+  g_lane[0].u_table_mem=g_lane[0].u_rpf_lpm g_lane[0].u_rpf_lpm=g_lane[0].u_table_mem \
+  g_lane[0].u_table_mem=g_lane[0].u_rpf g_lane[0].u_rpf=g_lane[0].u_table_mem
 # Kept units below a top-level unit that get their own line and worst path
 SYNTH_UNIT_REPORTS := u_update/u_insert
 
