@@ -176,8 +176,9 @@ parameter, walks the RPF roots and the RPF banks of the columns. It is the
 destination pipeline unchanged, except that it takes the RPF address and
 enable and hands its leaf over at stage 30 instead of waiting for the merge
 at stage 34. Both RPF root words are read at stage 0 for every key, like the
-destination roots, because the profile is not known yet. Their errors only
-count for keys whose check is on (design review U3).
+destination roots, because the profile is not known yet. Their errors are
+counted and logged like any other, but they turn only a key whose check is on
+into an error punt (design review U3).
 
 Each search column now has three read ports. The carve map gives every bank
 one owner (destination, ACL, RPF or none), decoded per port and per bank in
@@ -200,6 +201,49 @@ means the merge, the default unit and the walk need no change, and the
 check never reads a FIB table. The price is that the default unit's
 round-robin count advances at the merge for a key whose only error is an RPF
 error, which the specification states.
+
+Capacity with the check on
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the check on, the destination tree and its RPF replica need the same
+nodes when nothing merges, so the last columns are split between them and the
+ACL program takes the banks that are left. The harness's table builder keeps
+internal nodes full, so a tree of ``n`` intervals needs, level by level from
+the root, the word counts below (the root itself is in the root table).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Tree
+     - Node words below the root, per level
+     - Leaves
+   * - IPv4, up to 262,144 intervals
+     - 8, 64, 512, 4,096, 32,768 (37,448)
+     - two 16K-row banks
+   * - IPv4, 262,145 intervals
+     - 8, 16, 72, 520, 4,104, 32,776 (37,496, one level more)
+     - more than two 16K-row banks
+   * - IPv6, up to 65,537 intervals
+     - 4, 8, 20, 68, 260, 1,028, 4,100, 16,388 (21,876)
+     - column 8, two banks
+
+``make capacity`` loads these carvings, with owners of banks 0 to 3 given as
+D (destination), R (RPF) and A (ACL):
+
+* IPv4: columns 1 and 2 AAAA, columns 3 to 6 DRAA, column 7 RRAA, column 8
+  DDAA. The ACL gets 86,016 words, of which the 8K rules in 16 sets used
+  48,225.
+* IPv6: columns 1 to 7 DRAA, column 8 DDRR. The ACL gets 51,200 words, of
+  which the run used 43,135, with columns 6 and 7 at 98% and 94%.
+
+128K random IPv4 prefixes give about 225K intervals and fit, but 128K
+prefixes that touch nowhere give 262,145 intervals, one more than two banks of
+leaves hold, and their tree needs a sixth level. No carving tried holds both
+trees of that size beside the 16 rule sets (README, known issues).
+
+Repointing
+~~~~~~~~~~
 
 The map is indexed by the path list, not by the set, so software repoints
 both the forwarding and the check of every prefix behind a path list with
