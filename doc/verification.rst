@@ -200,6 +200,34 @@ Top-level tests
        queue, mark) against forward, route drop, receive, default unit, ACL
        deny, ACL redirect and ACL CPU results, in four phases of default-unit
        mode. Also checks the five CPU counters of lane counters B
+   * - ``top_rpf_repoint``
+     - Path lists P and Q on one RPF set with many prefixes behind P. One
+       commit moves P to a group on other ports and P's map entry to a new
+       set, and every key of that epoch or later must pass on the new ports
+       and fail on the old, and every earlier key the reverse (U2). Also a
+       route and its RPF route added in one commit, and a set rewritten in
+       place, in a commit, and by a shadow write of a free set followed by a
+       map repoint. Seed 1 builds merged RPF trees and splits and joins them
+       with the repoints, seed 2 builds them unmerged
+   * - ``top_rpf_shrink``
+     - An ECMP group shrinking from 64 members to 1, back to 64 and to 1
+       again under traffic with the strict check on, its set following in
+       place, by shadow write and repoint, or staying
+   * - ``top_rpf_carve``
+     - A bank of column 8 moved from the destination to RPF, to the ACL and
+       back, and RPF's own bank given to no owner and back, each move made
+       once its old owner no longer reaches the bank, under traffic with the
+       check on
+   * - ``top_rpf_rate``
+     - Fills and one-beat bursts to RPF banks under 0.7 keys per cycle per
+       lane in bursts of up to 256 on both lanes, with ``key_ready`` checked
+       every cycle. Fills must reach one write every four cycles per bank,
+       and the IPv4 and IPv6 node bursts fed by the stream are reported
+   * - ``top_rpf_reset``
+     - Resets in mid-traffic with the check on and in the middle of an RPF
+       batch, a key on both lanes in the first cycle of init done, results
+       against the cleared tables (verdict not checked), counters, registers
+       and the RPF tables read back as zero, then the tables rebuilt
    * - ``top_em``
      - Random exact-match inserts, rewrites, deletes of present and absent
        keys beside in-place writes, both lanes with backpressure, and the
@@ -498,7 +526,12 @@ Unit tests
    * - ``lpm``
      - Key builder and LPM pipeline against a brute-force longest match and a
        bit-serial CRC, with hand-built trees that skip columns or run past
-       column 8
+       column 8, and the RPF instance of the pipeline with its key, enable
+       and earlier result stage
+   * - ``rpf``
+     - The reverse-path check unit against a reference of the verdict rules:
+       each leaf kind, mode, map entry and set, errors on every read, and
+       which reads are made
    * - ``fib``, ``fib_merge``
      - FIB walk outcomes, errors on every table, precedence lists and every
        default mode against a C++ model, with the liveness map changing under
@@ -514,9 +547,18 @@ Unit tests
        the log
    * - ``update``, ``update_full``
      - Every message type and error code, stable sorting of commits, full
-       queues and completion FIFO, reset in mid-batch and mid-commit
+       queues and completion FIFO, reset in mid-batch and mid-commit, and
+       the RPF tables in writes, bursts, fills, commits and malformed
+       messages
    * - ``csr``
-     - Every register, W1C, snapshots, the completion FIFO read path, reset
+     - Every register, W1C, snapshots, the completion FIFO read path, reset,
+       the RPF counters and indirect reads of tables 27 to 30
+   * - ``csr_errors``
+     - The error counts of ``ar_csr_errors`` driven at 51 errors per lane and
+       cycle into saturation, then cleared, with ECC_LOG naming tables 27 to
+       30. ``UPD_ERR_COUNT`` steps by one at most per cycle, so the
+       testbench forces it to 700 below its top and releases it, and it then
+       counts into saturation
    * - ``em``, ``em_small``
      - Exact-match engines of both lanes and the stash, at full depth and at
        64 slots, against a reference lookup: single hits in each table,
