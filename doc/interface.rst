@@ -375,8 +375,10 @@ counts as a hit but leaves the decision to the other sources.
 The tables are read at stage 5 and the stash at stage 7. When ``em_en`` is
 set, the four exact-match table reads are among the reads made for the key,
 so an uncorrectable error in any of them makes the result an error punt,
-whatever the hit. The stash has no check bits. A punted key counts as neither
-an exact-match hit nor a stash hit.
+whatever the hit. The stash has no check bits. A key punted for an error in
+its exact-match reads counts as neither an exact-match hit nor a stash hit. An
+error in another table, the reads of the reverse-path check included, does not
+change these counts.
 
 Each lane counts exact-match hits (one per key that hits in a table or in the
 stash) and stash hits (one per key answered from the stash).
@@ -913,7 +915,9 @@ failover statistic counts only results that stay forward. Because the
 round-robin count of the default unit advances at the merge, before the
 verdict is known, a key that the default unit answers in round-robin mode
 advances the count also when an RPF error later makes its result an error
-punt.
+punt. In the same way the exact-match, stash and ACL hit counts and the rule's
+hit counter of such a key are those of its lookups, because they are counted
+before the verdict is known.
 
 Each lane counts keys checked (verdict passed, failed or error) and keys
 failed (verdict failed) in lane counters B. A key is counted before its result
