@@ -868,7 +868,10 @@ set entry (only in strict mode, and only when the map entry is readable,
 valid, and not a ``default`` entry that the profile disallows). Only keys with
 the check on make these reads, except the two RPF root words, which are read
 for every key because the profile is not yet known at stage 0. An
-uncorrectable error in a read made for the check gives the verdict error. An
+uncorrectable error in a read made for the check gives the verdict error.
+The walk, the map read and the set read go on after such an error with the
+word as it was read, so they can make further reads whose errors are counted
+and logged, but the verdict stays error. An
 error in an RPF root word of a key with the check off is counted and logged
 like any other (see Error reports) but does not change that key's result.
 
