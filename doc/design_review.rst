@@ -9,7 +9,9 @@ plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
 quad answer merge found after that review, and rows E8 to E12 come from the
 review of the checked repair. Row C1 comes from the review of the
-configuration registers after their split into groups.
+configuration registers after their split into groups. Rows U1 to U5 come
+from the review of the reverse-path check plan, and rows V1 to V9 from the
+review of its specification.
 
 .. list-table::
    :header-rows: 1
@@ -506,3 +508,126 @@ configuration registers after their split into groups.
        and software must keep reads of the other tables within their depth.
      - ``table_mem`` (reads beyond the depth of each register table, words
        of the single-word tables at other addresses, profile word 3)
+   * - U1
+     - 128K disjoint IPv4 prefixes with alternating next hops, the strict
+       check on and 8K ACL rules: nothing merges, so the RPF tree needs as
+       many intervals as the destination tree. With one owner bit per bank
+       index for all columns, one bank over all columns holds the tree only
+       at over 91% leaf fill, and two banks starve the destination tree.
+     - high
+     - The carve map gives a two-bit owner to every bank of every column, so
+       the last columns are split between the two trees and the ACL program
+       sits in the earlier ones. The check-on capacity is the release
+       destination capacity with its unmerged RPF view beside 8K rules in 16
+       sets.
+     - ``make capacity`` with the check on (128K IPv4 and, separately, 32K
+       IPv6 prefixes with an unmerged RPF view beside 8K rules), see the
+       README for its result
+   * - U2
+     - Path lists P and Q share RPF set S. Software rewrites P to a group on
+       other ports in one write, but the RPF leaves behind P still name S, so
+       sources arriving on the new ports fail the strict check until every
+       dependent RPF leaf is rebuilt.
+     - high
+     - The RPF leaf names the path list, and the RPF map (one entry per path
+       list) names the set, so a path-list write and its map write in one
+       commit repoint the forwarding and the check together.
+     - ``top_rpf_repoint``
+   * - U3
+     - The RPF root is read at stage 0, before the profile is known, so an
+       uncorrectable RPF root word would punt keys that never use the check.
+     - low
+     - RPF column, map and set reads are made only for keys with the check
+       on, and the RPF root's error flags count only for them. An error in a
+       root word read for a key with the check off is still counted and
+       logged.
+     - ``top_rpf_ecc`` (errors in every RPF table under keys with the check
+       on and off)
+   * - U4
+     - A dropped key with an uncorrectable RPF error had two answers, and
+       the leaf kinds drop and receive had no verdict.
+     - low
+     - An error punt wins over everything, drop and receive leaves fail both
+       modes, and the verdict has an error value.
+     - ``top_rpf_cases`` (each leaf kind in both modes), ``top_rpf_ecc`` (an
+       RPF error under an ACL deny)
+   * - U5
+     - A set with the default flag, shared with a specific route, would fail
+       that route's loose check.
+     - low
+     - The default flag sits in the map entry of the path list, and software
+       gives the default route a path list of its own.
+     - ``top_rpf_cases`` (a default route and a specific route on the same
+       group, with the default allowed and not)
+   * - V1
+     - The table builder may merge adjacent RPF intervals whose path lists
+       map to the same set. After a commit that rewrites the map entry of
+       one of them, a source in the other's prefix is checked against the
+       new set, which the model, answering from the route's own path list,
+       does not do.
+     - high
+     - Merging is allowed only for path lists with equal map entries, and
+       software splits a merged interval before the entries differ
+       (Reverse-path check). The tests that rewrite map entries build their
+       RPF trees unmerged.
+     - ``top_rpf_repoint`` (merged trees split and joined by the repoints at
+       seed 1, unmerged trees at seed 2), ``top_rpf_mix`` (intervals merged
+       only for path lists with equal map entries)
+   * - V2
+     - The default unit's round-robin count is decided at the merge, before
+       an RPF set error is known, while the specification said that an error
+       punt never advances the count.
+     - medium
+     - The specification now says that an error punt caused only by the
+       check's reads still advances the count.
+     - ``top_rpf_ecc`` (the default unit in round-robin mode under RPF
+       errors)
+   * - V3
+     - A key whose VRF binding read is uncorrectable has no reliable profile,
+       and its verdict, its RPF reads and its counts were not stated.
+     - medium
+     - Such a key is treated as having the check off: verdict not checked,
+       no RPF column, map or set read, and no count.
+     - ``top_rpf_ecc`` (an unreadable binding under keys with the check on)
+   * - V4
+     - A forward result that used a backup and then failed the check with
+       action drop still counted as a failover.
+     - low
+     - The failover statistic counts forward results only, and the counter's
+       description says so.
+     - ``fib`` (unit test, with an assertion in the resolver's checker). No
+       top-level test reads the failover counter after a failed check.
+   * - V5
+     - The queue of a CPU result that failed the check with action drop was
+       not stated.
+     - low
+     - A drop sets the queue to zero and a punt to the profile's
+       ``rpf_queue``.
+     - ``top_rpf_cases``, ``fib``
+   * - V6
+     - The list of reads that make a key an error punt took in the RPF root
+       words of a key with the check off.
+     - low
+     - The check's reads count only when the check is on.
+     - ``top_rpf_ecc``
+   * - V7
+     - The specification did not state a carving that holds the check-on
+       capacity. 262,145 IPv4 intervals need more leaves than two banks of
+       column 8 hold, so each tree needs banks of column 7 as well.
+     - medium
+     - The carving and its word count are given in the design notes
+       (Reverse-path check), and ``make capacity`` loads it.
+     - ``make capacity``
+   * - V8
+     - A release 1.0 carve word now has another meaning, and software could
+       not tell the versions apart.
+     - low
+     - ``VERSION`` reads 0x00010100.
+     - ``top_smoke`` (register values after reset)
+   * - V9
+     - A host route kept in the exact-match table is not in the RPF tree, so
+       its sources fail a strict check.
+     - low
+     - The specification states that the check sees only the RPF trees, so
+       software puts such prefixes into the RPF tree as well.
+     - None needed beyond the specification text
