@@ -5,7 +5,9 @@ card. Each lane takes one key per cycle at 425 MHz and answers it 72 cycles
 later with a longest-prefix match over range trees, a cuckoo exact match, an
 ACL classification, a precedence merge with a default unit, and a
 hierarchical FIB walk through path lists, ECMP groups and protected
-adjacency pairs with hardware fast reroute. Tables are rewritten through a
+adjacency pairs with hardware fast reroute, and it can check each key's
+source address against the routes with a unicast reverse-path check in the
+same cycles. Tables are rewritten through a
 64-bit update stream while both lanes keep looking up, and a commit takes
 effect atomically in each lane between two keys.
 
@@ -18,6 +20,8 @@ effect atomically in each lane between two keys.
  |       | lane_ctrl |-->| key_builder |-->| lpm_pipe |-->| result  |-->| fib_resolver | |
  |       | slip FIFO,|   | profiles,   |-->| em_engine|-->| builder |   | frr_selector | |
  |       | waves,    |   | keys, CRCs  |-->| acl_pipe |-->| default |   | (8 members)  | |
+ |       |           |   | RPF key     |-->| rpf lpm, |------------------>| RPF verdict  | |
+ |       |           |   |             |   | rpf_check|                    | applied      | |
  |       | result    |<---------------------------------------------------------+      | |
  |       | FIFO      |       |               |   |acl_count    |              |        | |
  |       +-----------+       v               v   v             v              v        | |
@@ -40,15 +44,19 @@ effect atomically in each lane between two keys.
 
 ## Features
 
-This tree is release 1.0. Every feature of it is built and checked against
-the reference model by the top-level tests (`top_*`), at the reduced table
-sizes of the test command unless a full-size run is named, and no data loss
-or hang is known. `make pnr` passes on every unit and part, with the table
-memory laid out part by part and the depths that `doc/layout.rst` gives, the
-target of `make coverage` is met, and `make synth` and `make gate-sim` ran on
-the RTL of this tree (Measured results). The known issues below list what
-the release does not cover, among them the glue of the table memory, which
-is proved but not laid out.
+This tree is release 1.0 plus the unicast reverse-path check, which is the
+first feature of release 1.1 and is not signed off yet. Every feature is
+built and checked against the reference model by the top-level tests
+(`top_*`), at the reduced table sizes of the test command unless a full-size
+run is named, and no data loss or hang is known. `make synth` ran on the RTL
+of this tree and meets the clock. What is still open before the tree can be
+called release 1.1: `make pnr` has not been run on the units and parts that
+the check added or changed, `make gate-sim` has not been run on this tree,
+`make coverage` has not been run to its end on this tree, and 128K IPv4
+prefixes that touch nowhere do not fit beside their RPF view and 8K ACL
+rules (Known issues). Release 1.0 (commit b059add) passed `make pnr` on every
+unit and part, met the target of `make coverage`, and ran `make synth` and
+`make gate-sim` on its RTL.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -57,8 +65,9 @@ is proved but not laid out.
   slots, the ECMP row and the CPU queue.
 - LPM over range trees, with IPv4 and IPv6 roots for each of the 4,096 VRFs.
   The trees sit in eight search columns of four banks, and the carve map gives
-  banks to the ACL. 128K IPv4 and 32K IPv6 prefixes are loaded and looked up
-  at full size by `make capacity`.
+  each bank to the destination trees, the ACL, the RPF trees or no one. 128K
+  IPv4 and 32K IPv6 prefixes are loaded and looked up at full size by
+  `make capacity`.
 - Exact match in four cuckoo tables of 160-bit entries per lane (16K each at
   full size, filled by `make em-fill`), with single and double-width keys and
   a 64-entry stash for keys whose slots are all taken.
@@ -83,21 +92,33 @@ is proved but not laid out.
   alive, moves the flows of a dead member over the live candidates by highest
   random weight, and applies the both-down policy only when all eight
   candidates are dead.
+- Unicast reverse-path check, loose or strict per profile, with the source
+  address looked up by a second LPM walk in the same cycles as the
+  destination, through RPF roots and RPF banks of the search columns, an RPF
+  map entry per path list (valid, default flag, set) and 4K sets of 256
+  ingress ports. A failed check drops, punts to the profile's CPU queue or
+  only marks the result, after the error punt and any drop, and every result
+  carries its verdict. A commit that rewrites a path list and its map entry
+  moves forwarding and check together (`top_rpf_*`). With the check on,
+  128K random IPv4 or 32K IPv6 prefixes with an unmerged RPF view fit beside
+  8K ACL rules in 16 sets (`make capacity`).
 - A 4,096-bit liveness map taking one event per cycle, with a fixed window
   from key to map read, and a 64-entry failover log for the CPU.
 - Update stream with writes, bursts, fills and commits of up to 16 in-place
   writes applied as a wave. Epochs, completion records with insert and delete
   counts, and malformed-message handling are included.
 - SECDED on the binding, root, search column, FIB (both member-row copies),
-  exact-match, ACL rule and hit counter words, tables cleared after reset,
+  exact-match, ACL rule, hit counter and RPF root, map and set words, tables
+  cleared after reset,
   and a scrubber that rewrites corrected words but leaves uncorrectable ones.
   A rule word that reads uncorrectable punts its key, which then counts no
   hit (`top_ecc_tables`). The hashed member row is read from copy 0 and the
   partner row from copy 1, and each copy's errors punt only the walks that
   read it (`top_fib_copy`). Profiles, the carve map and the stash carry no
   check bits, as `doc/interface.rst` specifies.
-- AXI4-Lite registers give per-lane and shared counters, the failover log,
-  the liveness map and indirect table reads. Each of the seven interrupt
+- AXI4-Lite registers give per-lane and shared counters (RPF checked and
+  failed keys among them), the failover log, the liveness map and indirect
+  table reads. Each of the seven interrupt
   causes raises the pin when enabled and not when masked, and is cleared by
   writing 1 (`top_irq`).
 
@@ -161,12 +182,14 @@ Tool versions and the tool behind each step are in `tools/README.rst`.
 
 Each figure names the make target that measured it and the tree it was
 measured on. "This tree" is the commit that carries this README. Commit
-16e144e has the RTL, constraints and synthesis settings of this tree. Commit
-1306a10 differs from this tree in the RTL only in the fast-reroute selector,
-whose pair compares moved from the read cycle into the choice cycle, and in
-comments, checks and names of the configuration registers. Commit 998eca5 is
-an older tree, before the latest exact-match, layout and configuration
-register changes.
+b059add is release 1.0, and commit 16e144e has its RTL, constraints and
+synthesis settings. Commit 1306a10 differs from release 1.0 in the RTL only in
+the fast-reroute selector, whose pair compares moved from the read cycle into
+the choice cycle, and in comments, checks and names of the configuration
+registers. Commit 998eca5 is an older tree, before the latest exact-match,
+layout and configuration register changes. The reverse-path check changed the
+RTL after release 1.0, so a figure of release 1.0 or an older commit says
+nothing of the check.
 
 | Figure | Target | Value |
 | --- | --- | --- |
@@ -184,7 +207,7 @@ register changes.
 | 8K ACL rules over 16 rule sets at full size, every result and hit counter checked, commit 998eca5 | `make test TESTS=top_acl_spread` | 16 sets of 512 rules, 28,778 results and 160 counters per lane checked |
 | Hit counters under a 256-key burst on one rule, both lanes, reads and read-and-clears racing hits, flipped bits, reads behind long bursts, commit 998eca5 | `make test` (`top_acl_count`, `top_acl_count_ecc`, `top_acl_count_bound`) | every count equal to the model's; one flipped bit corrected and counted exactly, two read as zero, logged and restarted; every read answered within the burst plus 32 keys |
 | Several table errors in one cycle, and scrub write-backs while updates keep the RAM busy, commit 998eca5 | `make test` (`top_ecc_multi`, `top_scrub_retry`) | every error counted, the first logged and the rest in `ECC_LOST`; every corrected word rewritten in one pass with the newest data kept |
-| A whole scrub pass at the reduced table size, with a stop halfway | `make test` (`table_mem_scrub_pass`) | seeds 1 to 3 pass: 18,816 reads in the pass, every single error reported once and rewritten, the double error reported in both passes and left in place |
+| A whole scrub pass at the reduced table size, with a stop halfway | `make test` (`table_mem_scrub_pass`) | seeds 1 to 3 pass on this tree: 28,096 reads in the pass (the RPF tables included), every single error reported once and rewritten, the double error reported in both passes and left in place |
 | ACL rule words, member-row copies and the interrupt pin, seeds 1 and 2 | `make test` (`top_ecc_tables`, `top_fib_copy`, `top_irq`) | pass: a corrected rule word counted, an uncorrectable one punts its key without a hit; a damaged member copy answered from the other copy where the walk does not read it; each of the seven causes masked, enabled and cleared, and the registers after a reset in mid-traffic |
 | Exact-match slots damaged in one lane or both, and their repair, seeds 1 and 2 | `make test` (`top_em_ecc`) | ten cases pass: one damaged copy reads clean to the engine, its key punts in that lane alone and the repair keeps it; two damaged copies set bits 29 and 30, the slot is cleared alone and the orphan half needs its own repair |
 | Repairs of a damaged pair in both orders, beside a walk's move in the same and the next batch, and repairs that keep a readable entry, seeds 1 and 2 | `make test` (`top_em_repair_stale`, `_order`, `_moved`, `_locked`, `_keep`) | all pass, with bits 29 and 30 and the class counts checked; a key published by a walk in a slot damaged earlier survives a repair of that slot |
@@ -196,16 +219,21 @@ register changes.
 | Exact-match fill at the first failed insert, double-width and mixed keys, commit 998eca5 | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
 | LPM capacity at full size, one VRF, commit 998eca5 | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
-| Full-size synthesis at 425 MHz, slow corner, commit 16e144e | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
-| The same with every unit kept as a module, commit 16e144e | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
-| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, this tree | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
-| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
+| Every simulator test at each of its unit seeds and every top-level test at its first seed, on this tree's RTL (commit 39d8aad) | `make TOP_SEEDS=first test` | 177 of 177 runs pass, among them the nine `top_rpf_*` tests (24 to 96 s each), in 12 min 42 s on four jobs of a shared machine |
+| Reverse-path check against the model: modes, leaf kinds, actions against every kind of result, default routes, two VRFs, repointed path lists and sets, a shrinking group, banks moved between owners, reset, RPF table errors and scrubbing, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_*`) | all pass; `top_rpf_mix` checks about 31,000 results under 40 batches of table changes with no key stall, and `top_rpf_repoint` found no key of either epoch on the wrong side of its commit |
+| RPF node writes under 0.7 keys per cycle per lane in bursts of up to 256, both lanes, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_rate`) | no key stall; fills on four RPF banks at once 0.754 writes per bank per cycle (target 0.25), one-beat bursts 0.408; IPv4 and IPv6 node bursts fed by the stream 0.234 and 0.121 |
+| Check-on capacity at full size, commit a8da7d6 (this tree's RTL but for the lane controller's CPU counter fix) | `make capacity` (`rpf_capacity4`, `rpf_capacity6`) | 131,072 random IPv4 prefixes (224,509 intervals per tree) with an unmerged RPF view beside 8K rules in 16 sets: pass, 898,714 results checked in 909 s. 32,768 IPv6 prefixes the same way: pass, 228,942 results checked in 283 s. Carvings in `doc/design.rst` (Reverse-path check) |
+| Full-size synthesis at 425 MHz, slow corner, commit 6d50504 (this tree's RTL), not alone on the machine | `make synth` | met with +119 ps by the layout estimate, 1,879,194 cells, 357,947 registers, in 15 min 39 s on 3 threads, 6.9 GB at peak |
+| Full-size synthesis at 425 MHz, slow corner, commit 16e144e (release 1.0) | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
+| The same with every unit kept as a module, commit 16e144e (release 1.0) | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
+| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, release 1.0 (commit b059add) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
+| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e (release 1.0) | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
 | Mutants, commit ceff736 | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
 | Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
-| Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of this tree) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
-| Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on this tree; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
+| Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of release 1.0) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
+| Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on release 1.0; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
 Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 `doc/verification.rst`, `doc/formal.rst` and `doc/cuckoo_model.rst`.
@@ -214,10 +242,12 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
+| Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` ran with other jobs on the machine. The check's paths are therefore timed only by `make synth`. |
+| Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
 | Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
-| Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
+| Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on release 1.0 or this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it. Under bursts on both lanes a batch of walking inserts is therefore bounded by each lane's own idle cycles, for one insert walking ten steps at kick-out bound 10 by cycle a + 12,068 (28.4 us), and for two such inserts by a + 50,692 (119 us), counted from the first beat of the batch's first exact-match message (`doc/interface.rst`, Waits of an insert). `top_em_burst_both` checks every record against the bound, and its worst batches took about a third of theirs. |
 | Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, `make formal` only) a completed half move in step 28. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 28, and `f_move_before_break` holds on it. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
