@@ -15,7 +15,7 @@ FORMAL_UNTASKED := $(foreach file,$(FORMAL_FILES),$(if $(call formal_tasks,$(fil
 # The insert engine's walk of two moves from a filled table, also run on its own
 FORMAL_REPLACE_RUNS := ar_cuckoo_move-replace ar_cuckoo_move-replace_cover
 
-.PHONY: formal formal-ci formal-cuckoo-replace
+.PHONY: formal formal-ci formal-cuckoo-replace formal-cuckoo-replace-fault
 
 # The CI set: every k-induction but the lane FIFO at depths 64 and 128, and
 # the insert engine's single-width move proof with its covers. The two deeper
@@ -60,3 +60,10 @@ $(FORMAL_DIR)/%.result: FORCE
 	if [ $$status -ne 0 ] && [ "$$verdict" = PASS ]; then verdict=ERROR; fi; \
 	echo "$* ($$file $$task): $${verdict:-ERROR} $$seconds s" > $@; \
 	cat $@
+
+# Deliberate test bugs of formal/faults.tsv that the replace proof must catch,
+# one at a time, each on its own copy of the tree (FAULT_TIMEOUT, 5400 s)
+FORMAL_REPLACE_FAULTS ?= f01
+
+formal-cuckoo-replace-fault:
+	@status=0; for id in $(FORMAL_REPLACE_FAULTS); do formal/fault.sh $$id || status=1; done; exit $$status
