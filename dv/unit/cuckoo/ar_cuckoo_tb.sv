@@ -177,6 +177,13 @@ module ar_cuckoo_tb;
   int unsigned lane_quads_first[NUM_LANES];
   bit epoch_present[EPOCHS][EPOCH_KEYS];
   leaf_res_t epoch_result[EPOCHS][EPOCH_KEYS];
+  // Operation port held from the next offered write, and what it took
+  int unsigned write_hold;
+  int unsigned port_hold_until;
+  bit record_ops;
+  op_t accepted_ops[$];
+  // Cycles in which the engine's home read found the port busy
+  int unsigned home_read_waits;
 
   // Some simulators stop at the first $error, so the verdict comes first
   function automatic void fail(string message);
@@ -441,6 +448,13 @@ module ar_cuckoo_tb;
 
       // Operation port
       ready_next = random.chance(ready_percent);
+      if (write_hold != 0 && op_valid && op.kind == OP_WRITE) begin
+        port_hold_until = cycle + write_hold;
+        write_hold = 0;
+      end
+      if (cycle < port_hold_until) ready_next = 1'b0;
+      if (op_valid && !ready_next && dut.state_q.name() == "S_HOME_READ") home_read_waits++;
+      if (op_valid && ready_next && record_ops) accepted_ops.push_back(op);
       if (op_valid && ready_next) begin
         check(op_lanes == 2'b01 || op_lanes == 2'b11, "operation lane mask");
         if (op.kind == OP_WRITE) check_unlocked(op);
@@ -2362,6 +2376,125 @@ module ar_cuckoo_tb;
     check_classes("repair of an orphan half");
   endtask
 
+  // Y is taken while the last move of X's walk waits for the operation port,
+  // so Y's home read waits behind that write. The move goes into one of Y's
+  // slots and Y's other slots are taken, so a home read that went ahead of the
+  // write would find that slot free and publish Y over the moved key.
+  task automatic case_home_wait();
+    int unsigned x;
+    int unsigned y;
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned mover;
+    int unsigned from_table;
+    int unsigned to_table;
+    int unsigned row;
+    int unsigned ids[2];
+    leaf_res_t results[2];
+    int unsigned ok_start;
+    int unsigned fail_start;
+    int unsigned moves_start;
+    int write_at;
+    int read_at;
+    bit found;
+
+    // One occupant of X's slots with one free slot elsewhere, all others taken
+    crowded_key(x, occupant);
+    found = 1'b0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES && !found; t++) begin
+      for (int unsigned u = 0; u < NUM_EM_TABLES && !found; u++) begin
+        if (u != t && slot_free(u, pool_slot[occupant[t]][u])) begin
+          found = 1'b1;
+          from_table = t;
+          to_table = u;
+        end
+      end
+    end
+    check(found, "no occupant of the crowded key can move");
+    mover = occupant[from_table];
+    row = pool_slot[mover][to_table];
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+        int unsigned other = pool_slot[occupant[t]][u];
+        if (u != t && slot_free(u, other) && !(u == to_table && other == row)) begin
+          preload(key_in_slot(u, other), u);
+        end
+      end
+    end
+
+    y = key_in_slot(to_table, row);
+    for (int unsigned u = 0; u < NUM_EM_TABLES; u++) begin
+      if (u != to_table && slot_free(u, pool_slot[y][u])) preload(key_in_slot(u, pool_slot[y][u]), u);
+    end
+
+    // X, then Y as soon as X is taken, with the port held at X's move
+    ids = '{x, y};
+    results = '{new_result(), new_result()};
+    ok_start = ok_seen;
+    fail_start = fail_seen;
+    moves_start = moves_seen;
+    home_read_waits = 0;
+    accepted_ops.delete();
+    record_ops = 1'b1;
+    write_hold = 40;
+    req.kind <= EMR_INSERT;
+    req.table_sel <= '0;
+    req.addr <= '0;
+    for (int unsigned message = 0; message < 2; message++) begin
+      req.key       <= pool_key[ids[message]];
+      req.wide      <= 1'b0;
+      req.key_class <= pool_class[ids[message]];
+      req.result    <= results[message];
+      req.valid     <= 1'b1;
+      while (!req.ready) @(negedge clk);
+      @(negedge clk);
+    end
+    req.valid <= 1'b0;
+    @(negedge clk);
+    while (!req.idle) @(negedge clk);
+    repeat (2) @(negedge clk);
+    while (lane_queue[0].size() != 0) @(negedge clk);
+    record_ops = 1'b0;
+    write_hold = 0;
+    moves_total += moves_seen - moves_start;
+
+    // Both inserts succeed, and the move reaches the lanes before Y's home read
+    check(ok_seen - ok_start == 2 && fail_seen == fail_start, $sformatf(
+          "two inserts gave %0d successes and %0d failures", ok_seen - ok_start,
+          fail_seen - fail_start));
+    write_at = -1;
+    read_at = -1;
+    foreach (accepted_ops[k]) begin
+      op_t operation = accepted_ops[k];
+      em_entry_t entry = em_entry_t'(operation.data[EM_ENTRY_W-1:0]);
+      bit home = operation.kind == OP_EMQUAD;
+      for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+        home &= operation.data[HASH_W*t+:HASH_W] == HASH_W'(pool_slot[y][t]);
+      end
+      if (write_at < 0 && operation.kind == OP_WRITE && operation.addr[15:14] == to_table &&
+          operation.addr[13:0] == row && entry.key == pool_key[mover][KEY_W-1-:EM_HALF_W]) begin
+        write_at = k;
+      end
+      if (read_at < 0 && home) read_at = k;
+    end
+    check(write_at >= 0, $sformatf("no move of key %0d into table %0d slot %0d", mover, to_table,
+                                   row));
+    check(read_at > write_at, $sformatf(
+          "home read of key %0d accepted as operation %0d, the move into its slot as %0d", y,
+          read_at, write_at));
+    $display("home read waited %0d cycles for the operation port", home_read_waits);
+    check(home_read_waits > 0, "the home read never waited for the operation port");
+
+    foreach (ids[message]) begin
+      batch_present[ids[message]] = 1'b1;
+      batch_result[ids[message]] = results[message];
+      batch_class[pool_class[ids[message]]]++;
+      last_touch[ids[message]] = int'(batch);
+      batch_inserts++;
+    end
+    commit(0, 1'b0);
+    settle("home read behind a held move");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     $display("seed %0d", seed);
@@ -2395,6 +2528,10 @@ module ar_cuckoo_tb;
     req.limit = '0;
     stash_valid = '0;
     hold_until = '{default: 0};
+    write_hold = 0;
+    port_hold_until = 0;
+    record_ops = 1'b0;
+    home_read_waits = 0;
     quad_extra = 0;
     quad_returned = 0;
     lane_quads = '{default: 0};
@@ -2447,6 +2584,7 @@ module ar_cuckoo_tb;
         "repair_keep": case_repair_keep();
         "repair_pair": case_repair_pair();
         "repair_orphan": case_repair_orphan();
+        "home_wait": case_home_wait();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
