@@ -493,6 +493,16 @@ Unit tests
        Lane damage is modelled in the check bits only, so the quad read
        passes on the other lane's copy. The engine's class counts are
        compared with the testbench's after each step
+   * - ``cuckoo_home_wait``
+     - A walk's last move held at the operation port for 40 cycles while
+       the next insert is taken, so its home read waits behind the move. The
+       move lands in one of the next key's slots and its other slots are
+       taken. The wait (cycles in ``S_HOME_READ`` with the port busy) must be
+       above zero, the move must be taken before the home read, and both
+       inserts must succeed and commit. Two planted faults in a scratch copy
+       failed it at both seeds: a home read loaded over the waiting move, and
+       messages refused while an operation waits, which leaves the wait at
+       zero
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
