@@ -8,6 +8,12 @@ replace
 replace_cover
 
 [options]
+# A counterexample is written to VCD by simulating its witness, because
+# reading every signal back from the solver took longer than the proof
+single: vcd_sim on
+moves: vcd_sim on
+bmc: vcd_sim on
+replace: vcd_sim on
 single: mode bmc
 single: depth 21
 single_cover: mode cover

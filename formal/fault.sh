@@ -59,10 +59,10 @@ if [[ ! -f $result ]]; then
   exit 1
 fi
 line=$(cat "$result")
-if [[ $line == *": FAIL "* ]] && grep -q 'Assert failed' "$log"; then
-  step=$(sed -n 's/.*Checking assertions in step \([0-9]*\).*/\1/p' "$log" | tail -n 1)
-  echo "fault $id caught: $line, counterexample in step $step"
-  grep 'Assert failed' "$log" | sed 's/^/  /'
+failed=$(sed -n 's/.*summary: *\(failed assertion .*\)/\1/p' "$log" 2>/dev/null || true)
+if [[ $line == *": FAIL "* ]] && [[ -n $failed ]]; then
+  echo "fault $id caught: $line"
+  echo "$failed" | sed 's/^/  /'
 else
   echo "fault $id not caught: $line"
   exit 1

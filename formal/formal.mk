@@ -63,7 +63,7 @@ $(FORMAL_DIR)/%.result: FORCE
 
 # Deliberate test bugs of formal/faults.tsv that the replace proof must catch,
 # one at a time, each on its own copy of the tree (FAULT_TIMEOUT, 5400 s)
-FORMAL_REPLACE_FAULTS ?= f01
+FORMAL_REPLACE_FAULTS ?= f01 f02
 
 formal-cuckoo-replace-fault:
 	@status=0; for id in $(FORMAL_REPLACE_FAULTS); do formal/fault.sh $$id || status=1; done; exit $$status
