@@ -24,6 +24,7 @@ UNITS = [
     ("ar_result_builder", ["rtl/result/ar_result_builder.sv"]),
     ("ar_fib_resolver", ["rtl/result/ar_fib_resolver.sv"]),
     ("ar_frr_selector", ["rtl/result/ar_frr_selector.sv"]),
+    ("ar_rpf_check", ["rtl/rpf/*"]),
     ("ar_acl_count", ["rtl/acl/ar_acl_count.sv", "rtl/acl/ar_acl_increment.sv"]),
     ("ar_acl_pipe", ["rtl/acl/*"]),
     ("ar_em_engine", ["rtl/em/ar_em_engine.sv"]),
