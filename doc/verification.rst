@@ -692,6 +692,8 @@ the first unit in the list that matches it.
      - the rest of ``rtl/search``
    * - ``ar_result_builder``, ``ar_fib_resolver``, ``ar_frr_selector``
      - one file each in ``rtl/result``
+   * - ``ar_rpf_check``
+     - ``rtl/rpf``
    * - ``ar_acl_count``
      - ``ar_acl_count.sv``, ``ar_acl_increment.sv``
    * - ``ar_acl_pipe``
@@ -911,7 +913,9 @@ in the hardware, and the table says how.
      - ``c_v6_host_and_default`` (``ar_lpm_cover``)
      - An IPv6 key whose walk ends in a leaf interval one address wide that
        holds a route, between two intervals of one other route. In the
-       root word or in any column.
+       root word or in any column. The module is bound into every
+       ``ar_lpm_pipe``, so the reverse-path walk's source addresses count
+       too.
    * - Delete of a more specific prefix
      - ``c_root_switch_under_keys``
      - A commit wave rewrites an IPv4 or IPv6 root word while a result is
@@ -954,6 +958,39 @@ in the hardware, and the table says how.
      - ``c_reset_under_traffic``
      - Reset asserted in the cycle after a key was accepted or a result was
        presented
+   * - Loose and strict check, each with every verdict
+     - ``c_rpf_loose_passed``, ``c_rpf_loose_failed``,
+       ``c_rpf_loose_error``, ``c_rpf_strict_passed``,
+       ``c_rpf_strict_failed``, ``c_rpf_strict_error`` (``ar_rpf_cover``)
+     - The verdict of a key whose profile sets that mode, as the check
+       registers it. A reserved mode is off and counts nowhere.
+   * - Each action of a failed check applied to a result
+     - ``c_rpf_action_drop``, ``c_rpf_action_punt``, ``c_rpf_action_mark``
+       (``ar_rpf_action_cover``)
+     - A failed verdict meeting a result that is neither an error punt nor a
+       drop, in the resolver's last stage, with the profile's action. The
+       key builder turns the reserved action into drop, so it counts there.
+   * - Each RPF leaf kind with the check on
+     - ``c_rpf_leaf_path``, ``c_rpf_leaf_miss``, ``c_rpf_leaf_drop``,
+       ``c_rpf_leaf_receive`` (``ar_rpf_cover``)
+     - The source walk's result as it reaches the map read, for a key with
+       the check on and no uncorrectable read on its walk. A walk that ends
+       at an empty node or in a bank not owned by RPF counts as a miss.
+   * - An uncorrectable error in each RPF RAM
+     - ``c_rpf_root4_error``, ``c_rpf_root6_error``, ``c_rpf_column_error``
+       (``ar_rpf_walk_cover``), ``c_rpf_map_error``, ``c_rpf_set_error``
+       (``ar_rpf_cover``)
+     - An uncorrectable read of the RPF IPv4 or IPv6 root word, of an RPF
+       node in a column bank, of the RPF map or of the RPF set, made for a key
+       with the check on. The root words are read before the key builder
+       knows the profile, so their error flags are held two cycles to meet
+       it. ``ar_rpf_walk_cover`` is bound into both LPM walks of a lane and
+       counts only in the reverse-path one.
+   * - A bank given to another owner
+     - ``c_carve_owner_change`` (``ar_carve_cover``)
+     - A carve word write, in a wave or in shadow, that changes the owner of
+       at least one bank among destination, ACL, RPF and none. Bound into
+       each lane's small configuration registers, which hold the carve map.
 
 Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
