@@ -186,6 +186,15 @@ reads (``key_busy``) and check every RAM, and ``a_key_read_stage`` there checks
 the stage-map assumption of the proof: every key read of a RAM at stage ``S``
 comes from a key slot ``S`` cycles earlier.
 
+The watched RAM is any of the lane's targets, so the proof covers waves that
+write the reverse-path tables without a harness of their own: the RPF roots
+at stage 0, the RPF map at stage 30, the RPF sets at stage 33, and the column
+banks whatever their owner in the carve map. ``ar_tmem_wave-prove`` passed on
+commit ee328bb, the first tree with those targets, in 1,042 s. The twins in
+``ar_wave_sva`` map each RPF target to its own stage and run in every
+top-level test, among them ``top_rpf_repoint`` and ``top_rpf_mix``, whose
+commits write the RPF map and sets in place.
+
 Failover bound
 --------------
 
