@@ -67,6 +67,73 @@ between the table memory and the LPM pipeline of lane 0. Note that
 ``make synth-units`` fails only when synthesis fails. A late unit path shows
 in its report and does not change its exit code.
 
+Results with the reverse-path check
+-----------------------------------
+
+Both runs were made again on commit 6d50504, whose RTL is that of this tree,
+with three threads each on a machine shared with simulation runs, so they were
+not alone on it either. The tables further below are those of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - ``make synth``
+     - ``make synth-units``
+   * - Cells
+     - 1,879,194
+     - 1,909,106
+   * - Registers
+     - 357,947
+     - 359,287
+   * - Setup slack, layout estimate
+     - +119 ps, met
+     - +79 ps, met
+   * - Setup slack, ideal clocks
+     - not reported
+     - +58.3 ps, met (total negative slack 0), in ``g_lane[1].u_lane_ctrl``
+       from the acceptance stamp into the context FIFO
+   * - Run time, 3 threads
+     - 15 min 39 s
+     - 19 min 24 s
+   * - Peak memory
+     - 6.9 GB
+     - 4.1 GB
+
+The paths the check added, from ``make synth-units`` by ideal clocks, lane 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Path
+     - Slack
+     - Note
+   * - RPF port of search column 4 into the RPF walk's next address
+       (``u_rpf_port`` segment select to ``u_rpf_lpm.addr_stage``)
+     - +186.5 ps
+     - The same shape as the destination walk's worst path (+177.6 ps)
+   * - RPF set word into the registered verdict (``u_rpf/u_set`` read
+       register to ``u_rpf.verdict_q``)
+     - +915.0 ps
+     - SECDED correction of 256 bits and the port bit select
+   * - RPF check into the table memory (``u_rpf.check_q`` to the indirect
+       read register)
+     - +851.2 ps
+     -
+   * - ``ar_rpf_check``, whole unit
+     - +915.0 ps
+     - 1,569 cells, 700 registers
+   * - ``ar_lpm_pipe`` of the RPF walk, whole unit
+     - +186.5 ps
+     - 21,418 cells, 7,140 registers
+
+The worst unit path is now in the lane controllers (+58.3 ps in lane 1 and
++206.7 ps in lane 0, the same logic), where release 1.0 had ``u_live`` at
++93.7 ps. The difference between the lanes suggests placement of the
+estimate rather than logic depth, and it has not been looked into further.
+
 Results
 -------
 
