@@ -131,8 +131,7 @@ The paths the check added, from ``make synth-units`` by ideal clocks, lane 0:
 
 The worst unit path is now in the lane controllers (+58.3 ps in lane 1 and
 +206.7 ps in lane 0, the same logic), where release 1.0 had ``u_live`` at
-+93.7 ps. The difference between the lanes suggests placement of the
-estimate rather than logic depth, and it has not been looked into further.
++93.7 ps. Why the two lanes differ by 148 ps has not been looked into.
 
 Results
 -------
