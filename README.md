@@ -224,6 +224,7 @@ nothing of the check.
 | RPF node writes under 0.7 keys per cycle per lane in bursts of up to 256, both lanes, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_rate`) | no key stall; fills on four RPF banks at once 0.754 writes per bank per cycle (target 0.25), one-beat bursts 0.408; IPv4 and IPv6 node bursts fed by the stream 0.234 and 0.121 |
 | Check-on capacity at full size, commit a8da7d6 (this tree's RTL but for the lane controller's CPU counter fix) | `make capacity` (`rpf_capacity4`, `rpf_capacity6`) | 131,072 random IPv4 prefixes (224,509 intervals per tree) with an unmerged RPF view beside 8K rules in 16 sets: pass, 898,714 results checked in 909 s. 32,768 IPv6 prefixes the same way: pass, 228,942 results checked in 283 s. Carvings in `doc/design.rst` (Reverse-path check) |
 | Full-size synthesis at 425 MHz, slow corner, commit 6d50504 (this tree's RTL), not alone on the machine | `make synth` | met with +119 ps by the layout estimate, 1,879,194 cells, 357,947 registers, in 15 min 39 s on 3 threads, 6.9 GB at peak |
+| The same with every unit kept as a module, commit 6d50504 (this tree's RTL), not alone on the machine | `make synth-units` | met with +79 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +58.3 ps (lane 1's lane controller, into its context FIFO), with no negative slack. The RPF walk's column read +186.5 ps, the reverse-path check +915.0 ps (`doc/timing.rst`) |
 | Full-size synthesis at 425 MHz, slow corner, commit 16e144e (release 1.0) | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
 | The same with every unit kept as a module, commit 16e144e (release 1.0) | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
 | Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, release 1.0 (commit b059add) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
