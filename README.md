@@ -48,8 +48,8 @@ This tree is release 1.0 plus the unicast reverse-path check, which is the
 first feature of release 1.1 and is not signed off yet. Every feature is
 built and checked against the reference model by the top-level tests
 (`top_*`), at the reduced table sizes of the test command unless a full-size
-run is named, and no data loss or hang is known. `make synth` ran on the RTL
-of this tree and meets the clock. What is still open before the tree can be
+run is named, and no data loss or hang is known. `make synth` and
+`make synth-units` ran on the RTL of this tree and meet the clock. What is still open before the tree can be
 called release 1.1: `make pnr` has not been run on the units and parts that
 the check added or changed, `make gate-sim` has not been run on this tree,
 `make coverage` has not been run to its end on this tree, and 128K IPv4
@@ -243,7 +243,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` ran with other jobs on the machine. The check's paths are therefore timed only by `make synth`. |
+| Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` and `make synth-units` ran with other jobs on the machine. The check's paths are therefore timed only by synthesis. |
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
