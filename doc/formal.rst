@@ -458,6 +458,61 @@ at seed 1. ``a_move_before_break`` fired on the first such clear, which the
 testbench's own check of the lanes reported in cycle 9,733 as a lost key, and
 no other assertion of the checker fired.
 
+Faults in the moves
+~~~~~~~~~~~~~~~~~~~
+
+To show that ``replace`` can fail, we ran it against two deliberate test bugs
+in the moves of ``ar_cuckoo_frontier.sv``. Each is applied to a copy of the
+tree under the build folder and never to ``rtl/``. ``make
+formal-cuckoo-replace-fault`` takes the rows of ``formal/faults.tsv`` one at a
+time, copies the tree, replaces the one line that holds the row's old text and
+runs ``replace`` on the copy (``formal/fault.sh``). A row is caught only when
+the proof fails with a counterexample. A pass, an error or a run past
+``FAULT_TIMEOUT`` (5,400 s) fails the target.
+
+Both rows were run on commit dda030b, one after the other, on the shared
+machine at a load average of about 20 to 30, and the target took 2,877 s.
+Without a fault, ``replace`` then passed on the same commit in 1,736 s (1,752)
+at a load average of about 12.
+
+.. list-table:: Deliberate test bugs of ``replace`` on commit dda030b
+   :header-rows: 1
+   :widths: 8 26 36 30
+
+   * - Row
+     - Old text
+     - New text
+     - Result and time (s)
+   * - ``f01``
+     - ``move_entry = path_entry;``
+     - ``move_entry = move_last ? path_entry : '0;``
+     - FAIL, ``f_move_one_owner`` in step 27, 1,370 (1,351)
+   * - ``f02``
+     - ``move_entry = path_entry;``
+     - ``move_entry = move_ptr_q == '0 ? path_entry : '0;``
+     - FAIL, ``f_move_before_break`` in step 28, 1,482 (1,485)
+
+``f01`` sends an empty entry in place of every move write but the last of a
+walk. We meant it for the walk of two moves, but the solver found a shorter
+trace through a half move, whose own write comes before its partner's relink.
+In that counterexample a half at index 6 of table 0 is written empty to index
+3 of table 2 in cycle 25, its partner is relinked to that slot in cycle 26,
+and the new key is listed for index 6 of table 0 in the same cycle while the
+half is held in no other slot.
+
+``f02`` sends an empty entry only for the path entries after the first. Every
+walk of one move, half moves included, is left intact, and only the move that
+replaces an entry that the previous move should have copied is broken. Its
+counterexample is the walk of two moves of the ``c_move_replace`` trace. Key 4
+at index 5 of table 3 is copied to index 5 of table 1 as an empty entry in
+cycle 26, and key 10 is written over key 4 in cycle 27, while key 4 is held in
+no other slot.
+
+The bounded tasks write a counterexample's VCD by simulating its witness
+(``vcd_sim``). When the solver was asked for every signal instead, a first run
+of ``f01`` had written less than half of its trace 25 minutes after the
+failure was found, and we stopped it.
+
 Walk phase
 ----------
 
@@ -686,6 +741,9 @@ formal-ci`` runs the CI set (see Runs) with a limit of 1,800 s per run
 (``FORMAL_CI_TIMEOUT``) and fails in the same way. ``make
 formal-cuckoo-replace`` runs the insert engine's ``replace`` and
 ``replace_cover`` tasks alone, which ``make formal`` also includes.
+``make formal-cuckoo-replace-fault`` runs ``replace`` against each
+deliberate test bug of ``formal/faults.tsv`` (see Faults in the moves) and
+fails unless every one of them fails the proof.
 
 make runs as many proofs at a time as the machine has cores, unless ``-j``
 says otherwise. The solver of a deep insert engine run holds up to 4 GB, so

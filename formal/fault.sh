@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
-# Usage: fault.sh FAULT_ID
-# Runs the proof named in a row of faults.tsv against a copy of the tree under
-# build/formal-faults/ID with that row's deliberate test bug applied. Only a
-# failed proof (a counterexample) catches the fault. A pass, an error or a
-# time-out does not.
+# Usage: fault.sh ID, the proof of one faults.tsv row on a copy with its deliberate test bug
 set -euo pipefail
 
 id=$1
@@ -59,6 +55,7 @@ if [[ ! -f $result ]]; then
   exit 1
 fi
 line=$(cat "$result")
+# Only a counterexample catches the fault, never a pass, an error or a time-out
 failed=$(sed -n 's/.*summary: *\(failed assertion .*\)/\1/p' "$log" 2>/dev/null || true)
 if [[ $line == *": FAIL "* ]] && [[ -n $failed ]]; then
   echo "fault $id caught: $line"
