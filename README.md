@@ -167,6 +167,7 @@ These targets run outside CI:
 | `make test-verilator` | The same tests in Verilator |
 | `make coverage` | Line, branch and cover-point coverage in Verilator (`doc/verification.rst`) |
 | `make formal`, `make formal-cuckoo-replace` | Every formal proof, and the insert engine's walk of two moves from a filled table on its own (`doc/formal.rst`) |
+| `make formal-cuckoo-replace-fault` | The replace proof against each deliberate test bug of `formal/faults.tsv`, each applied to a copy of the tree; each must fail with a counterexample |
 | `make model` | The Murphi models |
 | `make synth`, `make synth-units` | Full-size synthesis, flat and unit by unit (`doc/timing.rst`) |
 | `make pnr`, `make pnr-UNIT` | Layout unit by unit, and the table memory part by part, each synthesized alone at full size or at the reduced depth that `doc/layout.rst` gives, from one config and one SDC in `syn/pnr/`, with the routed netlist proved equal to its RTL |
@@ -233,6 +234,7 @@ nothing of the check.
 | Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
 | Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
+| Insert engine walk of two moves against two deliberate test bugs in the moves, each in a copy of the tree, commit dda030b | `make formal-cuckoo-replace-fault` | both caught with a counterexample: f01 in step 27 by `f_move_one_owner` in 1,370 s, f02 (only the second move's copy sent empty) in step 28 by `f_move_before_break` in 1,482 s. Without a fault the proof passed in 1,736 s on the same commit (`doc/formal.rst`) |
 | Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of release 1.0) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
 | Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on release 1.0; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
