@@ -732,7 +732,7 @@ Builds and runs
 ~~~~~~~~~~~~~~~
 
 Tests that share sources, top, C++ and optimisation level share one
-Verilator build, which gives 20 coverage builds. The top-level tests need two
+Verilator build, which gives 22 coverage builds. The top-level tests need two
 of them (``dv/top/tb.f`` and ``dv/top/tb_em.f``). The runs are listed build by
 build, so make starts the runs of a finished build before the builds further
 down the list. ``COVERAGE_BUILDS`` bounds the builds at a time, because build
@@ -773,16 +773,25 @@ unrolled at each inlined read and took the front end past 6 GB.
 Results
 ~~~~~~~
 
-``make coverage COVERAGE_SEEDS=first JOBS=3 COVERAGE_BUILDS=2`` ran to its end
-on commit ``e538bb1``, whose RTL, tests and Makefile rules are those of this
-tree, in 1 h 28 min. The machine was shared with layouts and with the test
-command for part of that time. All 100 first-seed runs passed and wrote data.
-Every unit reached 90% of its lines and of its branches and every cover point
-was hit, so the target passed. An earlier run on commit ``1306a10``, before
-the selector's compares moved a cycle and before the new ``table_mem``
-cases, gave the same figures in 1 h 33 min.
+``make coverage COVERAGE_SEEDS=first JOBS=4`` ran to its end on commit
+``6a0a07f``, the first with the RPF cover points, in 1 h 24 min. Its summary
+was written by the script of ``4cc500e``, which only names ``rtl/rpf`` as the
+``ar_rpf_check`` unit. The machine was shared with other builds and runs.
+Of the 111 first-seed runs 109 passed and wrote data, and two failed in
+Verilator without writing any:
 
-.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1``
+* ``top_rpf_mix`` seed 1 (harness seed 1604469840) checked 29,184 results,
+  below the 30,000 the test asks for, and reported a failure.
+* ``top_rpf_scrub`` seed 1 was stopped after 1,800 s, three times its test
+  limit. Its last message was the end of the first scrub pass, at cycle
+  277,423, with the expected 24 corrected and 8 uncorrectable words.
+
+The target therefore failed. The figures below come from the other 109 runs.
+Every unit reached 90% of its lines and of its branches, and every cover
+point was hit. The figures of commit ``e538bb1``, before the check, were
+98.3% of lines (709 of 721) and 99.0% of branches (1,026 of 1,036).
+
+.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``6a0a07f``
    :header-rows: 1
    :widths: 40 30 30
 
@@ -790,38 +799,41 @@ cases, gave the same figures in 1 h 33 min.
      - Lines
      - Branches
    * - All units
-     - 709 of 721, 98.3%
-     - 1,026 of 1,036, 99.0%
+     - 739 of 751, 98.4%
+     - 1,049 of 1,058, 99.1%
    * - ``ar_top``
      - 1 of 1, 100%
      - 2 of 2, 100%
    * - ``ar_csr``
      - 56 of 56, 100%
-     - 85 of 86, 98.8%
+     - 86 of 86, 100%
    * - ``ar_update_engine``
      - 86 of 87, 98.9%
      - 158 of 166, 95.2%
    * - ``ar_lane_ctrl``
-     - 14 of 14, 100%
+     - 15 of 15, 100%
      - 44 of 44, 100%
    * - ``ar_live_map``
      - 9 of 9, 100%
      - 10 of 10, 100%
    * - ``ar_key_builder``
-     - 8 of 8, 100%
-     - 14 of 14, 100%
+     - 9 of 9, 100%
+     - 20 of 20, 100%
    * - ``ar_lpm_pipe``
      - 19 of 19, 100%
-     - 30 of 30, 100%
+     - 34 of 34, 100%
    * - ``ar_result_builder``
      - 33 of 33, 100%
      - 18 of 18, 100%
    * - ``ar_fib_resolver``
      - 15 of 15, 100%
-     - 28 of 28, 100%
+     - 32 of 32, 100%
    * - ``ar_frr_selector``
      - 33 of 33, 100%
      - 10 of 10, 100%
+   * - ``ar_rpf_check``
+     - 16 of 16, 100%
+     - 8 of 8, 100%
    * - ``ar_acl_pipe``
      - 33 of 33, 100%
      - 30 of 30, 100%
@@ -841,7 +853,7 @@ cases, gave the same figures in 1 h 33 min.
      - 179 of 182, 98.4%
      - 261 of 262, 99.6%
    * - ``ar_table_mem``
-     - 132 of 140, 94.3%
+     - 144 of 152, 94.7%
      - 156 of 156, 100%
    * - ``ar_tmem_scrub``
      - 11 of 11, 100%
@@ -853,12 +865,12 @@ cases, gave the same figures in 1 h 33 min.
      - 17 of 17, 100%
      - 56 of 56, 100%
    * - Excluded
-     - 330 checker points (297 hit), 3 of ``ar_crc16`` (none hit), 4 of
+     - 353 checker points (311 hit), 3 of ``ar_crc16`` (none hit), 4 of
        ``ar_pkg`` (3 hit)
      -
 
 No point of the packages is left outside the ``ar_pkg`` exclusion, so they
-have no row. These are the 22 points that no run hit:
+have no row. These are the 21 points that no run hit:
 
 * Eight lines of the constant functions that build the Hsiao matrices in
   ``ar_secded_enc`` and ``ar_secded_dec``, and the line and four branches of
@@ -867,8 +879,8 @@ have no row. These are the 22 points that no run hit:
 * The four ``if`` arms of ``beats_m1_max`` and ``write_stage`` in
   ``ar_upd_header_check``, whose bodies are a ``return``. Verilator does not
   count such an arm, although the runs take it. In ``top_acl`` the function
-  block of ``beats_m1_max`` counts 90,991 calls and its first ``else`` arm
-  87,515, so 3,476 calls returned on the first ``if`` arm (the ACL roots).
+  block of ``beats_m1_max`` counts 91,055 calls and its first ``else`` arm
+  87,579, so 3,476 calls returned on the first ``if`` arm (the ACL roots).
 * Two ``default`` arms of ``ar_cuckoo_plan`` for a limit message at a walk
   decision, which cannot happen because a limit message never starts a
   walk, and the ``default`` arm of the insert engine's state machine, which
@@ -876,16 +888,15 @@ have no row. These are the 22 points that no run hit:
 * The insert engine holding its home read while its previous operation has
   not been taken (``ar_cuckoo_insert.sv``, the ``else`` of
   ``S_HOME_READ``). No run made the home read wait.
-* The saturation of the error counters in ``ar_csr_errors``, which takes
-  2\ :sup:`32` errors.
 
-The 20 builds took 20 s to 22 min each, the insert engine's the longest,
-and the two top-level builds 4.5 and 5 min. One compiler process of the
-insert engine's build was seen at 4.5 GB, a little above
-``COVERAGE_BUILD_GB``. The 53 top-level runs took 55 to 482 s each and 8,428 s
-in all, and the 47 unit runs 765 s in all. Because make starts runs ahead of
-later builds, most unit test builds began only as the top-level runs ran
-out, about 55 min into the run, and builds filled most of its last half hour.
+The saturation of the error counters in ``ar_csr_errors``, which the run on
+``e538bb1`` missed, is now reached by the ``csr_errors`` unit test.
+
+The 22 builds took 20 s to 19 min each, the insert engine's the longest, and
+the two top-level builds 5 and 7 min. The 60 top-level runs that passed took
+52 to 573 s each and 9,427 s in all, and the 49 unit runs 1,058 s in all.
+Builds went on until 77 min into the run, the two ``table_mem`` builds
+among the last, and ``top_rpf_scrub`` alone held it open for its last 6 min.
 
 Cover points
 ------------
@@ -996,10 +1007,11 @@ Unless named, the property is in ``ar_top_cover``. The summary fails when a
 planned point has a count of zero, including a point that is missing from the
 coverage data.
 
-``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1`` hit every point.
-The counts below add both lanes and every instance.
+``make coverage COVERAGE_SEEDS=first`` on commit ``6a0a07f`` hit every point,
+without the data of ``top_rpf_mix`` and ``top_rpf_scrub`` (see Results). The
+counts below add both lanes and every instance.
 
-.. list-table:: Cover point counts of ``make coverage COVERAGE_SEEDS=first`` on commit ``e538bb1``
+.. list-table:: Cover point counts of ``make coverage COVERAGE_SEEDS=first`` on commit ``6a0a07f``
    :header-rows: 1
    :widths: 34 12 54
 
@@ -1008,29 +1020,28 @@ The counts below add both lanes and every instance.
      - Tests that hit it
    * - ``c_v6_host_and_default``
      - 334
-     - ``top_smoke``, ``top_random``, ``top_indirect``, ``top_rate``,
-       ``top_reset``
+     - ``top_smoke``, ``top_random``, ``top_indirect`` and two more
    * - ``c_root_switch_under_keys``
-     - 124
-     - ``top_random``, ``top_acl_batch``, ``top_acl_carve``, ``top_live``,
-       ``top_acl``, ``top_carve`` and three more
+     - 137
+     - ``top_random``, ``top_acl_batch``, ``top_live`` and nine more
    * - ``c_insert_at_bound``
      - 2
      - ``top_em_moves``, ``top_em_burst_both``
    * - ``c_both_down``
-     - 22,550
-     - ``top_acl``, ``top_frr_policy``, ``top_acl_batch`` and five more
+     - 25,530
+     - ``top_acl``, ``top_frr_policy``, ``top_acl_batch`` and seven more
    * - ``c_flap_in_commit``
      - 54
      - ``top_frr_policy``
    * - ``c_ecmp_64_to_1``
-     - 169
-     - ``top_reset``, ``top_frr_shrink``, ``top_upd_shrink``
+     - 170
+     - ``top_reset``, ``top_upd_shrink``, ``top_rpf_shrink``,
+       ``top_frr_shrink``
    * - ``c_acl_and_route_batch``
-     - 54
-     - ``top_acl``, ``top_acl_batch``, ``top_reset`` and seven more
+     - 57
+     - ``top_acl``, ``top_acl_batch``, ``top_reset`` and ten more
    * - ``c_stash_full``
-     - 3,987
+     - 4,019
      - ``top_em_batch``
    * - ``c_scrub_race``
      - 3
@@ -1042,8 +1053,65 @@ The counts below add both lanes and every instance.
      - 862
      - ``top_reset_busy``, ``top_em_moves``, ``top_em_batch`` and 11 more
    * - ``c_reset_under_traffic``
-     - 9
-     - ``top_reset``, ``top_reset_busy``, ``top_frr_events``, ``top_irq``
+     - 11
+     - ``top_reset``, ``top_reset_busy``, ``top_rpf_reset`` and two more
+   * - ``c_rpf_loose_passed``
+     - 16,691
+     - ``top_rpf_ecc``, ``top_rpf_cases``, ``top_rpf_repoint`` and four more
+   * - ``c_rpf_loose_failed``
+     - 17,001
+     - ``top_rpf_ecc``, ``top_rpf_cases``, ``top_rpf_rate`` and four more
+   * - ``c_rpf_loose_error``
+     - 2,085
+     - ``top_rpf_ecc``
+   * - ``c_rpf_strict_passed``
+     - 21,838
+     - ``top_rpf_ecc``, ``top_rpf_repoint``, ``top_rpf_shrink`` and four more
+   * - ``c_rpf_strict_failed``
+     - 58,175
+     - ``top_rpf_ecc``, ``top_rpf_rate``, ``top_rpf_repoint`` and four more
+   * - ``c_rpf_strict_error``
+     - 3,076
+     - ``top_rpf_ecc``
+   * - ``c_rpf_action_drop``
+     - 31,952
+     - ``top_rpf_ecc``, ``top_rpf_rate``, ``top_rpf_carve`` and four more
+   * - ``c_rpf_action_punt``
+     - 15,787
+     - ``top_rpf_ecc``, ``top_rpf_carve``, ``top_rpf_repoint`` and four more
+   * - ``c_rpf_action_mark``
+     - 14,654
+     - ``top_rpf_ecc``, ``top_rpf_carve``, ``top_rpf_repoint`` and four more
+   * - ``c_rpf_leaf_path``
+     - 90,070
+     - ``top_rpf_ecc``, ``top_rpf_repoint``, ``top_rpf_shrink`` and four more
+   * - ``c_rpf_leaf_miss``
+     - 13,216
+     - ``top_rpf_rate``, ``top_rpf_cases``, ``top_rpf_ecc`` and three more
+   * - ``c_rpf_leaf_drop``
+     - 4,572
+     - ``top_rpf_ecc``, ``top_rpf_rate``, ``top_rpf_cases`` and three more
+   * - ``c_rpf_leaf_receive``
+     - 7,278
+     - ``top_rpf_ecc``, ``top_rpf_cases``, ``top_rpf_carve`` and three more
+   * - ``c_rpf_root4_error``
+     - 1,441
+     - ``top_rpf_ecc``
+   * - ``c_rpf_root6_error``
+     - 983
+     - ``top_rpf_ecc``
+   * - ``c_rpf_column_error``
+     - 2,298
+     - ``top_rpf_ecc``
+   * - ``c_rpf_map_error``
+     - 1,078
+     - ``top_rpf_ecc``
+   * - ``c_rpf_set_error``
+     - 344
+     - ``top_rpf_ecc``
+   * - ``c_carve_owner_change``
+     - 234
+     - ``top_rpf_reset``, ``top_rpf_carve``, ``top_acl_carve`` and ten more
 
 Three points come from tests written for them. ``c_flap_in_commit`` comes
 from ``top_frr_policy``, which flaps the primary link from the commit until
@@ -1055,6 +1123,14 @@ the place the corrected reports give for the walk (3 races in 300
 write-backs). ``c_insert_at_bound`` needs an insert that uses its whole
 kick-out bound while both lanes hit, which ``top_em_moves`` and
 ``top_em_burst_both`` reach once each.
+
+The error verdicts and the five points of uncorrectable RPF reads come from
+``top_rpf_ecc`` alone. The tests that hit ``c_v6_host_and_default`` leave
+the check off and no RPF test hit it, so its count is still the destination
+walk's alone. Most ACL and RPF tests count 16 for ``c_carve_owner_change``,
+because the ACL plane writes the carve word of every column in both lanes
+before traffic. The moves under traffic come on top of these, for instance
+10 in ``top_rpf_carve`` (five moves in each lane).
 
 Other corners are driven by the named tests on purpose but not counted:
 
