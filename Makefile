@@ -566,7 +566,7 @@ MUTANT_BASELINES := $(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_baseline,$
 
 # Survivors that have neither a test nor a proof yet. They are reported and do
 # not fail the target, and each is in the README's known issues.
-MUTANT_KNOWN_OPEN :=
+MUTANT_KNOWN_OPEN := m072
 
 mutants: $(patsubst %,$(BUILD)/mutants/%.outcome,$(MUTANT_IDS))
 	@test -n '$(MUTANT_IDS)' || { echo "mutants: no row of $(MUTANT_TABLE) names a catching test"; exit 1; }

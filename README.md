@@ -52,9 +52,10 @@ run is named, and no data loss or hang is known. `make synth` and
 `make synth-units` ran on the RTL of this tree and meet the clock. What is still open before the tree can be
 called release 1.1: `make pnr` has not been run on the units and parts that
 the check added or changed, `make gate-sim` has not been run on this tree,
-`make coverage` has not been run to its end on this tree, and 128K IPv4
-prefixes that touch nowhere do not fit beside their RPF view and 8K ACL
-rules (Known issues). Release 1.0 (commit b059add) passed `make pnr` on every
+`make coverage` fails on this tree because two of its Verilator runs fail
+(its figures are met by the other 109), one mutant survives its test, and
+128K IPv4 prefixes that touch nowhere do not fit beside their RPF view and
+8K ACL rules (Known issues). Release 1.0 (commit b059add) passed `make pnr` on every
 unit and part, met the target of `make coverage`, and ran `make synth` and
 `make gate-sim` on its RTL.
 
@@ -230,11 +231,12 @@ nothing of the check.
 | The same with every unit kept as a module, commit 16e144e (release 1.0) | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
 | Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, release 1.0 (commit b059add) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
 | Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e (release 1.0) | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
-| Mutants, commit ceff736 | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants, commit ceff736 (release 1.0) | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
 | Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
 | Insert engine walk of two moves against two deliberate test bugs in the moves, each in a copy of the tree, commit dda030b | `make formal-cuckoo-replace-fault` | both caught with a counterexample: f01 in step 27 by `f_move_one_owner` in 1,370 s, f02 (only the second move's copy sent empty) in step 28 by `f_move_before_break` in 1,482 s. Without a fault the proof passed in 1,736 s on the same commit (`doc/formal.rst`) |
+| Line and branch coverage, every test at its first seed in Verilator, commit 6a0a07f (this tree's RTL and tests but for the insert engine's home-read case), on a shared machine | `make coverage COVERAGE_SEEDS=first` | the target fails: 109 of 111 runs pass and 2 fail (Known issues). Over the 109: 98.4% of line points (739 of 751) and 99.1% of branch points (1,049 of 1,058), every unit at 90% or more of both (the lowest `ar_table_mem` at 94.7% of lines and `ar_update_engine` at 95.2% of branches, `ar_rpf_check` at 100%), all 37 test-plan cover points hit, 25 of them new for the check; 1 h 24 min (`doc/verification.rst`) |
 | Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of release 1.0) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
 | Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on release 1.0; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
@@ -247,6 +249,8 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | --- | --- |
 | Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` and `make synth-units` ran with other jobs on the machine. The check's paths are therefore timed only by synthesis. |
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
+| Mutant m072 survives | The release 1.0 row m072 in the scrubber (`corrected_q` loaded only outside the checked step) no longer fails its catching test `table_mem` at seed 1 on this tree, and `table_mem_scrub_pass` and `top_scrub_retry` did not fail on it either. No stronger test or equivalence proof was made in time, so it is in `MUTANT_KNOWN_OPEN`. |
+| Verilator runs of `top_rpf_mix` and `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_mix` checked 29,184 results against its own minimum of 30,000 and failed, and `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and neither run gave coverage data. Both pass in the simulator at seeds 1 and 2. |
 | Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
 | Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
