@@ -195,8 +195,9 @@ nothing of the check.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (this tree but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
-| The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (this tree but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
+| The test command on a clean clone with an empty HOME, all eight cores, commit 9e0dca0 (this tree but for documents and `MUTANT_KNOWN_OPEN`), with the coverage run beside it for its first 20 minutes | `.ci/run` | 34 min 29 s (2,069 s), 11,497 s of user and system CPU time: 11 of 11 proofs, 179 simulator runs, 51 Verilator runs, lint and elaboration pass; of 91 mutant rows 86 killed, 2 proved equivalent, 2 waived and m072 survived, which failed the run. With m072 in `MUTANT_KNOWN_OPEN` the mutant summary of the same outcomes passes |
+| The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (release 1.0 but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
+| The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (release 1.0 but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
 | CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result, this tree (first seeds) |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256, commit 998eca5 | `make test` (`top_rate`) | none |
@@ -221,7 +222,6 @@ nothing of the check.
 | Exact-match fill at the first failed insert, double-width and mixed keys, commit 998eca5 | `make em-fill` | double-width: 68.47% (22,499 keys); mixed: 79.32% to 79.42% (18,237 single and 16,938 double keys); stash 64 of 64 in each |
 | LPM capacity at full size, one VRF, commit 998eca5 | `make capacity` | 131,072 IPv4 prefixes, then 0.0.0.0/0 added and removed in one commit each, then 32,768 IPv6 prefixes, 1,511,608 results checked |
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
-| Every simulator test at each of its unit seeds and every top-level test at its first seed, on this tree's RTL (commit 39d8aad) | `make TOP_SEEDS=first test` | 177 of 177 runs pass, among them the nine `top_rpf_*` tests (24 to 96 s each), in 12 min 42 s on four jobs of a shared machine |
 | Reverse-path check against the model: modes, leaf kinds, actions against every kind of result, default routes, two VRFs, repointed path lists and sets, a shrinking group, banks moved between owners, reset, RPF table errors and scrubbing, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_*`) | all pass; `top_rpf_mix` checks about 31,000 results under 40 batches of table changes with no key stall, and `top_rpf_repoint` found no key of either epoch on the wrong side of its commit |
 | RPF node writes under 0.7 keys per cycle per lane in bursts of up to 256, both lanes, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_rate`) | no key stall; fills on four RPF banks at once 0.754 writes per bank per cycle (target 0.25), one-beat bursts 0.408; IPv4 and IPv6 node bursts fed by the stream 0.234 and 0.121 |
 | Check-on capacity at full size, commit a8da7d6 (this tree's RTL but for the lane controller's CPU counter fix) | `make capacity` (`rpf_capacity4`, `rpf_capacity6`) | 131,072 random IPv4 prefixes (224,509 intervals per tree) with an unmerged RPF view beside 8K rules in 16 sets: pass, 898,714 results checked in 909 s. 32,768 IPv6 prefixes the same way: pass, 228,942 results checked in 283 s. Carvings in `doc/design.rst` (Reverse-path check) |
@@ -232,7 +232,7 @@ nothing of the check.
 | Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, release 1.0 (commit b059add) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
 | Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e (release 1.0) | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
 | Mutants, commit ceff736 (release 1.0) | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
+| Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit 9e0dca0 in `.ci/run`, the longest the wave proof with the RPF targets in 1,184 s and `ar_lane_ctrl-release` in 1,122 s, and on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
 | Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
 | Insert engine walk of two moves against two deliberate test bugs in the moves, each in a copy of the tree, commit dda030b | `make formal-cuckoo-replace-fault` | both caught with a counterexample: f01 in step 27 by `f_move_one_owner` in 1,370 s, f02 (only the second move's copy sent empty) in step 28 by `f_move_before_break` in 1,482 s. Without a fault the proof passed in 1,736 s on the same commit (`doc/formal.rst`) |
@@ -268,6 +268,6 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
 | Scrub race minimum in `table_mem` | The unit test asks for at least 10 scrub races per seed, and seed 1 reaches exactly 10, so a change of the random sequence or a new seed can fail the test without a design fault. |
-| CI time on two cores | The test command took 78 min 36 s on two otherwise idle cores (Measured results), over the 75 minutes asked for. The formal CI set alone filled its first 30 minutes. |
+| CI time on two cores | The test command of release 1.0 took 78 min 36 s on two otherwise idle cores (Measured results). On this tree it was not run on two cores. Its eight-core run used 11,497 s of CPU time on a shared machine, which on two cores would be about 96 minutes, over the 90 asked for, although CPU time on a loaded machine overstates it. The new parts are the nine `top_rpf_*` runs, the `rpf` and `csr_errors` unit tests with their Verilator builds (`csr_errors` alone runs 526 s in Verilator), 16 mutant rows and the insert engine's home-read case. |
 | Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. The pin column scan of `syn/pnr/macro_pin_keepout.tcl` repeats that of `syn/pnr/macro_rows.tcl`. |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
