@@ -268,6 +268,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Stream-fed node writes below one every four cycles | The 64-bit update stream carries an IPv4 node in four beats plus a header beat per burst and an IPv6 node in seven or eight, so bursts fed by the stream reach 0.242 (IPv4) and 0.123 (IPv6) node writes per cycle. This is a conflict between the channel width and the node size in the requirements. Fills reach the per-bank target. |
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
 | Scrub race minimum in `table_mem` | The unit test asks for at least 10 scrub races per seed, and seed 1 reaches exactly 10, so a change of the random sequence or a new seed can fail the test without a design fault. |
+| Formal CI time limit under load | In one run of the test command on this tree, made while a coverage run, a synthesis run and two proofs of other work shared the eight cores (load average about 19), the wave proof and `ar_lane_ctrl-release` ran past their limit of 1,800 s and failed it. The limit assumes a core per proof (`doc/formal.rst`); in the next run they took 1,184 s and 1,122 s. |
 | CI time on two cores | The test command of release 1.0 took 78 min 36 s on two otherwise idle cores (Measured results). On this tree it was not run on two cores. Its eight-core run used 11,497 s of CPU time on a shared machine, which on two cores would be about 96 minutes, over the 90 asked for, although CPU time on a loaded machine overstates it. The new parts are the nine `top_rpf_*` runs, the `rpf` and `csr_errors` unit tests with their Verilator builds (`csr_errors` alone runs 526 s in Verilator), 16 mutant rows and the insert engine's home-read case. |
 | Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. The pin column scan of `syn/pnr/macro_pin_keepout.tcl` repeats that of `syn/pnr/macro_rows.tcl`. |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
