@@ -7,9 +7,9 @@ ACL classification, a precedence merge with a default unit, and a
 hierarchical FIB walk through path lists, ECMP groups and protected
 adjacency pairs with hardware fast reroute, and it can check each key's
 source address against the routes with a unicast reverse-path check in the
-same cycles. Tables are rewritten through a
-64-bit update stream while both lanes keep looking up, and a commit takes
-effect atomically in each lane between two keys.
+same cycles. Tables are rewritten through a 64-bit update stream while both
+lanes keep looking up, and a commit takes effect atomically in each lane
+between two keys.
 
 ```
             key stream (per lane)                                  result stream (per lane)
@@ -20,8 +20,8 @@ effect atomically in each lane between two keys.
  |       | lane_ctrl |-->| key_builder |-->| lpm_pipe |-->| result  |-->| fib_resolver | |
  |       | slip FIFO,|   | profiles,   |-->| em_engine|-->| builder |   | frr_selector | |
  |       | waves,    |   | keys, CRCs  |-->| acl_pipe |-->| default |   | (8 members)  | |
- |       |           |   | RPF key     |-->| rpf lpm, |------------------>| RPF verdict  | |
- |       |           |   |             |   | rpf_check|                    | applied      | |
+ |       |           |   | RPF key     |-->| rpf lpm, |---------------->| RPF verdict  | |
+ |       |           |   |             |   | rpf_check|                 | applied      | |
  |       | result    |<---------------------------------------------------------+      | |
  |       | FIFO      |       |               |   |acl_count    |              |        | |
  |       +-----------+       v               v   v             v              v        | |
@@ -49,15 +49,15 @@ first feature of release 1.1 and is not signed off yet. Every feature is
 built and checked against the reference model by the top-level tests
 (`top_*`), at the reduced table sizes of the test command unless a full-size
 run is named, and no data loss or hang is known. `make synth` and
-`make synth-units` ran on the RTL of this tree and meet the clock. What is still open before the tree can be
-called release 1.1: `make pnr` has not been run on the units and parts that
-the check added or changed, `make gate-sim` has not been run on this tree,
-`make coverage` fails on this tree because two of its Verilator runs fail
-(its figures are met by the other 109), one mutant survives its test, and
-128K IPv4 prefixes that touch nowhere do not fit beside their RPF view and
-8K ACL rules (Known issues). Release 1.0 (commit b059add) passed `make pnr` on every
-unit and part, met the target of `make coverage`, and ran `make synth` and
-`make gate-sim` on its RTL.
+`make synth-units` ran on the RTL of this tree and meet the clock. What is
+still open before the tree can be called release 1.1: `make pnr` has not been
+run on the units and parts that the check added or changed, `make gate-sim`
+has not been run on this tree, `make coverage` fails on this tree because two
+of its Verilator runs fail (its figures are met by the other 109), one mutant
+survives its test, and 128K IPv4 prefixes that touch nowhere do not fit
+beside their RPF view and 8K ACL rules (Known issues). Release 1.0 (commit
+b059add) passed `make pnr` on every unit and part, met the target of
+`make coverage`, and ran `make synth` and `make gate-sim` on its RTL.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
