@@ -195,7 +195,7 @@ nothing of the check.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, all eight cores, commit 9e0dca0 (this tree but for documents and `MUTANT_KNOWN_OPEN`), with the coverage run beside it for its first 20 minutes | `.ci/run` | 34 min 29 s (2,069 s), 11,497 s of user and system CPU time: 11 of 11 proofs, 179 simulator runs, 51 Verilator runs, lint and elaboration pass; of 91 mutant rows 86 killed, 2 proved equivalent, 2 waived and m072 survived, which failed the run. With m072 in `MUTANT_KNOWN_OPEN` the mutant summary of the same outcomes passes |
+| The test command on a clean clone with an empty HOME, all eight cores, commit 2de75a4 (this tree but for documents) | `.ci/run` | passes in 28 min 33 s (1,713 s) with 12,289 s of user and system CPU time: 11 of 11 proofs, 179 simulator runs, 51 Verilator runs, 91 mutant rows (86 killed, 2 proved equivalent, 2 waived, m072 open), lint and elaboration. An earlier run on commit 9e0dca0 failed only on m072 |
 | The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (release 1.0 but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
 | The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (release 1.0 but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
 | CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
@@ -269,6 +269,6 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Scrub walk | Scrub reads are at least five cycles apart, and a waiting write-back holds operations and waves off its RAM for a few cycles. |
 | Scrub race minimum in `table_mem` | The unit test asks for at least 10 scrub races per seed, and seed 1 reaches exactly 10, so a change of the random sequence or a new seed can fail the test without a design fault. |
 | Formal CI time limit under load | In one run of the test command on this tree, made while a coverage run, a synthesis run and two proofs of other work shared the eight cores (load average about 19), the wave proof and `ar_lane_ctrl-release` ran past their limit of 1,800 s and failed it. The limit assumes a core per proof (`doc/formal.rst`); in the next run they took 1,184 s and 1,122 s. |
-| CI time on two cores | The test command of release 1.0 took 78 min 36 s on two otherwise idle cores (Measured results). On this tree it was not run on two cores. Its eight-core run used 11,497 s of CPU time on a shared machine, which on two cores would be about 96 minutes, over the 90 asked for, although CPU time on a loaded machine overstates it. The new parts are the nine `top_rpf_*` runs, the `rpf` and `csr_errors` unit tests with their Verilator builds (`csr_errors` alone runs 526 s in Verilator), 16 mutant rows and the insert engine's home-read case. |
+| CI time on two cores | The test command of release 1.0 took 78 min 36 s on two otherwise idle cores (Measured results). On this tree it was not run on two cores. Its eight-core run used 12,289 s of CPU time, which on two cores would be about 102 minutes, over the 90 asked for, although CPU time on a loaded machine overstates it. The new parts are the nine `top_rpf_*` runs, the `rpf` and `csr_errors` unit tests with their Verilator builds (`csr_errors` alone runs 526 s in Verilator), 16 mutant rows and the insert engine's home-read case. |
 | Repeated code | The tile loops of `ar_ram_sp` and `ar_ram_1r1w` still have the same shape, and the fakeregfile behavioural models repeat each other. The double-width Murphi model (`model/cuckoo_wide.m`) repeats the lane and queue rules of `model/cuckoo.m`, because each model is one file. The pin column scan of `syn/pnr/macro_pin_keepout.tcl` repeats that of `syn/pnr/macro_rows.tcl`. |
 | Formal assumption | The failover bound proof assumes that the resolver reads the liveness map at its stage after issue. |
