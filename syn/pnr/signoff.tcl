@@ -105,10 +105,10 @@ proc need {name test rule} {
     lappend failures "$name is $value, must be $rule"
   }
 }
-need setup_wns_WC {$value >= 0} "0 or more"
-need hold_wns_BC {$value >= 0} "0 or more"
-need setup_wns_BC {1} ""
-need hold_wns_WC {1} ""
+foreach corner {WC BC} {
+  need setup_wns_$corner {$value >= 0} "0 or more"
+  need hold_wns_$corner {$value >= 0} "0 or more"
+}
 need unrouted_nets {$value == 0} 0
 need routed_nets {$value > 0} "more than 0"
 need drc_violations {$value == 0} 0

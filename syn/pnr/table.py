@@ -7,7 +7,8 @@ import sys
 
 RESULT = re.compile(r"^(PASS|FAIL) (\S+) exit (\S+) (\d+) s reset (\S+)$")
 FLOW = re.compile(r"^flow (\S+) (\d+) s$")
-HEADER = ("Unit or part", "Depth", "Cells (macros)", "Setup WC", "Hold BC", "DRC",
+HEADER = ("Unit or part", "Depth", "Cells (macros)", "Setup WC", "Hold WC", "Setup BC",
+          "Hold BC", "DRC",
           "Routed nets", "Proof", "Flow (s)")
 
 
@@ -38,7 +39,8 @@ def signoff_row(path):
             verdict = value.split(" ")[0]
         else:
             figures[name] = value
-    needed = ("cells", "macros", "setup_wns_WC", "hold_wns_BC", "drc_violations",
+    needed = ("cells", "macros", "setup_wns_WC", "hold_wns_WC", "setup_wns_BC", "hold_wns_BC",
+              "drc_violations",
               "routed_nets", "unrouted_nets")
     missing = [name for name in needed if name not in figures]
     if missing:
@@ -89,13 +91,14 @@ def main():
         proof, proof_fault = proof_cell(result)
         rows.append((name, depth or "full",
                      f"{number(figures.get('cells', '-'))} ({figures.get('macros', '-')})",
-                     figures.get("setup_wns_WC", "-"), figures.get("hold_wns_BC", "-"),
+                     figures.get("setup_wns_WC", "-"), figures.get("hold_wns_WC", "-"),
+                     figures.get("setup_wns_BC", "-"), figures.get("hold_wns_BC", "-"),
                      figures.get("drc_violations", "-"), number(figures.get("routed_nets", "-")),
                      proof, flow_seconds(flow)))
         faults += [f"{name}: {text}" for text in (fault, proof_fault) if text]
     for name, depth, result in args.proof:
         proof, proof_fault = proof_cell(result)
-        rows.append((name, depth or "full", "not laid out", "-", "-", "-", "-", proof, "-"))
+        rows.append((name, depth or "full", "not laid out", "-", "-", "-", "-", "-", "-", proof, "-"))
         if proof_fault:
             faults.append(f"{name}: {proof_fault}")
 
