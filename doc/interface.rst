@@ -2268,7 +2268,7 @@ An event that does not change its bit adds nothing.
      - ``stamp``
      - Cycle in which the event was accepted
 
-The stamp is a 32-bit cycle count that is zero in the first cycle after the
+The stamp is a 32-bit cycle count that is zero in the second cycle after the
 last clock edge at which ``rst_n`` is sampled low, and wraps. An entry for an
 event accepted in cycle ``e`` is added in cycle ``e + 1``, so ``count``
 includes it from cycle ``e + 2``, when it is also at the head if the log was
@@ -2321,19 +2321,30 @@ entries in order to keep its copy of the map.
 Reset and initialisation
 ------------------------
 
-While ``rst_n`` is low every control register returns to its reset value,
-every key and result in flight is dropped, and the epochs, counters, logs,
-round-robin counts and liveness map are cleared. After ``rst_n`` rises the
-block writes every word of every table to zero, which takes at most
-``2^D + 16`` cycles, where ``D`` is the log2 of the deepest table at the
-configured ``TABLE_SHIFT``. ``key_ready``, ``upd_tready`` and ``live_ready``
-stay low, and ``res_valid`` stays low, from the first clock edge at which
-``rst_n`` is sampled low until the status register's init-done bit is set.
-Because the reset is synchronous, outputs are undefined before that first
-edge. A transfer can be accepted in the
-first cycle in which init done is set, and ``key_ready``, ``upd_tready`` and
-``live_ready`` are first high in that same cycle. The AXI4-Lite port answers from the
-first cycle after reset, also during initialisation.
+The block samples ``rst_n`` into a register before it reaches the units, so
+every unit enters and leaves reset one cycle after the port. A reset takes
+effect at the second clock edge at which ``rst_n`` is sampled low, and a low
+level of one cycle is enough. From that edge on every control register
+returns to its reset value, every key and result in flight is dropped, and
+the epochs, counters, logs, round-robin counts and liveness map are cleared.
+In the first cycle in which ``rst_n`` is low the block still works as before.
+A key, update beat, liveness event or register request accepted in that
+cycle, and a result taken in it, complete at the port, and the reset then
+drops whatever they started.
+
+Once the units leave reset the block writes every word of every table to
+zero, which ends at most ``2^D + 17`` cycles after ``rst_n`` rises, where
+``D`` is the log2 of the deepest table at the configured ``TABLE_SHIFT``.
+``key_ready``, ``upd_tready``, ``live_ready`` and ``res_valid`` are low from
+the second clock edge at which ``rst_n`` is sampled low until the status
+register's init-done bit is set. Outputs are undefined before that edge. A
+transfer can be accepted in the first cycle in which init done is set, and
+``key_ready``, ``upd_tready`` and ``live_ready`` are first high in that same
+cycle. ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low
+over the same reset cycles and are first high in the third cycle after reset
+(the first cycle after reset being the first with ``rst_n`` high), also during
+initialisation, so a request offered in the first cycle after reset is taken
+in the third.
 
 A zero table word is harmless: a zero node is empty, a zero binding is
 invalid, a zero profile disables every source and the reverse-path check (so
