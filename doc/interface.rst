@@ -2322,29 +2322,29 @@ Reset and initialisation
 ------------------------
 
 The block samples ``rst_n`` into a register before it reaches the units, so
-every unit enters and leaves reset one cycle after the port. A reset takes
-effect at the second clock edge at which ``rst_n`` is sampled low, and a low
-level of one cycle is enough. From that edge on every control register
-returns to its reset value, every key and result in flight is dropped, and
-the epochs, counters, logs, round-robin counts and liveness map are cleared.
-In the first cycle in which ``rst_n`` is low the block still works as before.
-A key, update beat, liveness event or register request accepted in that
-cycle, and a result taken in it, complete at the port, and the reset then
-drops whatever they started.
+every unit is in reset over the cycles that follow the clock edges at which
+``rst_n`` is sampled low, and one cycle low is enough. From the first such
+edge on, ``key_ready``, ``upd_tready``, ``live_ready``, ``res_valid``, the
+five AXI4-Lite ready and valid outputs and ``irq`` are low, so no transfer
+is made while the units are in reset. At the next edge every control
+register returns to its reset value, every key and result in flight is
+dropped, and the epochs, counters, logs, round-robin counts and liveness map
+are cleared. Because the reset is synchronous, outputs are undefined before
+the first edge that samples ``rst_n`` low, and a transfer made in a cycle in
+which ``rst_n`` is low but not yet sampled completes at the port and is then
+dropped by the reset.
 
-Once the units leave reset the block writes every word of every table to
-zero, which ends at most ``2^D + 17`` cycles after ``rst_n`` rises, where
-``D`` is the log2 of the deepest table at the configured ``TABLE_SHIFT``.
-``key_ready``, ``upd_tready``, ``live_ready`` and ``res_valid`` are low from
-the second clock edge at which ``rst_n`` is sampled low until the status
-register's init-done bit is set. Outputs are undefined before that edge. A
+The units leave reset one cycle after ``rst_n`` rises. The block then writes
+every word of every table to zero, which ends at most ``2^D + 17`` cycles
+after ``rst_n`` rises, where ``D`` is the log2 of the deepest table at the
+configured ``TABLE_SHIFT``. ``key_ready``, ``upd_tready``, ``live_ready`` and
+``res_valid`` stay low until the status register's init-done bit is set. A
 transfer can be accepted in the first cycle in which init done is set, and
 ``key_ready``, ``upd_tready`` and ``live_ready`` are first high in that same
-cycle. ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low
-over the same reset cycles and are first high in the third cycle after reset
-(the first cycle after reset being the first with ``rst_n`` high), also during
-initialisation, so a request offered in the first cycle after reset is taken
-in the third.
+cycle. ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are first
+high in the third cycle after reset (the first cycle after reset being the
+first with ``rst_n`` high), also during initialisation, so a request offered
+in the first cycle after reset is taken in the third.
 
 A zero table word is harmless: a zero node is empty, a zero binding is
 invalid, a zero profile disables every source and the reverse-path check (so
