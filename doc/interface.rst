@@ -1087,7 +1087,10 @@ batch's own in-place writes. The insert engine handles the messages one at a
 time in stream order, and the messages of a batch see the effect of the
 earlier messages of the same batch. For example, a batch that deletes key
 ``A`` and then inserts ``A`` again leaves ``A`` present with the new result,
-and a batch that inserts ``A`` and then deletes it leaves ``A`` absent.
+unless the insert fails. The stash entry that the delete frees is not reused
+before the commit completes, so a key replaced this way in a full stash is
+then absent. A batch that inserts ``A`` and then deletes it leaves ``A``
+absent.
 
 To make room, an insert may move existing entries to their alternative slots
 before the commit. Moves are ordinary writes to both lanes and never change
@@ -2564,8 +2567,8 @@ write, so the two words of a counter and counters of different lanes always
 belong together. Each snapshot is a low word (bits 31:0) at the listed offset
 and a high word (bits 47:32 in bits 15:0) at offset + 4.
 
-A ``CTRL`` write takes effect in cycle ``w``, the cycle before ``bvalid``
-rises for it. The snapshot holds every event of the cycles before ``w``. A
+A ``CTRL`` write takes effect in cycle ``w``, two cycles before the cycle in
+which ``bvalid`` rises for it. The snapshot holds every event of the cycles before ``w``. A
 clear drops every event of the cycles before ``w``, and events of cycle ``w``
 and later are counted after it. With bits 0 and 1 written together the
 snapshot takes the values before the clear.
