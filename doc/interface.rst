@@ -570,7 +570,8 @@ above 11.0.0.0 to 0x0106. With ``skip`` 2 the same children are in column 3.
 
 Rule numbers and column addresses use only as many low bits as the table
 needs, so at a reduced ``TABLE_SHIFT`` the rule table and the hit counters
-ignore the upper bits of a rule number.
+ignore the upper bits of a rule number. Candidates are still compared, and
+``res_acl_rule`` reported, with all 13 bits.
 
 Errors
 ^^^^^^
@@ -1073,8 +1074,8 @@ than its beats is zero-extended.
        write. The writes inside a commit carry none.
    * - Exact-match repair
      - 6
-     - Table must be 14, ``aux[1:0]`` names the exact-match table and
-       ``addr`` the slot. One data beat follows and is ignored.
+     - Table must be 14 and ``beats_m1`` 0. ``aux[1:0]`` names the
+       exact-match table and ``addr`` the slot. The one data beat is ignored.
 
 Exact-match updates
 ~~~~~~~~~~~~~~~~~~~
@@ -2034,9 +2035,12 @@ status aborted. A malformed commit (codes 7 and 8, or a length or
 ``upd_tlast`` error inside it) still ends its batch, advances the epoch and
 gives an aborted record, and the logged header is the commit's header. When a
 header has several faults the lowest code is reported, and the range rule uses
-``count`` for a write too. A commit header that arrives while the block
+``count`` for a write too. A part whose header has any fault of its own is
+reported with code 8. A commit header that arrives while the block
 discards up to ``upd_tlast`` is discarded with the rest and is not a commit.
 A repair's ``addr`` is not range-checked, because only its low bits are used.
+The ``addr`` and ``count`` of inserts and deletes, and a repair's ``count``,
+are ignored and not range-checked.
 Words of an aborted
 batch that were written in shadow,
 including those of a burst cut short, have undefined contents.
@@ -2584,7 +2588,8 @@ snapshot takes the values before the clear.
    * - +0x08
      - Results taken (``res_valid`` and ``res_ready``)
    * - +0x10
-     - Wave slots
+     - Wave slots: ``max(n, 1)`` per commit, ``n`` being the in-place writes
+       applied, so an aborted commit counts one
    * - +0x18
      - Default-unit answers: results taken with source 0 that are not error
        punts
