@@ -2242,7 +2242,8 @@ map as left by every event accepted up to one cycle ``c`` and by none after
 it, where ``a + 42 <= c <= a + 58`` for a key accepted in cycle ``a``. So,
 with the event accepted in cycle ``e``, every key accepted in cycle ``e - 42``
 or later sees the new state, every key accepted in cycle ``e - 59`` or earlier
-sees the old state, and a key in between may see either. In particular every
+sees the old state, and a key in between may see either. Within a lane, ``c``
+never decreases from one key to the next. In particular every
 key accepted 8 or more cycles after a link's bit clears sees it down, however
 many prefixes depend on that link, and moves to the backup or to another
 member.
@@ -2413,7 +2414,9 @@ map.
    * - 0x024
      - ``COMP_LO``
      - RO
-     - Bits 31:0 of the oldest record, zero when empty
+     - Bits 31:0 of the oldest record, zero when empty. A record can be zero
+       as well, so ``COMP_COUNT`` or ``STATUS`` bit 1 tells whether one is
+       waiting.
    * - 0x028
      - ``COMP_HI``
      - RO
@@ -2474,7 +2477,8 @@ map.
    * - 0x064
      - ``IND_STATUS``
      - RO
-     - Bit 0 data valid, bit 1 corrected error, bit 2 uncorrectable error
+     - Bit 0 data valid, low from a request until its word returns. Bit 1
+       corrected error, bit 2 uncorrectable error.
    * - 0x080 to 0x0BC
      - ``IND_DATA0`` to ``IND_DATA15``
      - RO
@@ -2706,9 +2710,10 @@ busy, is ignored. Reads return the fields of the last request. The request
 carries all five fields at once.
 
 The indirect read is queued once every update beat accepted before it has
-been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
-operation queue behind earlier
-operations and returns the word as stored at the time it is performed, so
+been parsed, and ``upd_tready`` is low meanwhile. A commit header that waits
+for room in the completion FIFO is parsed only after a record is popped, and a
+read requested behind it waits for that pop. The read then waits in the lane's
+operation queue behind earlier operations and returns the word as stored at the time it is performed, so
 software sees its own earlier writes to that lane. An indirect read of the
 protected pairs reads copy 0. A read of the port binding, profile, carve map,
 stash valid bits, ACL rule-set roots, result configuration or fast-reroute
