@@ -570,7 +570,8 @@ above 11.0.0.0 to 0x0106. With ``skip`` 2 the same children are in column 3.
 
 Rule numbers and column addresses use only as many low bits as the table
 needs, so at a reduced ``TABLE_SHIFT`` the rule table and the hit counters
-ignore the upper bits of a rule number.
+ignore the upper bits of a rule number. Candidates are still compared, and
+``res_acl_rule`` reported, with all 13 bits.
 
 Errors
 ^^^^^^
@@ -1073,8 +1074,8 @@ than its beats is zero-extended.
        write. The writes inside a commit carry none.
    * - Exact-match repair
      - 6
-     - Table must be 14, ``aux[1:0]`` names the exact-match table and
-       ``addr`` the slot. One data beat follows and is ignored.
+     - Table must be 14 and ``beats_m1`` 0. ``aux[1:0]`` names the
+       exact-match table and ``addr`` the slot. The one data beat is ignored.
 
 Exact-match updates
 ~~~~~~~~~~~~~~~~~~~
@@ -1087,7 +1088,10 @@ batch's own in-place writes. The insert engine handles the messages one at a
 time in stream order, and the messages of a batch see the effect of the
 earlier messages of the same batch. For example, a batch that deletes key
 ``A`` and then inserts ``A`` again leaves ``A`` present with the new result,
-and a batch that inserts ``A`` and then deletes it leaves ``A`` absent.
+unless the insert fails. The stash entry that the delete frees is not reused
+before the commit completes, so a key replaced this way in a full stash is
+then absent. A batch that inserts ``A`` and then deletes it leaves ``A``
+absent.
 
 To make room, an insert may move existing entries to their alternative slots
 before the commit. Moves are ordinary writes to both lanes and never change
@@ -2031,9 +2035,12 @@ status aborted. A malformed commit (codes 7 and 8, or a length or
 ``upd_tlast`` error inside it) still ends its batch, advances the epoch and
 gives an aborted record, and the logged header is the commit's header. When a
 header has several faults the lowest code is reported, and the range rule uses
-``count`` for a write too. A commit header that arrives while the block
+``count`` for a write too. A part whose header has any fault of its own is
+reported with code 8. A commit header that arrives while the block
 discards up to ``upd_tlast`` is discarded with the rest and is not a commit.
 A repair's ``addr`` is not range-checked, because only its low bits are used.
+The ``addr`` and ``count`` of inserts and deletes, and a repair's ``count``,
+are ignored and not range-checked.
 Words of an aborted
 batch that were written in shadow,
 including those of a burst cut short, have undefined contents.
@@ -2235,7 +2242,8 @@ map as left by every event accepted up to one cycle ``c`` and by none after
 it, where ``a + 42 <= c <= a + 58`` for a key accepted in cycle ``a``. So,
 with the event accepted in cycle ``e``, every key accepted in cycle ``e - 42``
 or later sees the new state, every key accepted in cycle ``e - 59`` or earlier
-sees the old state, and a key in between may see either. In particular every
+sees the old state, and a key in between may see either. Within a lane, ``c``
+never decreases from one key to the next. In particular every
 key accepted 8 or more cycles after a link's bit clears sees it down, however
 many prefixes depend on that link, and moves to the backup or to another
 member.
@@ -2406,7 +2414,9 @@ map.
    * - 0x024
      - ``COMP_LO``
      - RO
-     - Bits 31:0 of the oldest record, zero when empty
+     - Bits 31:0 of the oldest record, zero when empty. A record can be zero
+       as well, so ``COMP_COUNT`` or ``STATUS`` bit 1 tells whether one is
+       waiting.
    * - 0x028
      - ``COMP_HI``
      - RO
@@ -2467,7 +2477,8 @@ map.
    * - 0x064
      - ``IND_STATUS``
      - RO
-     - Bit 0 data valid, bit 1 corrected error, bit 2 uncorrectable error
+     - Bit 0 data valid, low from a request until its word returns. Bit 1
+       corrected error, bit 2 uncorrectable error.
    * - 0x080 to 0x0BC
      - ``IND_DATA0`` to ``IND_DATA15``
      - RO
@@ -2564,8 +2575,8 @@ write, so the two words of a counter and counters of different lanes always
 belong together. Each snapshot is a low word (bits 31:0) at the listed offset
 and a high word (bits 47:32 in bits 15:0) at offset + 4.
 
-A ``CTRL`` write takes effect in cycle ``w``, the cycle before ``bvalid``
-rises for it. The snapshot holds every event of the cycles before ``w``. A
+A ``CTRL`` write takes effect in cycle ``w``, two cycles before the cycle in
+which ``bvalid`` rises for it. The snapshot holds every event of the cycles before ``w``. A
 clear drops every event of the cycles before ``w``, and events of cycle ``w``
 and later are counted after it. With bits 0 and 1 written together the
 snapshot takes the values before the clear.
@@ -2581,7 +2592,8 @@ snapshot takes the values before the clear.
    * - +0x08
      - Results taken (``res_valid`` and ``res_ready``)
    * - +0x10
-     - Wave slots
+     - Wave slots: ``max(n, 1)`` per commit, ``n`` being the in-place writes
+       applied, so an aborted commit counts one
    * - +0x18
      - Default-unit answers: results taken with source 0 that are not error
        punts
@@ -2698,9 +2710,10 @@ busy, is ignored. Reads return the fields of the last request. The request
 carries all five fields at once.
 
 The indirect read is queued once every update beat accepted before it has
-been parsed, and ``upd_tready`` is low meanwhile. It waits in the lane's
-operation queue behind earlier
-operations and returns the word as stored at the time it is performed, so
+been parsed, and ``upd_tready`` is low meanwhile. A commit header that waits
+for room in the completion FIFO is parsed only after a record is popped, and a
+read requested behind it waits for that pop. The read then waits in the lane's
+operation queue behind earlier operations and returns the word as stored at the time it is performed, so
 software sees its own earlier writes to that lane. An indirect read of the
 protected pairs reads copy 0. A read of the port binding, profile, carve map,
 stash valid bits, ACL rule-set roots, result configuration or fast-reroute
