@@ -15,8 +15,8 @@ A unit or part passes when all of these hold:
 
 * every signal net is routed
 * the router's design-rule check finds no violation on the finished layout
-* setup slack at the slow corner (WC) and hold slack at the fast corner (BC)
-  are 0 or more at 2,352 ps (425 MHz)
+* setup and hold slack are 0 or more at 2,352 ps (425 MHz), both at the
+  slow corner (WC) and at the fast corner (BC)
 * the routed netlist is proved equal to the RTL at the same parameters,
   starting from a reset
 
@@ -84,8 +84,9 @@ The figures are taken as follows.
      - Violations that the detailed router's design-rule check finds on the
        finished layout, fill cells included
 
-Only setup at WC and hold at BC decide a pass. Setup at BC and hold at WC
-are written to ``signoff.txt`` for information.
+All four slack figures decide the pass. Setup is usually tightest at WC and
+hold at BC, but the clock tree's skew is largest at WC in absolute terms, so
+hold there is checked too.
 
 A unit's synthesis, flow and proof each take ``PNR_CORES`` threads (4 by
 default). Without ``-j``, ``make pnr`` runs as many units side by side as
@@ -111,8 +112,8 @@ utilization and the pin spacing.
      -
    * - ``CORNERS``
      - ``WC BC``
-     - Slow corner (SS, 0.63 V, 100 C) for setup, fast corner (FF, 0.77 V,
-       25 C) for hold
+     - Slow corner (SS, 0.63 V, 100 C) and fast corner (FF, 0.77 V, 25 C),
+       each timed for setup and hold
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's NLDM RVT files of that corner, then the macros
      - The macros have one Liberty view, which both corners use
@@ -141,7 +142,7 @@ utilization and the pin spacing.
      - Every failing end is repaired, not only the worst
    * - ``HOLD_SLACK_MARGIN``
      - 5 ps
-     - A little room at the fast corner
+     - A little room for hold
    * - ``NUM_CORES``
      - ``PNR_CORES``
      -

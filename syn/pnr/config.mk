@@ -9,7 +9,7 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_HOME)/ar_unit.sdc
 
-# Slow corner for setup, fast corner for hold
+# Setup and hold are timed at both corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS)
@@ -37,7 +37,7 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# Repair every failing end, and leave a little hold margin at the fast corner
+# Repair every failing end, and leave a little hold margin
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 5
 
