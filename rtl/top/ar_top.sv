@@ -71,9 +71,9 @@ module ar_top
     output logic irq
 );
 
-  logic [NUM_LANES-1:0] lane_init_done;
-  logic [NUM_LANES-1:0] count_init_done;
-  logic                 init_done;
+  logic [NUM_LANES-1:0]                             lane_init_done;
+  logic [NUM_LANES-1:0]                             count_init_done;
+  logic                                             init_done;
   logic [NUM_LANES-1:0][LIVE_READS-1:0][LIVE_W-1:0] live_read_index;
   logic [NUM_LANES-1:0][LIVE_READS-1:0]             live_read_up;
 
@@ -87,11 +87,30 @@ module ar_top
   ar_stash_if stash ();
   ar_fo_if fo ();
 
-  logic                 ports_open;
+  logic ports_open;
+
+  // Reset registers, one per unit
+  (* keep *)logic top_rst_n;
+  (* keep *)logic update_rst_n;
+  (* keep *)logic csr_rst_n;
+  (* keep *)logic live_rst_n;
+  (* keep *)logic stash_rst_n;
+  (* keep *)logic emq_merge_rst_n;
 
   // Exact-match messages are performed by the insert engine, which waits for the quad reads
   // that the table memory answers
   localparam bit EM_UPDATES = 1'b1;
+
+  // Every unit takes its reset from a register of its own, so the port drives only these flops
+  // and is timed like any data input. They are kept because synthesis joins equal registers.
+  always_ff @(posedge clk) begin
+    top_rst_n       <= rst_n;
+    update_rst_n    <= rst_n;
+    csr_rst_n       <= rst_n;
+    live_rst_n      <= rst_n;
+    stash_rst_n     <= rst_n;
+    emq_merge_rst_n <= rst_n;
+  end
 
   assign init_done = &lane_init_done && &count_init_done;
   assign stat.init_done = init_done;
@@ -99,7 +118,7 @@ module ar_top
   // The lane and liveness ports register their ready from init_done, so the
   // update port opens one cycle later too and every port opens together.
   always_ff @(posedge clk) begin
-    if (!rst_n) ports_open <= 1'b0;
+    if (!top_rst_n) ports_open <= 1'b0;
     else ports_open <= init_done;
   end
 
@@ -109,7 +128,7 @@ module ar_top
       .EM_ENABLE  (EM_UPDATES)
   ) u_update (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (update_rst_n),
       .init_done (ports_open),
       .upd_tvalid(upd_tvalid),
       .upd_tready(upd_tready),
@@ -124,7 +143,7 @@ module ar_top
 
   ar_csr u_csr (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (csr_rst_n),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),
@@ -152,7 +171,7 @@ module ar_top
 
   ar_live_map u_live (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (live_rst_n),
       .init_done (init_done),
       .live_valid(live_valid),
       .live_ready(live_ready),
@@ -166,7 +185,7 @@ module ar_top
   // Exact-match stash
   ar_em_stash u_stash (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (stash_rst_n),
       .stash   (stash),
       .stash_op(stash_op)
   );
@@ -178,7 +197,7 @@ module ar_top
       .LEAD_MAX(ar_upd_pkg::QUEUE_DEPTH + 8)
   ) u_emq_merge (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (emq_merge_rst_n),
       .lane_emq(emq),
       .emq     (emq_merged)
   );
@@ -195,30 +214,108 @@ module ar_top
     ar_rpf_if rpf ();
     ar_dec_if dec ();
     ar_res_if res ();
-    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(BIND_W)) vrf_bind_rd ();
-    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) root4_rd ();
-    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) root6_rd ();
-    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) lpm_col_rd[NUM_COLS] ();
-    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) acl_col_rd[NUM_COLS] ();
-    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) rpf_root4_rd ();
-    ar_rd_if #(.ADDR_BITS(VRF_W), .DATA_BITS(NODE_W)) rpf_root6_rd ();
-    ar_rd_if #(.ADDR_BITS(COL_ADDR_W), .DATA_BITS(NODE_W)) rpf_col_rd[NUM_COLS] ();
-    ar_rd_if #(.ADDR_BITS(RPF_MAP_LOG2), .DATA_BITS(RPF_MAP_W)) rpf_map_rd ();
-    ar_rd_if #(.ADDR_BITS(RPF_SET_LOG2), .DATA_BITS(RPF_SET_W)) rpf_set_rd ();
-    ar_rd_if #(.ADDR_BITS(PATH_LOG2), .DATA_BITS(PATH_W)) path_rd ();
-    ar_rd_if #(.ADDR_BITS(GROUP_LOG2), .DATA_BITS(GROUP_W)) group_rd ();
-    ar_rd_if #(.ADDR_BITS(MEMBER_LOG2), .DATA_BITS(MEMBER_W)) member_rd[MEMBER_COPIES] ();
-    ar_rd_if #(.ADDR_BITS(PAIR_LOG2), .DATA_BITS(PAIR_W)) pair_rd[PAIR_COPIES] ();
-    ar_rd_if #(.ADDR_BITS(ADJ_LOG2), .DATA_BITS(ADJ_DATA_W)) adj_rd ();
-    ar_rd_if #(.ADDR_BITS(EM_LOG2), .DATA_BITS(EM_ENTRY_W)) em_rd[NUM_EM_TABLES] ();
-    ar_rd_if #(.ADDR_BITS(ACL_RULE_LOG2), .DATA_BITS(ACL_RULE_W)) acl_rule_rd[ACL_RULE_COPIES] ();
+    ar_rd_if #(
+        .ADDR_BITS(VRF_W),
+        .DATA_BITS(BIND_W)
+    ) vrf_bind_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(VRF_W),
+        .DATA_BITS(NODE_W)
+    ) root4_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(VRF_W),
+        .DATA_BITS(NODE_W)
+    ) root6_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(COL_ADDR_W),
+        .DATA_BITS(NODE_W)
+    ) lpm_col_rd[NUM_COLS] ();
+    ar_rd_if #(
+        .ADDR_BITS(COL_ADDR_W),
+        .DATA_BITS(NODE_W)
+    ) acl_col_rd[NUM_COLS] ();
+    ar_rd_if #(
+        .ADDR_BITS(VRF_W),
+        .DATA_BITS(NODE_W)
+    ) rpf_root4_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(VRF_W),
+        .DATA_BITS(NODE_W)
+    ) rpf_root6_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(COL_ADDR_W),
+        .DATA_BITS(NODE_W)
+    ) rpf_col_rd[NUM_COLS] ();
+    ar_rd_if #(
+        .ADDR_BITS(RPF_MAP_LOG2),
+        .DATA_BITS(RPF_MAP_W)
+    ) rpf_map_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(RPF_SET_LOG2),
+        .DATA_BITS(RPF_SET_W)
+    ) rpf_set_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(PATH_LOG2),
+        .DATA_BITS(PATH_W)
+    ) path_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(GROUP_LOG2),
+        .DATA_BITS(GROUP_W)
+    ) group_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(MEMBER_LOG2),
+        .DATA_BITS(MEMBER_W)
+    ) member_rd[MEMBER_COPIES] ();
+    ar_rd_if #(
+        .ADDR_BITS(PAIR_LOG2),
+        .DATA_BITS(PAIR_W)
+    ) pair_rd[PAIR_COPIES] ();
+    ar_rd_if #(
+        .ADDR_BITS(ADJ_LOG2),
+        .DATA_BITS(ADJ_DATA_W)
+    ) adj_rd ();
+    ar_rd_if #(
+        .ADDR_BITS(EM_LOG2),
+        .DATA_BITS(EM_ENTRY_W)
+    ) em_rd[NUM_EM_TABLES] ();
+    ar_rd_if #(
+        .ADDR_BITS(ACL_RULE_LOG2),
+        .DATA_BITS(ACL_RULE_W)
+    ) acl_rule_rd[ACL_RULE_COPIES] ();
     ar_count_if count ();
+
+    // Reset registers of the lane's units
+    (* keep *)logic lane_ctrl_rst_n;
+    (* keep *)logic table_mem_rst_n;
+    (* keep *)logic key_builder_rst_n;
+    (* keep *)logic lpm_rst_n;
+    (* keep *)logic rpf_lpm_rst_n;
+    (* keep *)logic rpf_rst_n;
+    (* keep *)logic em_rst_n;
+    (* keep *)logic acl_rst_n;
+    (* keep *)logic acl_count_rst_n;
+    (* keep *)logic result_builder_rst_n;
+    (* keep *)logic fib_rst_n;
+
+    always_ff @(posedge clk) begin
+      lane_ctrl_rst_n      <= rst_n;
+      table_mem_rst_n      <= rst_n;
+      key_builder_rst_n    <= rst_n;
+      lpm_rst_n            <= rst_n;
+      rpf_lpm_rst_n        <= rst_n;
+      rpf_rst_n            <= rst_n;
+      em_rst_n             <= rst_n;
+      acl_rst_n            <= rst_n;
+      acl_count_rst_n      <= rst_n;
+      result_builder_rst_n <= rst_n;
+      fib_rst_n            <= rst_n;
+    end
 
     ar_lane_ctrl #(
         .LANE(lane)
     ) u_lane_ctrl (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (lane_ctrl_rst_n),
         .init_done     (init_done),
         .key_valid     (key_valid[lane]),
         .key_ready     (key_ready[lane]),
@@ -242,20 +339,20 @@ module ar_top
         .error_punt    (stat.error_punt[lane])
     );
 
-    assign res_tag[lane]        = res_data.tag;
-    assign res_epoch[lane]      = res_data.epoch;
-    assign res_status[lane]     = res_data.status;
-    assign res_reason[lane]     = res_data.reason;
-    assign res_source[lane]     = res_data.source;
-    assign res_queue[lane]      = res_data.cpu_queue;
-    assign res_path[lane]       = res_data.path;
-    assign res_adj_index[lane]  = res_data.adj_index;
-    assign res_adj_data[lane]   = res_data.adj_data;
-    assign res_acl_hit[lane]    = res_data.acl_hit;
-    assign res_acl_rule[lane]   = res_data.acl_rule;
-    assign res_acl_action[lane] = res_data.acl_action;
-    assign res_member[lane]     = res_data.member;
-    assign res_backup[lane]     = res_data.backup;
+    assign res_tag[lane]         = res_data.tag;
+    assign res_epoch[lane]       = res_data.epoch;
+    assign res_status[lane]      = res_data.status;
+    assign res_reason[lane]      = res_data.reason;
+    assign res_source[lane]      = res_data.source;
+    assign res_queue[lane]       = res_data.cpu_queue;
+    assign res_path[lane]        = res_data.path;
+    assign res_adj_index[lane]   = res_data.adj_index;
+    assign res_adj_data[lane]    = res_data.adj_data;
+    assign res_acl_hit[lane]     = res_data.acl_hit;
+    assign res_acl_rule[lane]    = res_data.acl_rule;
+    assign res_acl_action[lane]  = res_data.acl_action;
+    assign res_member[lane]      = res_data.member;
+    assign res_backup[lane]      = res_data.backup;
     assign res_rpf_verdict[lane] = res_data.rpf_verdict;
 
     ar_table_mem #(
@@ -263,7 +360,7 @@ module ar_top
         .TABLE_SHIFT(TABLE_SHIFT)
     ) u_table_mem (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (table_mem_rst_n),
         .init_done     (lane_init_done[lane]),
         .slot          (slot),
         .op            (op[lane]),
@@ -300,7 +397,7 @@ module ar_top
 
     ar_key_builder u_key_builder (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (key_builder_rst_n),
         .slot       (slot),
         .cfg        (cfg),
         .vrf_bind_rd(vrf_bind_rd),
@@ -309,7 +406,7 @@ module ar_top
 
     ar_lpm_pipe u_lpm (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (lpm_rst_n),
         .slot      (slot),
         .kb        (kb),
         .root4_rd  (root4_rd),
@@ -324,7 +421,7 @@ module ar_top
         .RESULT_STAGE(ST_RPF_MAP)
     ) u_rpf_lpm (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (rpf_lpm_rst_n),
         .slot      (slot),
         .kb        (kb),
         .root4_rd  (rpf_root4_rd),
@@ -335,7 +432,7 @@ module ar_top
 
     ar_rpf_check u_rpf (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (rpf_rst_n),
         .kb         (kb),
         .walk       (rpf_src),
         .map_rd     (rpf_map_rd),
@@ -350,7 +447,7 @@ module ar_top
         .TABLE_SHIFT(TABLE_SHIFT)
     ) u_em (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (em_rst_n),
         .kb       (kb),
         .em_rd    (em_rd),
         .stash    (stash),
@@ -362,7 +459,7 @@ module ar_top
     // ACL lookup and hit counters
     ar_acl_pipe u_acl (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (acl_rst_n),
         .slot       (slot),
         .kb         (kb),
         .cfg        (cfg),
@@ -375,7 +472,7 @@ module ar_top
         .TABLE_SHIFT(TABLE_SHIFT)
     ) u_acl_count (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (acl_count_rst_n),
         .result   (src.acl),
         .count    (count),
         .acl_hit  (stat.acl_hit[lane]),
@@ -388,7 +485,7 @@ module ar_top
         .LANE(lane)
     ) u_result_builder (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(result_builder_rst_n),
         .kb   (kb),
         .src  (src),
         .cfg  (cfg),
@@ -396,12 +493,12 @@ module ar_top
     );
 
     ar_fib_resolver u_fib (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .dec      (dec),
-        .cfg      (cfg),
-        .path_rd  (path_rd),
-        .group_rd (group_rd),
+        .clk       (clk),
+        .rst_n     (fib_rst_n),
+        .dec       (dec),
+        .cfg       (cfg),
+        .path_rd   (path_rd),
+        .group_rd  (group_rd),
         .member_rd (member_rd),
         .pair_rd   (pair_rd),
         .adj_rd    (adj_rd),
