@@ -169,14 +169,18 @@ timing exception.
      - the clock pin of the unit's first edge-triggered register, as
        ``all_registers`` lists them (``-reference_pin``)
 
-The delays are those of ``syn/ar_top.sdc``, but two rules differ on purpose.
+The delays are those of ``syn/ar_top.sdc``, and every port of a unit is
+timed both ways.
 
-The reset is timed. Synthesis leaves ``rst_n`` untimed because it is one
-unbuffered net until placement. The layout builds its buffer tree like that
-of any other input, so here it gets the same delays as the data ports, and
-every port of a unit is timed both ways.
+The reset is timed like any other input. Every unit takes ``rst_n`` from a
+reset register in ``ar_top``, one per unit instance, so its ``rst_n`` port
+faces a register of the neighbouring unit, as its other inputs do, and gets
+the same delays as the data ports. The path from the ``rst_n`` port of
+``ar_top`` to those registers is timed by ``make synth`` (see
+``doc/timing.rst``).
 
-The port delays count from a register's clock, not from the clock port. A
+One rule differs from ``syn/ar_top.sdc`` on purpose. The port delays count
+from a register's clock, not from the clock port. A
 port of a unit faces a register of the neighbouring unit, and we take that
 neighbour to have a clock tree like this one. The timer adds the arrival of
 ``clk`` at the reference pin to the delay, an ideal 0 before the tree is built

@@ -23,21 +23,24 @@ Constraints
      - Value
    * - Clock ``clk``
      - 2,352 ps (425 MHz), times in ps as the first Liberty file gives them
-   * - Data inputs
+   * - Inputs, ``rst_n`` included
      - 470 ps maximum delay (a fifth of the period), 20 ps minimum
    * - Outputs
      - 470 ps maximum delay, 20 ps minimum
-   * - ``rst_n``
-     - not timed
    * - Libraries
      - RVT cells at the slow corner (SS), macros read after the cells
 
 There is no timing exception: no false path, multicycle path, disabled arc or
-case analysis. The one input left untimed is ``rst_n``, because the reset is
-not buffered before placement and would show as a single net driving every
-reset register. The layout constraints
-(``syn/pnr/ar_unit.sdc``, see ``doc/layout.rst``) time the reset like any
-other input.
+case analysis.
+
+The reset is timed in two parts. ``ar_top`` registers ``rst_n`` once for each
+unit instance, and each unit takes its ``rst_n`` from its own register (for
+example ``g_lane[1].lpm_rst_n`` for ``g_lane[1].u_lpm``). The port therefore
+feeds only these registers, and ``make synth`` times it with the port delays
+above like any data input. The path from each register to the flops of its
+unit is timed by that unit's layout, where ``rst_n`` has the budget of a port
+that faces a register of the neighbouring unit (see "Constraints" in
+``doc/layout.rst``).
 
 Targets
 -------
