@@ -687,6 +687,9 @@ gate-sim: $(GATE_SIM_DIR)/tb.f
 	@grep -h '$(GATE_RESET_LINE)' $(GATE_SIM_DIR)/$(GATE_TEST).log || { echo "gate-sim: the reset check did not finish"; exit 1; }
 	@grep -q '^PASS' $(GATE_SIM_DIR)/$(GATE_TEST).result
 
+# The units of ar_top leave reset one cycle after its port, so the whole top is
+# proved from two cycles of reset.
+equiv-gate: EQ_RESET_CYCLES = 2
 equiv-gate: $(GATE_NETLIST)
 	$(call equivalence_check,$(TOP),$(GATE_NETLIST),$(GATE_DIR)/check,$(RTL_LIST),$(SYNTH_LIBS),$(RAM_MACROS),TABLE_SHIFT=$(GATE_TABLE_SHIFT),,)
 

@@ -63,7 +63,9 @@ injection is left out (``AR_GATE_NETLIST``) because the netlist has no RAM
 wrappers to reach.
 
 The reset check, ``dv/gate/ar_gate_reset_check.sv``, is bound into the
-netlist's ``ar_top`` and watches the control outputs for 256 cycles after the first reset ends:
+netlist's ``ar_top`` and watches the control outputs for 256 cycles after the
+units leave the first reset, which is one cycle after ``rst_n`` rises at the
+port:
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +276,8 @@ Not run
 - ``make equiv-units`` on this tree. The unit figures above are from the RTL
   of commit 77ec8a0.
 - ``make equiv-gate``, the proof of the ``gate-sim`` netlist as a whole. At
-  1.6 million cells it is far past what the checker takes in one piece.
+  1.6 million cells it is far past what the checker takes in one piece. It
+  holds ``rst_n`` low for two cycles, because the units of ``ar_top`` are
+  reset one cycle after the port.
 - Other top-level tests and seeds on the netlist. ``gate-sim`` runs
   ``top_smoke`` with its first seed only.

@@ -194,9 +194,10 @@ module ar_top_cover
 
 endmodule
 
+// Cover points follow the reset as the units see it, one cycle after the port
 bind ar_top ar_top_cover u_top_cover (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (top_rst_n),
     .key_valid     (key_valid),
     .key_ready     (key_ready),
     .res_valid     (res_valid),

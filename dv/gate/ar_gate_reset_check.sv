@@ -22,6 +22,7 @@ module ar_gate_reset_check
 
   localparam int unsigned ControlWidth = 2 * NUM_LANES + 8;
 
+  logic                           unit_rst_n;
   logic                           reset_seen;
   int unsigned                    cycles_checked;
   logic        [ControlWidth-1:0] control;
@@ -40,9 +41,14 @@ module ar_gate_reset_check
     end
   end
 
+  // The units take rst_n through a register, so the window follows a copy of it
+  always @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Window after the first reset
   always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
+    if (unit_rst_n === 1'b0) begin
       reset_seen <= 1'b1;
     end else if (reset_seen && cycles_checked < CHECK_CYCLES) begin
       cycles_checked <= cycles_checked + 1;
@@ -66,7 +72,7 @@ module ar_gate_reset_check
     irq
   };
 
-  assert property (@(posedge clk) rst_n === 1'b1 && reset_seen && cycles_checked < CHECK_CYCLES
+  assert property (@(posedge clk) unit_rst_n === 1'b1 && reset_seen && cycles_checked < CHECK_CYCLES
                    |-> !$isunknown(
       control
   ))
