@@ -11,7 +11,8 @@ quad answer merge found after that review, and rows E8 to E12 come from the
 review of the checked repair. Row C1 comes from the review of the
 configuration registers after their split into groups. Rows U1 to U5 come
 from the review of the reverse-path check plan, and rows V1 to V9 from the
-review of its specification.
+review of its specification. Row T1 comes from the review of the reset's
+timing.
 
 .. list-table::
    :header-rows: 1
@@ -631,3 +632,19 @@ review of its specification.
      - The specification states that the check sees only the RPF trees, so
        software puts such prefixes into the RPF tree as well.
      - None needed beyond the specification text
+   * - T1
+     - ``rst_n`` went from the port of ``ar_top``, unregistered, to the reset
+       logic of every unit, and no run timed that net. Synthesis left the
+       port without input delays, and each unit layout assumed the reset at
+       its border within 470 ps. At full size the net spans both lanes and
+       the shared units, so a unit could leave reset late or in another cycle
+       than its neighbours.
+     - high
+     - ``ar_top`` registers ``rst_n`` once per unit instance, all at the same
+       depth, and each unit takes its reset from its own register. The
+       registers are kept apart in synthesis, and ``syn/ar_top.sdc`` gives
+       ``rst_n`` the delays of the data inputs. The reset takes effect one
+       cycle later than before, as the interface specification states.
+     - ``make synth`` (port to the reset registers), ``make pnr`` (each
+       register to its unit's flops, through the unit's ``rst_n`` port), and
+       ``top_reset``
