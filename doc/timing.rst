@@ -42,6 +42,12 @@ unit is timed by that unit's layout, where ``rst_n`` has the budget of a port
 that faces a register of the neighbouring unit (see "Constraints" in
 ``doc/layout.rst``).
 
+The ready and valid outputs of the top and ``irq`` pass through one AND gate
+with the reset register of the unit that drives them, which holds them low
+while that unit is in reset. That gate lies between the unit's border and the
+port, outside every unit's layout, so ``make synth`` alone times it, as it
+does every path between units.
+
 Targets
 -------
 

@@ -87,15 +87,28 @@ module ar_top
   ar_stash_if stash ();
   ar_fo_if fo ();
 
-  logic ports_open;
+  logic                 ports_open;
+
+  // Handshake outputs of the units, before the reset gate
+  logic [NUM_LANES-1:0] lane_key_ready;
+  logic [NUM_LANES-1:0] lane_res_valid;
+  logic [NUM_LANES-1:0] lane_in_reset;
+  logic                 update_tready;
+  logic                 live_map_ready;
+  logic                 csr_awready;
+  logic                 csr_wready;
+  logic                 csr_bvalid;
+  logic                 csr_arready;
+  logic                 csr_rvalid;
+  logic                 csr_irq;
 
   // Reset registers, one per unit
-  (* keep *)logic top_rst_n;
-  (* keep *)logic update_rst_n;
-  (* keep *)logic csr_rst_n;
-  (* keep *)logic live_rst_n;
-  (* keep *)logic stash_rst_n;
-  (* keep *)logic emq_merge_rst_n;
+  (* keep *)logic                 top_rst_n;
+  (* keep *)logic                 update_rst_n;
+  (* keep *)logic                 csr_rst_n;
+  (* keep *)logic                 live_rst_n;
+  (* keep *)logic                 stash_rst_n;
+  (* keep *)logic                 emq_merge_rst_n;
 
   // Exact-match messages are performed by the insert engine, which waits for the quad reads
   // that the table memory answers
@@ -112,7 +125,21 @@ module ar_top
     emq_merge_rst_n <= rst_n;
   end
 
-  assign init_done = &lane_init_done && &count_init_done;
+  // A unit's outputs keep their old values in the first cycle of its reset, so every
+  // handshake output is held low by the unit's reset register itself. No transfer is
+  // made while the logic behind a port is in reset.
+  assign upd_tready     = update_tready & update_rst_n;
+  assign live_ready     = live_map_ready & live_rst_n;
+  assign s_axil_awready = csr_awready & csr_rst_n;
+  assign s_axil_wready  = csr_wready & csr_rst_n;
+  assign s_axil_bvalid  = csr_bvalid & csr_rst_n;
+  assign s_axil_arready = csr_arready & csr_rst_n;
+  assign s_axil_rvalid  = csr_rvalid & csr_rst_n;
+  assign irq            = csr_irq & csr_rst_n;
+  assign key_ready      = lane_key_ready & ~lane_in_reset;
+  assign res_valid      = lane_res_valid & ~lane_in_reset;
+
+  assign init_done      = &lane_init_done && &count_init_done;
   assign stat.init_done = init_done;
 
   // The lane and liveness ports register their ready from init_done, so the
@@ -131,7 +158,7 @@ module ar_top
       .rst_n     (update_rst_n),
       .init_done (ports_open),
       .upd_tvalid(upd_tvalid),
-      .upd_tready(upd_tready),
+      .upd_tready(update_tready),
       .upd_tdata (upd_tdata),
       .upd_tlast (upd_tlast),
       .op        (op),
@@ -145,25 +172,25 @@ module ar_top
       .clk           (clk),
       .rst_n         (csr_rst_n),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(csr_awready),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (csr_wready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (csr_bvalid),
       .s_axil_bready (s_axil_bready),
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(csr_arready),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (csr_rvalid),
       .s_axil_rready (s_axil_rready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .irq           (irq),
+      .irq           (csr_irq),
       .stat          (stat),
       .fo            (fo),
       .rdret         (rdret)
@@ -174,7 +201,7 @@ module ar_top
       .rst_n     (live_rst_n),
       .init_done (init_done),
       .live_valid(live_valid),
-      .live_ready(live_ready),
+      .live_ready(live_map_ready),
       .live_index(live_index),
       .live_state(live_state),
       .read_index(live_read_index),
@@ -311,6 +338,8 @@ module ar_top
       fib_rst_n            <= rst_n;
     end
 
+    assign lane_in_reset[lane] = !lane_ctrl_rst_n;
+
     ar_lane_ctrl #(
         .LANE(lane)
     ) u_lane_ctrl (
@@ -318,13 +347,13 @@ module ar_top
         .rst_n         (lane_ctrl_rst_n),
         .init_done     (init_done),
         .key_valid     (key_valid[lane]),
-        .key_ready     (key_ready[lane]),
+        .key_ready     (lane_key_ready[lane]),
         .key_hdr       (key_hdr[lane]),
         .key_port      (key_port[lane]),
         .key_vrf       (key_vrf[lane]),
         .key_profile   (key_profile[lane]),
         .key_tag       (key_tag[lane]),
-        .res_valid     (res_valid[lane]),
+        .res_valid     (lane_res_valid[lane]),
         .res_ready     (res_ready[lane]),
         .res_data      (res_data),
         .slot          (slot),
