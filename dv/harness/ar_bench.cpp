@@ -274,7 +274,7 @@ int Bench::drive_res_ready(int lane) {
 }
 
 bool Bench::drive_update(uint64_t& data, bool& last) {
-  if (!beat_offered_ && !stream_.empty() && next_rst_n_ && !chance(update_gap_)) {
+  if (!beat_offered_ && !stream_.empty() && (next_rst_n_ || !in_reset_) && !chance(update_gap_)) {
     beat_ = stream_.front();
     stream_.pop_front();
     beat_offered_ = true;
@@ -303,11 +303,13 @@ bool Bench::drive_live(int& index, int& state) {
 }
 
 bool Bench::drive_axi(AxiOp& op) {
-  if (axi_busy_ || !next_rst_n_ || axi_ops_.empty()) return false;
+  if (axi_busy_ || (!next_rst_n_ && in_reset_) || axi_ops_.empty()) return false;
   axi_current_ = axi_ops_.front();
   axi_ops_.pop_front();
   axi_busy_ = true;
   axi_issued_ = cycle_ + 1;
+  axi_address_taken_ = false;
+  axi_data_taken_ = false;
   op = axi_current_;
   return true;
 }
@@ -885,161 +887,229 @@ void Bench::sample_result(int lane, const ResultSample& sample) {
   result_samples_[lane] = sample;
 }
 
+void Bench::port_cycle(const CycleSample& sample, bool scripted) {
+  // Initialisation ends with the first ready
+  bool any_ready = sample.key_ready[0] || sample.key_ready[1] || sample.live_ready;
+  if (!init_done_) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (result_samples_[lane].valid) fail("res_valid high before init done");
+    }
+    if (any_ready) {
+      init_done_ = true;
+      init_cycle_ = cycle_;
+      last_progress_ = cycle_;
+      log("init done after " + std::to_string(cycle_ - reset_release_) + " cycles");
+      if (!sample.key_ready[0] || !sample.key_ready[1] || !sample.live_ready) {
+        fail("first ready cycle shows key_ready " + std::to_string(sample.key_ready[0]) +
+             std::to_string(sample.key_ready[1]) + " live_ready " +
+             std::to_string(sample.live_ready) + ", all three must rise at init done");
+      }
+      if (status_zero_seen_ && status_zero_ar_ >= cycle_) {
+        fail("STATUS showed init not done after the ports became ready");
+      }
+    } else if (sample.upd_tready) {
+      fail("upd_tready high while key_ready and live_ready are still low");
+    } else if (cycle_ - reset_release_ > (1ULL << geometry_.deepest_log2()) + 17) {
+      fail("initialisation longer than 2^D + 17 cycles after rst_n rose");
+      init_done_ = true;
+    }
+  } else {
+    for (int lane = 0; lane < kLanes; lane++) {
+      int expected = lanes_[lane].size() < kCredits ? 1 : 0;
+      if (sample.key_ready[lane] != expected) {
+        fail("lane " + std::to_string(lane) + " key_ready " +
+             std::to_string(sample.key_ready[lane]) + " with " +
+             std::to_string(lanes_[lane].size()) + " keys outstanding");
+      }
+    }
+    if (!sample.live_ready) fail("live_ready low after init done");
+  }
+
+  // Results of this cycle
+  for (int lane = 0; lane < kLanes; lane++) {
+    auto& queue = lanes_[lane];
+    const ResultSample& result = result_samples_[lane];
+    uint64_t due = 0;
+    if (!queue.empty()) {
+      due = queue.front().accepted + kLatency;
+      if (taken_once_[lane]) due = std::max(due, last_take_[lane] + 1);
+    }
+    if (result.valid) {
+      if (queue.empty()) {
+        fail("lane " + std::to_string(lane) + " result tag " + std::to_string(result.tag) +
+             " with no key outstanding");
+        continue;
+      }
+      Pending& head = queue.front();
+      if (!head.presented) {
+        if (cycle_ != due) {
+          fail("lane " + std::to_string(lane) + " tag " + std::to_string(head.key.tag) +
+               " presented in cycle " + std::to_string(cycle_) + ", due in cycle " +
+               std::to_string(due) + " (accepted " + std::to_string(head.accepted) + ")");
+        }
+        head.presented = true;
+        head.presented_at = cycle_;
+        head.seen = result;
+      } else if (head.seen.tag != result.tag || head.seen.epoch != result.epoch ||
+                 !(head.seen.answer == result.answer)) {
+        fail("lane " + std::to_string(lane) + " result changed while res_ready was low");
+      }
+      if (result.ready) {
+        check_result(lane, head, result);
+        last_take_[lane] = cycle_;
+        taken_once_[lane] = true;
+        taken_[lane]++;
+        queue.pop_front();
+        last_progress_ = cycle_;
+      }
+    } else if (!queue.empty()) {
+      Pending& head = queue.front();
+      if (head.presented) {
+        fail("lane " + std::to_string(lane) + " res_valid dropped before the transfer");
+        head.presented = false;
+      } else if (cycle_ == due) {
+        fail("lane " + std::to_string(lane) + " tag " + std::to_string(head.key.tag) +
+             " not presented in its due cycle " + std::to_string(due));
+      }
+    }
+  }
+
+  // Transfers of this cycle
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (sample.key_valid[lane] && sample.key_ready[lane]) {
+      Pending pending;
+      pending.key = offers_[lane].key;
+      pending.accepted = cycle_;
+      pending.floor = completed_floor_;
+      lanes_[lane].push_back(pending);
+      offers_[lane].valid = false;
+      accepted_[lane]++;
+    }
+  }
+  if (sample.upd_tvalid && sample.upd_tready) {
+    if (!init_done_) fail("update beat accepted before init done");
+    if (!beat_since_init_) {
+      beat_since_init_ = true;
+      log("first update beat taken " + std::to_string(cycle_ - init_cycle_) +
+          " cycles after init done");
+    }
+    if (beat_.ends_commit) commits_accepted_ = std::max(commits_accepted_, beat_.ends_commit);
+    if (beat_.mark && !marks_.count(beat_.mark)) marks_[beat_.mark] = cycle_;
+    beat_offered_ = false;
+    last_progress_ = cycle_;
+  }
+  if (sample.live_valid && sample.live_ready) {
+    live_offered_ = false;
+    live_accepted_++;
+    model_->live_event(cycle_, live_index_, live_state_);
+    for (auto& hook : live_hooks_) hook(cycle_, live_index_, live_state_);
+  }
+
+  if (!scripted) return;
+  for (auto& hook : cycle_hooks_) hook();
+
+  // Script and register polling
+  poll_completions();
+  while (!steps_.empty() && failures_ == 0) {
+    if (!steps_.front()()) break;
+    steps_.pop_front();
+  }
+  poll_completions();
+}
+
+void Bench::count_first_low(const CycleSample& sample) {
+  first_low_.resets++;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (sample.key_valid[lane]) first_low_.keys_offered++;
+    if (sample.key_valid[lane] && sample.key_ready[lane]) first_low_.keys_taken++;
+  }
+  if (sample.upd_tvalid) first_low_.beats_offered++;
+  if (sample.upd_tvalid && sample.upd_tready) first_low_.beats_taken++;
+  const AxiSample& axi = axi_port_;
+  if (axi.arvalid || axi.awvalid || axi.wvalid) first_low_.axi_offered++;
+  if ((axi.arvalid && axi.arready) || (axi.awvalid && axi.awready) || (axi.wvalid && axi.wready))
+    first_low_.axi_taken++;
+}
+
+// Ready low through reset and the first two cycles after it, and a request
+// waiting in the third cycle taken there
+void Bench::axi_port_cycle(bool defined, bool low) {
+  const AxiSample& axi = axi_port_;
+  if (axi.arvalid && axi.arready) {
+    axi_address_taken_ = true;
+    axi_data_taken_ = true;
+    axi_taken_ = cycle_;
+  }
+  if (axi.awvalid && axi.awready) axi_address_taken_ = true;
+  if (axi.wvalid && axi.wready) axi_data_taken_ = true;
+  if (axi.awvalid || axi.wvalid) {
+    if (axi_address_taken_ && axi_data_taken_) axi_taken_ = cycle_;
+  }
+
+  bool closed = in_reset_ || cycle_ < reset_release_ + 2;
+  if (!closed && cycle_ != reset_release_ + 2) return;
+  std::string when = low ? "in reset"
+                         : "in cycle " + std::to_string(cycle_ - reset_release_ + 1) +
+                               " after reset";
+  if (closed) {
+    bool taken = (axi.arvalid && axi.arready) || (axi.awvalid && axi.awready) ||
+                 (axi.wvalid && axi.wready);
+    if (taken) {
+      fail("register request offered in cycle " + std::to_string(axi_issued_) + " taken " + when +
+           " (cycle " + std::to_string(cycle_) + "), expected in cycle " +
+           std::to_string(reset_release_ + 2));
+    } else if (defined && (axi.awready || axi.wready || axi.arready)) {
+      fail("s_axil_awready, wready, arready " + std::to_string(axi.awready) +
+           std::to_string(axi.wready) + std::to_string(axi.arready) + " " + when);
+    }
+    return;
+  }
+  if ((axi.arvalid && !axi.arready) || (axi.awvalid && !axi.awready) ||
+      (axi.wvalid && !axi.wready)) {
+    fail("register request offered in cycle " + std::to_string(axi_issued_) +
+         " not taken in the third cycle after reset (cycle " + std::to_string(cycle_) + ")");
+  }
+}
+
 int Bench::cycle(const CycleSample& sample) {
   int code = 0;
   try {
     if (sample.unknown) fail("unknown value on a control output or a presented result");
+    if (sample.rst_n && !last_rst_n_) reset_release_ = cycle_;
 
-    // Reset
-    if (!sample.rst_n) {
-      // Outputs are defined from the first edge that samples rst_n low
-      bool first_reset_cycle = !in_reset_ || cycle_ == 0;
-      if (!in_reset_) {
-        log("reset asserted");
-        clear_for_reset();
-        in_reset_ = true;
-      }
-      if (!first_reset_cycle) {
+    // Reset. The units take it one edge after the first edge that samples
+    // rst_n low, so the ports work as before in the first low cycle and are
+    // undefined in the next.
+    bool first_low = !in_reset_ && !sample.rst_n;
+    bool defined = true;
+    bool open = true;
+    if (in_reset_) {
+      open = false;
+      if (undefined_edges_ > 0) {
+        undefined_edges_--;
+        defined = false;
+      } else if (!sample.rst_n) {
         for (int lane = 0; lane < kLanes; lane++) {
           if (sample.key_ready[lane]) fail("key_ready high in reset");
           if (result_samples_[lane].valid) fail("res_valid high in reset");
         }
         if (sample.upd_tready || sample.live_ready) fail("upd_tready or live_ready high in reset");
-      }
-    } else {
-      if (in_reset_) {
-        in_reset_ = false;
-        reset_release_ = cycle_;
-        init_done_ = false;
-      }
-
-      // Initialisation ends with the first ready
-      bool any_ready = sample.key_ready[0] || sample.key_ready[1] || sample.live_ready;
-      if (!init_done_) {
-        for (int lane = 0; lane < kLanes; lane++) {
-          if (result_samples_[lane].valid) fail("res_valid high before init done");
-        }
-        if (any_ready) {
-          init_done_ = true;
-          init_cycle_ = cycle_;
-          last_progress_ = cycle_;
-          log("init done after " + std::to_string(cycle_ - reset_release_) + " cycles");
-          if (!sample.key_ready[0] || !sample.key_ready[1] || !sample.live_ready) {
-            fail("first ready cycle shows key_ready " + std::to_string(sample.key_ready[0]) +
-                 std::to_string(sample.key_ready[1]) + " live_ready " +
-                 std::to_string(sample.live_ready) + ", all three must rise at init done");
-          }
-          if (status_zero_seen_ && status_zero_ar_ >= cycle_) {
-            fail("STATUS showed init not done after the ports became ready");
-          }
-        } else if (sample.upd_tready) {
-          fail("upd_tready high while key_ready and live_ready are still low");
-        } else if (cycle_ - reset_release_ > (1ULL << geometry_.deepest_log2()) + 16) {
-          fail("initialisation longer than 2^D + 16 cycles");
-          init_done_ = true;
-        }
       } else {
-        for (int lane = 0; lane < kLanes; lane++) {
-          int expected = lanes_[lane].size() < kCredits ? 1 : 0;
-          if (sample.key_ready[lane] != expected) {
-            fail("lane " + std::to_string(lane) + " key_ready " +
-                 std::to_string(sample.key_ready[lane]) + " with " +
-                 std::to_string(lanes_[lane].size()) + " keys outstanding");
-          }
-        }
-        if (!sample.live_ready) fail("live_ready low after init done");
+        in_reset_ = false;
+        init_done_ = false;
+        open = true;
       }
-
-      // Results of this cycle
-      for (int lane = 0; lane < kLanes; lane++) {
-        auto& queue = lanes_[lane];
-        const ResultSample& result = result_samples_[lane];
-        uint64_t due = 0;
-        if (!queue.empty()) {
-          due = queue.front().accepted + kLatency;
-          if (taken_once_[lane]) due = std::max(due, last_take_[lane] + 1);
-        }
-        if (result.valid) {
-          if (queue.empty()) {
-            fail("lane " + std::to_string(lane) + " result tag " + std::to_string(result.tag) +
-                 " with no key outstanding");
-            continue;
-          }
-          Pending& head = queue.front();
-          if (!head.presented) {
-            if (cycle_ != due) {
-              fail("lane " + std::to_string(lane) + " tag " + std::to_string(head.key.tag) +
-                   " presented in cycle " + std::to_string(cycle_) + ", due in cycle " +
-                   std::to_string(due) + " (accepted " + std::to_string(head.accepted) + ")");
-            }
-            head.presented = true;
-            head.presented_at = cycle_;
-            head.seen = result;
-          } else if (head.seen.tag != result.tag || head.seen.epoch != result.epoch ||
-                     !(head.seen.answer == result.answer)) {
-            fail("lane " + std::to_string(lane) + " result changed while res_ready was low");
-          }
-          if (result.ready) {
-            check_result(lane, head, result);
-            last_take_[lane] = cycle_;
-            taken_once_[lane] = true;
-            taken_[lane]++;
-            queue.pop_front();
-            last_progress_ = cycle_;
-          }
-        } else if (!queue.empty()) {
-          Pending& head = queue.front();
-          if (head.presented) {
-            fail("lane " + std::to_string(lane) + " res_valid dropped before the transfer");
-            head.presented = false;
-          } else if (cycle_ == due) {
-            fail("lane " + std::to_string(lane) + " tag " + std::to_string(head.key.tag) +
-                 " not presented in its due cycle " + std::to_string(due));
-          }
-        }
-      }
-
-      // Transfers of this cycle
-      for (int lane = 0; lane < kLanes; lane++) {
-        if (sample.key_valid[lane] && sample.key_ready[lane]) {
-          Pending pending;
-          pending.key = offers_[lane].key;
-          pending.accepted = cycle_;
-          pending.floor = completed_floor_;
-          lanes_[lane].push_back(pending);
-          offers_[lane].valid = false;
-          accepted_[lane]++;
-        }
-      }
-      if (sample.upd_tvalid && sample.upd_tready) {
-        if (!init_done_) fail("update beat accepted before init done");
-        if (!beat_since_init_) {
-          beat_since_init_ = true;
-          log("first update beat taken " + std::to_string(cycle_ - init_cycle_) +
-              " cycles after init done");
-        }
-        if (beat_.ends_commit) commits_accepted_ = std::max(commits_accepted_, beat_.ends_commit);
-        if (beat_.mark && !marks_.count(beat_.mark)) marks_[beat_.mark] = cycle_;
-        beat_offered_ = false;
-        last_progress_ = cycle_;
-      }
-      if (sample.live_valid && sample.live_ready) {
-        live_offered_ = false;
-        live_accepted_++;
-        model_->live_event(cycle_, live_index_, live_state_);
-        for (auto& hook : live_hooks_) hook(cycle_, live_index_, live_state_);
-      }
-
-      for (auto& hook : cycle_hooks_) hook();
-
-      // Script and register polling
-      poll_completions();
-      while (!steps_.empty() && failures_ == 0) {
-        if (!steps_.front()()) break;
-        steps_.pop_front();
-      }
-      poll_completions();
     }
+    axi_port_cycle(defined, !sample.rst_n);
+    if (open) port_cycle(sample, !first_low);
+    if (first_low) {
+      count_first_low(sample);
+      log("reset asserted");
+      clear_for_reset();
+      in_reset_ = true;
+      undefined_edges_ = 1;
+    }
+    last_rst_n_ = sample.rst_n;
 
     // Watchdogs
     bool busy = !steps_.empty();
@@ -1071,7 +1141,6 @@ int Bench::cycle(const CycleSample& sample) {
   if (reset_left_ > 0) {
     reset_left_--;
     next_rst_n_ = 0;
-    axi_busy_ = false;
   }
 
   cycle_++;

@@ -38,6 +38,26 @@ struct CycleSample {
   int unknown = 0;  // a control output or a presented result is X
 };
 
+struct AxiSample {
+  int awvalid = 0;
+  int awready = 0;
+  int wvalid = 0;
+  int wready = 0;
+  int arvalid = 0;
+  int arready = 0;
+};
+
+// Offers and transfers of the first cycle with rst_n low, over every reset
+struct FirstLowCounts {
+  int resets = 0;
+  int keys_offered = 0;
+  int keys_taken = 0;
+  int beats_offered = 0;
+  int beats_taken = 0;
+  int axi_offered = 0;
+  int axi_taken = 0;
+};
+
 struct AxiOp {
   bool write = false;
   uint32_t addr = 0;
@@ -199,7 +219,12 @@ class Bench {
   void axi_read(uint32_t addr, std::function<void(uint32_t)> done);
   void axi_write(uint32_t addr, uint32_t data, std::function<void(uint32_t)> done = nullptr);
   void expect_register(uint32_t addr, uint32_t value, const std::string& name);
+  void sample_axi_port(const AxiSample& sample) { axi_port_ = sample; }
+  // Cycles of the current request's valid and of its address (and data) handshake
+  uint64_t axi_issued() const { return axi_issued_; }
+  uint64_t axi_taken() const { return axi_taken_; }
   bool axi_idle() const { return axi_ops_.empty() && !axi_busy_; }
+  bool axi_in_flight() const { return axi_busy_; }
   void check_counters();
   // Also checks the five CPU counters of lane counters B
   void set_cpu_counters(bool checked) { cpu_counters_ = checked; }
@@ -209,7 +234,9 @@ class Bench {
   // Reset
   void request_reset(int cycles) { reset_request_ = cycles; }
   void on_reset(std::function<void()> hook) { reset_hooks_.push_back(std::move(hook)); }
+  // First cycle with rst_n high after the last reset
   uint64_t reset_release() const { return reset_release_; }
+  const FirstLowCounts& first_low() const { return first_low_; }
   uint64_t completed_epoch() const { return completed_floor_; }
   uint64_t commits_accepted() const { return commits_accepted_; }
   uint64_t results_checked() const { return results_checked_; }
@@ -240,6 +267,9 @@ class Bench {
   };
 
   void clear_for_reset();
+  void port_cycle(const CycleSample& sample, bool scripted);
+  void axi_port_cycle(bool defined, bool low);
+  void count_first_low(const CycleSample& sample);
   void check_result(int lane, Pending& pending, const ResultSample& sample);
   void poll_completions();
   void read_record();
@@ -275,7 +305,10 @@ class Bench {
   int next_rst_n_ = 0;
   std::vector<std::function<void()>> reset_hooks_;
   bool in_reset_ = true;
+  int last_rst_n_ = 0;
+  int undefined_edges_ = 2;
   uint64_t reset_release_ = 0;
+  FirstLowCounts first_low_;
   bool init_done_ = false;
   uint64_t init_cycle_ = 0;
   uint64_t status_zero_ar_ = 0;
@@ -357,6 +390,10 @@ class Bench {
   bool axi_busy_ = false;
   AxiOp axi_current_;
   uint64_t axi_issued_ = 0;
+  uint64_t axi_taken_ = 0;
+  bool axi_address_taken_ = false;
+  bool axi_data_taken_ = false;
+  AxiSample axi_port_;
   bool polling_ = false;
 };
 

@@ -54,6 +54,17 @@ void ar_tb_irq(int level) {
   Bench::get().sample_irq(level);
 }
 
+void ar_tb_axi_port(int awvalid, int awready, int wvalid, int wready, int arvalid, int arready) {
+  ar::AxiSample sample;
+  sample.awvalid = awvalid;
+  sample.awready = awready;
+  sample.wvalid = wvalid;
+  sample.wready = wready;
+  sample.arvalid = arvalid;
+  sample.arready = arready;
+  Bench::get().sample_axi_port(sample);
+}
+
 // Lane bits of key_valid and key_ready come packed, lane 0 in bit 0
 void ar_tb_cycle(int rst_n, int key_valid, int key_ready, int upd_tvalid, int upd_tready,
                  int live_valid, int live_ready, int unknown, svBit* next_rst_n, svBit* finish,

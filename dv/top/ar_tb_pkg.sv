@@ -40,6 +40,15 @@ package ar_tb_pkg;
 
   import "DPI-C" function void ar_tb_irq(input int level);
 
+  import "DPI-C" function void ar_tb_axi_port(
+    input int awvalid,
+    input int awready,
+    input int wvalid,
+    input int wready,
+    input int arvalid,
+    input int arready
+  );
+
   import "DPI-C" function void ar_tb_cycle(
     input  int rst_n,
     input  int key_valid,

@@ -96,6 +96,7 @@ module tb_top;
   logic                                         irq;
 
   axi_state_e                                   axi_state;
+  logic                                         reset_armed;
   logic                                         reset_seen;
 
   logic                                         flip_valid;
@@ -202,6 +203,7 @@ module tb_top;
     s_axil_arprot = '0;
     s_axil_rready = 1'b0;
     axi_state = AxiIdle;
+    reset_armed = 1'b0;
     reset_seen = 1'b0;
     flip_valid = 1'b0;
     ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
@@ -284,18 +286,17 @@ module tb_top;
         )) begin
       unknown = 1;
     end
-    if (!rst_n) reset_seen <= 1'b1;
+    // Outputs are known from the edge after the first one that samples rst_n low
+    if (!rst_n) reset_armed <= 1'b1;
+    if (reset_armed) reset_seen <= 1'b1;
 
-    // Register access
+    // Register access. Handshakes in the first cycle with rst_n low still
+    // count, and the reset then drops the request.
+    ar_tb_axi_port(int'(s_axil_awvalid), int'(s_axil_awready === 1'b1), int'(s_axil_wvalid),
+                   int'(s_axil_wready === 1'b1), int'(s_axil_arvalid),
+                   int'(s_axil_arready === 1'b1));
     axi_next = axi_state;
-    if (!rst_n) begin
-      axi_next = AxiIdle;
-      s_axil_arvalid <= 1'b0;
-      s_axil_rready  <= 1'b0;
-      s_axil_awvalid <= 1'b0;
-      s_axil_wvalid  <= 1'b0;
-      s_axil_bready  <= 1'b0;
-    end else if (axi_state == AxiRead) begin
+    if (axi_state == AxiRead) begin
       if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 1'b0;
       if (s_axil_rvalid && s_axil_rready) begin
         ar_tb_axi_done(0, int'(s_axil_araddr), int'(s_axil_rdata), int'(s_axil_rresp));
@@ -310,6 +311,14 @@ module tb_top;
         s_axil_bready <= 1'b0;
         axi_next = AxiIdle;
       end
+    end
+    if (!rst_n) begin
+      axi_next = AxiIdle;
+      s_axil_arvalid <= 1'b0;
+      s_axil_rready  <= 1'b0;
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+      s_axil_bready  <= 1'b0;
     end
 
     ar_tb_irq(int'(irq === 1'b1));
