@@ -92,9 +92,12 @@ Top-level tests
        mode, bursts and backpressure, batches and commits during traffic,
        liveness events at 0.05, 0.5 or 1 per cycle
    * - ``top_reset``
-     - Reset in mid-traffic, in the middle of a batch and in the middle of a
-       commit, then a register read in the first cycle after reset and a key,
-       an update beat and a liveness event in the first cycle the ports open
+     - Reset in mid-traffic for one cycle and for two to six, each with a key,
+       an update beat and a register read offered in the first cycle with
+       ``rst_n`` low, then in the middle of a batch and in the middle of a
+       commit. After each reset a register read offered in the first cycle
+       must be taken in the third, and a key, an update beat and a liveness
+       event wait for the first cycle the ports open
    * - ``top_upd_commit16``
      - A commit of 16 in-place writes to one RAM under traffic
    * - ``top_upd_adjacent``
@@ -284,7 +287,8 @@ Top-level tests
        ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the test knows them. Also a clear of bit 4 while the failover log holds
        an entry, an overflow, and a reset with an enabled interrupt pending,
        in mid-traffic and with a commit on the stream, followed by a write
-       of ``IRQ_ENABLE`` in the first cycle after reset that must hold
+       of ``IRQ_ENABLE`` offered in the first cycle after reset, taken in the
+       third, that must hold
    * - ``top_em_repair_order``
      - The same in both orders, on a pair whose slots are checked in both
        lanes after every step. A repair of the clean half comes first and

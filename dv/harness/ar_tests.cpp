@@ -949,14 +949,21 @@ void test_reset(Bench& bench) {
     }
   };
 
-  // After every reset: a register read in the first cycle, and a key, a beat
-  // and a liveness event waiting for init done
+  // After every reset: a register read offered in the first cycle and taken
+  // in the third, and a key, a beat and a liveness event waiting for init done
   auto first_reads = std::make_shared<int>(0);
-  bench.on_reset([&bench, first_reads]() {
+  auto resets = std::make_shared<int>(0);
+  bench.on_reset([&bench, first_reads, resets]() {
+    (*resets)++;
     bench.axi_read(kRegId, [&bench, first_reads](uint32_t id) {
       if (id != kIdValue) bench.fail("ID read right after reset is wrong");
-      if (bench.now() > bench.reset_release() + 24)
-        bench.fail("register read right after reset answered late");
+      uint64_t release = bench.reset_release();
+      if (bench.axi_issued() != release || bench.axi_taken() != release + 2) {
+        bench.fail("ID read after reset offered in cycle " + std::to_string(bench.axi_issued()) +
+                   " and taken in cycle " + std::to_string(bench.axi_taken()) +
+                   ", expected offered in cycle " + std::to_string(release) +
+                   " and taken in cycle " + std::to_string(release + 2));
+      }
       (*first_reads)++;
     });
     bench.axi_read(kRegStatus, [](uint32_t) {});
@@ -964,13 +971,51 @@ void test_reset(Bench& bench) {
     bench.set_live_rate(1.0);
   });
 
-  auto cycle_reset = [&bench, tables](std::function<bool()> when, int length) {
+  // With offers, the reset comes while a key, an update beat and a register
+  // read are offered, so they fall in the first cycle with rst_n low
+  auto cycle_reset = [&bench, tables](std::function<bool()> when, int length, bool offers) {
+    auto before = std::make_shared<FirstLowCounts>();
+    if (offers) {
+      bench.then_do([&bench]() {
+        for (int i = 0; i < 16; i++)
+          bench.word(kTabAdj, static_cast<int>(bench.random(64)), word_of(bench.next()), true);
+        bench.commit();
+      });
+    }
     bench.then(when);
-    bench.then_do([&bench, length]() {
+    bench.then([&bench, length, offers, before]() {
+      if (offers) {
+        // A queued register request goes out in the next cycle unless one is
+        // still in flight, and completion polling keeps the queue busy
+        if (bench.axi_in_flight() || bench.stream_backlog() == 0) return false;
+        if (bench.axi_idle()) {
+          bench.axi_read(kRegId, [&bench](uint32_t) {
+            bench.fail("register read offered in the first reset cycle was answered");
+          });
+        }
+      }
+      *before = bench.first_low();
       bench.log("reset for " + std::to_string(length) + " cycles");
       bench.request_reset(length);
+      return true;
     });
     bench.wait_cycles(2);
+    if (offers) {
+      bench.then_do([&bench, before]() {
+        const FirstLowCounts& now = bench.first_low();
+        int keys = now.keys_offered - before->keys_offered;
+        int beats = now.beats_offered - before->beats_offered;
+        int requests = now.axi_offered - before->axi_offered;
+        bench.log("first reset cycle: keys offered " + std::to_string(keys) + " taken " +
+                  std::to_string(now.keys_taken - before->keys_taken) + ", beats offered " +
+                  std::to_string(beats) + " taken " +
+                  std::to_string(now.beats_taken - before->beats_taken) +
+                  ", register requests offered " + std::to_string(requests) + " taken " +
+                  std::to_string(now.axi_taken - before->axi_taken));
+        if (now.resets != before->resets + 1 || keys == 0 || beats == 0 || requests == 0)
+          bench.fail("the first reset cycle lacks a key, an update beat or a register request");
+      });
+    }
     bench.then([&bench]() { return bench.init_done(); });
     bench.then_do([&bench]() {
       bench.set_live_rate(0.05);
@@ -991,8 +1036,10 @@ void test_reset(Bench& bench) {
   open_test(bench, tables);
   bench.wait_cycles(800);
 
-  // In mid-traffic
-  cycle_reset([]() { return true; }, 1 + static_cast<int>(bench.random(6)));
+  // In mid-traffic, for one cycle and then for two to six
+  cycle_reset([]() { return true; }, 1, true);
+  bench.wait_cycles(600);
+  cycle_reset([]() { return true; }, 2 + static_cast<int>(bench.random(5)), true);
   bench.wait_cycles(600);
 
   // In the middle of a batch
@@ -1002,7 +1049,7 @@ void test_reset(Bench& bench) {
     }
     bench.commit();
   });
-  cycle_reset([&bench]() { return bench.stream_backlog() < 100 + bench.random(200); }, 3);
+  cycle_reset([&bench]() { return bench.stream_backlog() < 100 + bench.random(200); }, 3, false);
   bench.wait_cycles(600);
 
   // In the middle of a commit
@@ -1011,7 +1058,7 @@ void test_reset(Bench& bench) {
       bench.word(kTabAdj, static_cast<int>(bench.random(64)), word_of(bench.next()), true);
     bench.commit();
   });
-  cycle_reset([&bench]() { return bench.stream_backlog() < 30 + bench.random(100); }, 2);
+  cycle_reset([&bench]() { return bench.stream_backlog() < 30 + bench.random(100); }, 2, false);
   bench.wait_cycles(800);
 
   // While the scrubber writes back a run of corrected bindings that no active
@@ -1040,7 +1087,7 @@ void test_reset(Bench& bench) {
         }
         return false;
       },
-      1 + static_cast<int>(bench.random(3)));
+      1 + static_cast<int>(bench.random(3)), false);
 
   // Nothing of it is left: counters, log, interval, the words and the hit counts
   bench.then_do([&bench]() {
@@ -1078,9 +1125,11 @@ void test_reset(Bench& bench) {
     });
     bench.then([done]() { return *done; });
   }
-  bench.then_do([&bench, first_reads, checks]() {
-    if (*first_reads != 4)
-      bench.fail("register reads right after reset: " + std::to_string(*first_reads) + " of 4");
+  bench.then_do([&bench, first_reads, resets, checks]() {
+    if (*first_reads != *resets) {
+      bench.fail("register reads right after reset: " + std::to_string(*first_reads) + " of " +
+                 std::to_string(*resets));
+    }
     if (*checks != 4 * kLanes) {
       bench.fail("indirect reads after the scrub reset: " + std::to_string(*checks) + " of " +
                  std::to_string(4 * kLanes));

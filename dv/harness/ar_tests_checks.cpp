@@ -453,8 +453,9 @@ void test_irq(Bench& bench) {
     }
   });
 
-  // After every reset the registers are zero, and the first access, in the
-  // first cycle after reset, is a write of IRQ_ENABLE that must hold
+  // After every reset the registers are zero, and the first access, offered
+  // in the first cycle after reset and taken in the third, is a write of
+  // IRQ_ENABLE that must hold
   auto first_writes = std::make_shared<int>(0);
   bench.on_reset([&bench, watch, first_writes, plane]() {
     plane->reset();
@@ -462,8 +463,12 @@ void test_irq(Bench& bench) {
     watch->status = 0;
     watch->enable = 0;
     bench.axi_write(kRegIrqEnable, kIrqLogNotEmpty, [&bench, watch, first_writes](uint32_t) {
-      if (bench.now() > bench.reset_release() + 24) {
-        bench.fail("IRQ_ENABLE write right after reset answered late");
+      uint64_t release = bench.reset_release();
+      if (bench.axi_issued() != release || bench.axi_taken() != release + 2) {
+        bench.fail("IRQ_ENABLE write after reset offered in cycle " +
+                   std::to_string(bench.axi_issued()) + " and taken in cycle " +
+                   std::to_string(bench.axi_taken()) + ", expected offered in cycle " +
+                   std::to_string(release) + " and taken in cycle " + std::to_string(release + 2));
       }
       (*first_writes)++;
       watch->enable = kIrqLogNotEmpty;

@@ -641,7 +641,8 @@ void test_frr_events(Bench& bench) {
       (*overflow)++;
       return;
     }
-    log->push_back({cycle - bench.reset_release(), state, index});
+    // The stamp counts from zero in the second cycle after reset
+    log->push_back({cycle - (bench.reset_release() + 1), state, index});
   });
 
   // Path 0 to one group of 16 rows over pairs 0 to 63, a /24 prefix each
