@@ -308,6 +308,7 @@ bool Bench::drive_axi(AxiOp& op) {
   axi_ops_.pop_front();
   axi_busy_ = true;
   axi_issued_ = cycle_ + 1;
+  axi_offered_ = cycle_;
   axi_address_taken_ = false;
   axi_data_taken_ = false;
   op = axi_current_;
@@ -1055,7 +1056,7 @@ void Bench::axi_port_cycle(bool defined, bool low) {
     bool taken = (axi.arvalid && axi.arready) || (axi.awvalid && axi.awready) ||
                  (axi.wvalid && axi.wready);
     if (taken) {
-      fail("register request offered in cycle " + std::to_string(axi_issued_) + " taken " + when +
+      fail("register request offered in cycle " + std::to_string(axi_offered_) + " taken " + when +
            " (cycle " + std::to_string(cycle_) + "), expected in cycle " +
            std::to_string(reset_release_ + 2));
     } else if (defined && (axi.awready || axi.wready || axi.arready)) {
@@ -1066,7 +1067,7 @@ void Bench::axi_port_cycle(bool defined, bool low) {
   }
   if ((axi.arvalid && !axi.arready) || (axi.awvalid && !axi.awready) ||
       (axi.wvalid && !axi.wready)) {
-    fail("register request offered in cycle " + std::to_string(axi_issued_) +
+    fail("register request offered in cycle " + std::to_string(axi_offered_) +
          " not taken in the third cycle after reset (cycle " + std::to_string(cycle_) + ")");
   }
 }

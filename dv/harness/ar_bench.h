@@ -220,8 +220,9 @@ class Bench {
   void axi_write(uint32_t addr, uint32_t data, std::function<void(uint32_t)> done = nullptr);
   void expect_register(uint32_t addr, uint32_t value, const std::string& name);
   void sample_axi_port(const AxiSample& sample) { axi_port_ = sample; }
-  // Cycles of the current request's valid and of its address (and data) handshake
-  uint64_t axi_issued() const { return axi_issued_; }
+  // First cycle of the current request's valid, and cycle of its address (and
+  // data) handshake
+  uint64_t axi_offered() const { return axi_offered_; }
   uint64_t axi_taken() const { return axi_taken_; }
   bool axi_idle() const { return axi_ops_.empty() && !axi_busy_; }
   bool axi_in_flight() const { return axi_busy_; }
@@ -390,6 +391,7 @@ class Bench {
   bool axi_busy_ = false;
   AxiOp axi_current_;
   uint64_t axi_issued_ = 0;
+  uint64_t axi_offered_ = 0;
   uint64_t axi_taken_ = 0;
   bool axi_address_taken_ = false;
   bool axi_data_taken_ = false;

@@ -958,8 +958,8 @@ void test_reset(Bench& bench) {
     bench.axi_read(kRegId, [&bench, first_reads](uint32_t id) {
       if (id != kIdValue) bench.fail("ID read right after reset is wrong");
       uint64_t release = bench.reset_release();
-      if (bench.axi_issued() != release || bench.axi_taken() != release + 2) {
-        bench.fail("ID read after reset offered in cycle " + std::to_string(bench.axi_issued()) +
+      if (bench.axi_offered() != release || bench.axi_taken() != release + 2) {
+        bench.fail("ID read after reset offered in cycle " + std::to_string(bench.axi_offered()) +
                    " and taken in cycle " + std::to_string(bench.axi_taken()) +
                    ", expected offered in cycle " + std::to_string(release) +
                    " and taken in cycle " + std::to_string(release + 2));

@@ -464,9 +464,9 @@ void test_irq(Bench& bench) {
     watch->enable = 0;
     bench.axi_write(kRegIrqEnable, kIrqLogNotEmpty, [&bench, watch, first_writes](uint32_t) {
       uint64_t release = bench.reset_release();
-      if (bench.axi_issued() != release || bench.axi_taken() != release + 2) {
+      if (bench.axi_offered() != release || bench.axi_taken() != release + 2) {
         bench.fail("IRQ_ENABLE write after reset offered in cycle " +
-                   std::to_string(bench.axi_issued()) + " and taken in cycle " +
+                   std::to_string(bench.axi_offered()) + " and taken in cycle " +
                    std::to_string(bench.axi_taken()) + ", expected offered in cycle " +
                    std::to_string(release) + " and taken in cycle " + std::to_string(release + 2));
       }
