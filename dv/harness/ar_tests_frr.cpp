@@ -627,7 +627,9 @@ void test_frr_events(Bench& bench) {
   // The first event is offered during reset, so it is taken in the first
   // cycle in which the liveness port is ready
   bench.live_script(primary_link(3), 1);
-  bench.on_reset([&bench, map, log, overflow]() {
+  bench.on_reset([&bench, accepted_at, map, log, overflow]() {
+    // An event taken in the first cycle with rst_n low is dropped by the reset
+    accepted_at->clear();
     map->assign(kLiveBits, 0);
     log->clear();
     *overflow = 0;
