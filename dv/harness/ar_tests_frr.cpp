@@ -627,7 +627,9 @@ void test_frr_events(Bench& bench) {
   // The first event is offered during reset, so it is taken in the first
   // cycle in which the liveness port is ready
   bench.live_script(primary_link(3), 1);
-  bench.on_reset([&bench, map, log, overflow]() {
+  bench.on_reset([&bench, accepted_at, map, log, overflow]() {
+    // An event taken in the first cycle with rst_n low is dropped by the reset
+    accepted_at->clear();
     map->assign(kLiveBits, 0);
     log->clear();
     *overflow = 0;
@@ -641,7 +643,8 @@ void test_frr_events(Bench& bench) {
       (*overflow)++;
       return;
     }
-    log->push_back({cycle - bench.reset_release(), state, index});
+    // The stamp counts from zero in the second cycle after reset
+    log->push_back({cycle - (bench.reset_release() + 1), state, index});
   });
 
   // Path 0 to one group of 16 rows over pairs 0 to 63, a /24 prefix each
