@@ -1373,6 +1373,22 @@ the batch's exact-match writes ``e`` and the commit's ``n`` exceed 16 in all,
 the commit is malformed with code 7 and the batch is aborted. The record's
 in-place write count is ``n + e`` for an applied commit.
 
+The engine keeps the batch's exact-match writes in a list of 16, which is
+also the batch's lock table. Before a message moves an entry or changes a
+table slot, a stash entry or a class count, the engine counts the writes of
+that message to slots and stash entries that the batch does not write yet.
+When these would take ``e`` above 16, the batch will be aborted, so that
+message and every later insert, delete and repair of the batch are not
+performed. They move no entry, change no table, stash entry or class count,
+are not counted in the completion record and pulse no statistic. The commit
+is then malformed with code 7 whatever its ``n``. Entries moved by earlier
+messages stay, and their old copies are cleared after the aborted commit as
+in any aborted batch. Bit 29 still reports what the reads before that point
+met, those of the message that was not performed included. For example, a
+batch of 20 inserts of new single-width keys that all find a free slot
+performs the first 16, and its aborted record counts 16 inserts that
+succeeded.
+
 The same holds for the key that was just deleted: a delete and an insert of
 one key in a batch can publish the key again in the slot it was cleared from.
 The cuckoo move model (Decisions) keeps that slot locked instead. Both are
