@@ -23,12 +23,12 @@ module ar_cuckoo_insert_chk
     input logic                  idle,
     input logic [           7:0] kick_bound,
 
-    input logic                                      emq_valid,
-    input em_entry_t [ NUM_EM_TABLES-1:0]                  emq_entry,
-    input logic      [ NUM_EM_TABLES-1:0]                  emq_dbe,
-    input logic                                      stash_write,
-    input logic [STASH_INDEX_W-1:0]                  stash_index,
-    input logic [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
+    input logic                                           emq_valid,
+    input em_entry_t [NUM_EM_TABLES-1:0]                  emq_entry,
+    input logic      [NUM_EM_TABLES-1:0]                  emq_dbe,
+    input logic                                           stash_write,
+    input logic      [STASH_INDEX_W-1:0]                  stash_index,
+    input logic      [    NUM_LANES-1:0][STASH_DEPTH-1:0] stash_valid,
 
     input logic                  move_source_valid,
     input logic [EM_TABLE_W-1:0] move_source_table,
@@ -41,6 +41,11 @@ module ar_cuckoo_insert_chk
     input logic [   EM_LOG2-1:0] list_write_index,
     input logic                  list_clear,
     input logic                  list_clear_late,
+    input logic                  list_merge,
+    input logic [           4:0] list_count,
+    input logic                  doomed,
+    input logic                  batch_end,
+    input logic                  aborted,
     input logic                  flush,
     input logic                  landed,
 
@@ -51,15 +56,15 @@ module ar_cuckoo_insert_chk
     input logic       end_found,
 
     // list writes of a repair, and the entries it read
-    input logic                  repairing,
-    input logic [EM_ENTRY_W-1:0] list_write_data,
-    input logic [EM_TABLE_W-1:0] repair_table,
-    input logic [   EM_LOG2-1:0] repair_index,
-    input em_entry_t             repair_entry,
-    input logic                  repair_clean,
-    input logic                  partner_round,
-    input logic                  partner_clean,
-    input em_entry_t             partner_entry
+    input logic                       repairing,
+    input logic      [EM_ENTRY_W-1:0] list_write_data,
+    input logic      [EM_TABLE_W-1:0] repair_table,
+    input logic      [   EM_LOG2-1:0] repair_index,
+    input em_entry_t                  repair_entry,
+    input logic                       repair_clean,
+    input logic                       partner_round,
+    input logic                       partner_clean,
+    input em_entry_t                  partner_entry
 );
 
   logic [EM_HALF_W-1:0] pair_high;
@@ -68,7 +73,9 @@ module ar_cuckoo_insert_chk
   logic pair_consistent;
   logic repair_readable;
 
-  localparam int unsigned SHADOW_DEPTH = 64;
+  // The open batch's listed slots and the landing commits' locked slots share
+  // the room of the engine's lock ring
+  localparam int unsigned SHADOW_DEPTH = 2 * MAX_WAVE;
   localparam int unsigned SEQ_W = 8;
 
   default clocking @(posedge clk);
@@ -152,16 +159,16 @@ module ar_cuckoo_insert_chk
   // Make-before-break: each move after the first writes the slot that the
   // entry moved just before it came from. Where two walks' chains meet, the
   // next move goes to the first walk's free end instead.
-  logic                  chain_valid;
-  logic [EM_TABLE_W-1:0] chain_table;
-  logic [   EM_LOG2-1:0] chain_index;
-  logic                  last_half;
-  logic [    ADDR_W-1:0] last_dest;
-  logic [EM_TABLE_W-1:0] last_partner_table;
-  logic [   EM_LOG2-1:0] last_partner_index;
+  logic                      chain_valid;
+  logic     [EM_TABLE_W-1:0] chain_table;
+  logic     [   EM_LOG2-1:0] chain_index;
+  logic                      last_half;
+  logic     [    ADDR_W-1:0] last_dest;
+  logic     [EM_TABLE_W-1:0] last_partner_table;
+  logic     [   EM_LOG2-1:0] last_partner_index;
   // only the width and the link are checked
   /* verilator lint_off UNUSEDSIGNAL */
-  em_side_t              move_side;
+  em_side_t                  move_side;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign move_side = em_side_t'(move_data[EM_ENTRY_W-1:EM_HALF_W]);
@@ -216,13 +223,13 @@ module ar_cuckoo_insert_chk
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] quad_slots_t;
 
   int unsigned message_q;
-  em_entry_t   lane_entry    [SLOTS];
-  int unsigned lane_tag      [SLOTS];
-  logic        lane_clean    [SLOTS];
-  int unsigned write_tag     [SLOTS];
-  quad_slots_t quad_slots    [READS_MAX];
+  em_entry_t   lane_entry     [     SLOTS];
+  int unsigned lane_tag       [     SLOTS];
+  logic        lane_clean     [     SLOTS];
+  int unsigned write_tag      [     SLOTS];
+  quad_slots_t quad_slots     [ READS_MAX];
   int unsigned quad_count;
-  slot_addr_t  written_slot  [WRITES_MAX];
+  slot_addr_t  written_slot   [WRITES_MAX];
   int unsigned written_count;
   logic        slot_write;
   logic        quad_send;
@@ -281,16 +288,15 @@ module ar_cuckoo_insert_chk
       // Queued behind the shift, so that a read sent in the cycle of a return lands last
       if (quad_send) begin
         for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-          quad_slots[quad_count-(emq_valid && quad_count != 0 ? 1 : 0)][t] <=
-              op.data[HASH_W*t+:EM_LOG2];
+          quad_slots[quad_count-(emq_valid&&quad_count!=0?1 : 0)][t] <= op.data[HASH_W*t+:EM_LOG2];
         end
       end
 
       if (slot_write) begin
         lane_entry[write_slot] <= new_entry;
-        lane_tag[write_slot] <= message_q;
+        lane_tag[write_slot]   <= message_q;
         lane_clean[write_slot] <= 1'b1;
-        write_tag[write_slot] <= message_q;
+        write_tag[write_slot]  <= message_q;
         if (written_count < WRITES_MAX) written_slot[written_count] <= write_slot;
         written_count <= written_count + 1;
       end
@@ -387,6 +393,20 @@ module ar_cuckoo_insert_chk
   a_shadow_room :
   assert property (list_write && !list_write_stash && !already_listed |-> free_entry >= 0);
 
+  // A write is listed only when it fits, so no move of the batch goes unlisted
+  a_list_room :
+  assert property (list_write && !list_merge |-> list_count < 5'(MAX_WAVE));
+
+  // Once the batch is doomed, nothing is read, moved, listed or stashed until its end
+  a_doomed_quiet :
+  assert property (doomed |-> !op_load && !list_write && !stash_write);
+
+  a_doomed_idle :
+  assert property (doomed |-> idle);
+
+  a_doomed_aborted :
+  assert property (doomed && batch_end |-> aborted);
+
   // The late clear after a publish must find the engine idle
   a_list_clear_late_idle :
   assert property (list_clear_late |-> idle && !list_write);
@@ -403,7 +423,7 @@ module ar_cuckoo_insert_chk
 
   // Repair judgement, redone here from the entries the engine read
   assign pair_high = repair_entry.side.half ? partner_entry.key : repair_entry.key;
-  assign pair_low = repair_entry.side.half ? repair_entry.key : partner_entry.key;
+  assign pair_low  = repair_entry.side.half ? repair_entry.key : partner_entry.key;
 
   ar_cuckoo_hash #(
       .INDEX_W(INDEX_W)
@@ -435,8 +455,7 @@ module ar_cuckoo_insert_chk
 
   // A clean, valid entry that passes the pair check is written back unchanged
   a_repair_keeps_readable :
-  assert property (list_write && repairing && repair_readable |->
-                   list_write_data == repair_entry);
+  assert property (list_write && repairing && repair_readable |-> list_write_data == repair_entry);
 
   // Whatever is written is either the entry read or an empty slot
   a_repair_back_or_empty :
@@ -482,6 +501,11 @@ bind ar_cuckoo_insert ar_cuckoo_insert_chk #(
     .list_write_index (pend_write_index),
     .list_clear       (pend_clear),
     .list_clear_late  (list_clear_late),
+    .list_merge       (u_batch.u_pending.merge),
+    .list_count       (pend_count),
+    .doomed           (doomed_q),
+    .batch_end        (req.batch_end),
+    .aborted          (req.aborted),
     .flush            (state_q == S_FLUSH),
     .landed           (landed),
     .part_valid       (part_valid),

@@ -56,7 +56,6 @@ module ar_cuckoo_batch
     // list as the parser and the stash view see it
     output logic [PEND_COUNT_W-1:0] pend_count,
     output logic [PEND_COUNT_W-1:0] list_count,
-    output logic                    list_overflow,
     output logic [ STASH_DEPTH-1:0] list_stash,
     output logic [ STASH_DEPTH-1:0] stash_bit,
     output logic [LOCK_COUNT_W-1:0] lock_count,
@@ -70,7 +69,6 @@ module ar_cuckoo_batch
     output logic   [STAGE_W-1:0] part_stage
 );
 
-  logic pend_overflow;
   logic [STASH_DEPTH-1:0] stash_listed;
   em_entry_t read_entry;
 
@@ -99,8 +97,7 @@ module ar_cuckoo_batch
       .read_index       (read_index),
       .read_entry       (read_entry),
       .read_abort_clear (read_abort_clear),
-      .count            (pend_count),
-      .overflow         (pend_overflow)
+      .count            (pend_count)
   );
 
   ar_cuckoo_locks #(
@@ -136,8 +133,8 @@ module ar_cuckoo_batch
   assign publish = idle && batch_end && !aborted;
 
   // The list is cleared in the cycle after a publish, to keep the parser's
-  // consume decision off the list registers. Until then its count, overflow
-  // and stash bits read as empty. Nothing queries the list in that cycle,
+  // consume decision off the list registers. Until then its count and stash
+  // bits read as empty. Nothing queries the list in that cycle,
   // because the engine stays idle after a batch end.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -148,7 +145,6 @@ module ar_cuckoo_batch
   end
 
   assign list_count = clear_late ? '0 : pend_count;
-  assign list_overflow = pend_overflow && !clear_late;
   assign list_stash = clear_late ? '0 : stash_listed;
 
   // Commit parts

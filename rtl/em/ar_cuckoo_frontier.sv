@@ -84,7 +84,9 @@ module ar_cuckoo_frontier
 
     // the key's second slot: a free one of its own, or where the second walk began
     output logic                  reserved_valid_q,
-    output logic [EM_TABLE_W-1:0] reserved_table
+    output logic [EM_TABLE_W-1:0] reserved_table,
+    // the slot the first walk starts from, where the key is published
+    output logic [EM_TABLE_W-1:0] start_table
 );
 
   typedef logic [NUM_EM_TABLES-1:0][EM_LOG2-1:0] slot_index_t;
@@ -214,9 +216,8 @@ module ar_cuckoo_frontier
 
   // A partner read takes the frontier's own slots, with the partner's slot in
   // the partner's table
-  function automatic slot_index_t partner_read(slot_index_t slots,
-                                               logic [EM_TABLE_W-1:0] partner_table,
-                                               logic [EM_LOG2-1:0] partner_index);
+  function automatic slot_index_t partner_read(
+      slot_index_t slots, logic [EM_TABLE_W-1:0] partner_table, logic [EM_LOG2-1:0] partner_index);
     partner_read = slots;
     partner_read[partner_table] = partner_index;
   endfunction
@@ -225,10 +226,12 @@ module ar_cuckoo_frontier
   // ahead of the read, so the hash starts from a register
   always_ff @(posedge clk) begin
     if (walk_hash) begin
-      issue_key_q     <= member_key(frontier_entry_q[issue_next], partner_q[issue_next].key);
-      partner_slots_q <= partner_read(frontier_index_q,
-                                      frontier_entry_q[issue_next].side.partner_table,
-                                      frontier_entry_q[issue_next].side.partner_index);
+      issue_key_q <= member_key(frontier_entry_q[issue_next], partner_q[issue_next].key);
+      partner_slots_q <= partner_read(
+          frontier_index_q,
+          frontier_entry_q[issue_next].side.partner_table,
+          frontier_entry_q[issue_next].side.partner_index
+      );
     end
   end
 
@@ -375,6 +378,7 @@ module ar_cuckoo_frontier
   // The key's second slot, at its own index in that table: a free one, or
   // where the second walk began, whose old copy an abort must clear
   assign reserved_table = second_q ? second_table_q : EM_TABLE_W'(free_table_q);
+  assign start_table = first_table_q;
 
   assign walk_len = (PATH_PTR_W + 2)'(walk_base_q) + (PATH_PTR_W + 2)'(depth_q);
 

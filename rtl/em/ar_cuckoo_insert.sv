@@ -4,7 +4,10 @@
 // last step (halves after a read of their partners, twice for a double-width key
 // with no free slot), until a free slot turns up or the kick-out bound is reached.
 // The path is then moved from its free end with ordinary writes to both lanes, and
-// publishes and clears wait in the pending list for the commit.
+// publishes and clears wait in the pending list for the commit. Before a message
+// moves or changes anything we check that its writes fit in the list. When they
+// do not, the batch will abort, so it is marked doomed and its later messages are
+// dropped, which keeps every move of the batch listed for the abort clean-up.
 module ar_cuckoo_insert
   import ar_pkg::*;
   import ar_upd_pkg::*;
@@ -82,7 +85,8 @@ module ar_cuckoo_insert
     S_STASH,
     S_APPLY,
     S_FLUSH,
-    S_CLEANUP
+    S_CLEANUP,
+    S_ROOM
   } state_e;
 
   state_e state_q;
@@ -186,8 +190,18 @@ module ar_cuckoo_insert
   logic [PEND_COUNT_W-1:0] pend_count;
   logic list_clear_late;
   logic [PEND_COUNT_W-1:0] list_count;
-  logic list_overflow;
   logic [STASH_DEPTH-1:0] list_stash;
+
+  // List room of a message
+  state_e room_next_q;
+  logic [NUM_EM_TABLES-1:0] plan_tables;
+  logic [EM_TABLE_W-1:0] start_table;
+  logic [NUM_EM_TABLES-1:0] room_tables;
+  logic [1:0] room_stash;
+  logic [PEND_COUNT_W-1:0] room_need;
+  logic room_fit;
+  logic confirm;
+  logic doomed_q;
 
   // Locks and commits
   logic [LOCK_COUNT_W-1:0] lock_count;
@@ -221,7 +235,7 @@ module ar_cuckoo_insert
   assign req_take = req.valid && req.ready;
   assign req.idle = state_q == S_IDLE && !op_valid_q;
   assign req.parts = WAVE_CNT_W'(list_count);
-  assign req.overflow = list_overflow;
+  assign req.overflow = doomed_q;
 
   ar_cuckoo_intake #(
       .INDEX_W(INDEX_W),
@@ -388,7 +402,6 @@ module ar_cuckoo_insert
       .landed_seq       (landed_seq_q),
       .pend_count       (pend_count),
       .list_count       (list_count),
-      .list_overflow    (list_overflow),
       .list_stash       (list_stash),
       .stash_bit        (stash_listed_bit),
       .lock_count       (lock_count),
@@ -455,6 +468,7 @@ module ar_cuckoo_insert
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
+      room_next_q <= S_IDLE;
       list_ptr_q <= '0;
       apply_ptr_q <= '0;
       rotate_q <= '0;
@@ -464,7 +478,7 @@ module ar_cuckoo_insert
           list_ptr_q <= '0;
           if (req.batch_end && req.aborted) state_q <= S_CLEANUP;
           else if (req.flush) state_q <= S_FLUSH;
-          else if (req_take && req.kind != EMR_LIMIT) state_q <= S_HASH;
+          else if (req_take && req.kind != EMR_LIMIT && !doomed_q) state_q <= S_HASH;
         end
         S_HASH: state_q <= S_HOME_READ;
         S_HOME_READ: if (op_free) state_q <= S_HOME_WAIT;
@@ -478,22 +492,26 @@ module ar_cuckoo_insert
         S_PARTNER_CHECK: state_q <= S_DECIDE;
         S_DECIDE: begin
           apply_ptr_q <= '0;
-          state_q <= S_APPLY;
+          state_q <= S_ROOM;
+          room_next_q <= S_APPLY;
           if (req_kind_q == EMR_INSERT) begin
             if (single_q != '0 || pair_q != '0) begin
-              state_q <= S_APPLY;
+              room_next_q <= S_APPLY;
             end else if (stash_match) begin
-              state_q <= S_STASH;
+              room_next_q <= S_STASH;
             end else if (class_full) begin
-              state_q <= S_IDLE;
+              room_next_q <= S_IDLE;
             end else if ((!req_wide_q && free_count != '0) || (req_wide_q && free_count > 3'd1)) begin
-              state_q <= S_APPLY;
+              room_next_q <= S_APPLY;
             end else if (movable_q != '0 && bound_q > (PATH_PTR_W + 1)'(req_wide_q && free_count == '0)) begin
               state_q <= S_WALK_HASH;
             end else begin
-              state_q <= S_STASH;
+              room_next_q <= S_STASH;
             end
           end
+        end
+        S_ROOM: begin
+          state_q <= room_fit ? room_next_q : S_IDLE;
         end
         S_WALK_HASH: begin
           if (issue_pending == '0) state_q <= S_WALK_WAIT;
@@ -502,14 +520,18 @@ module ar_cuckoo_insert
         S_WALK_READ: if (op_free) state_q <= S_WALK_HASH;
         S_WALK_WAIT: if (step_done) state_q <= partner_phase ? S_WALK_HASH : S_WALK_NEXT;
         S_WALK_NEXT: begin
-          if (end_found_q) begin
-            state_q <= second_start ? S_WALK_HASH : S_MOVE;
+          if (end_found_q && second_start) begin
+            state_q <= S_WALK_HASH;
+          end else if (end_found_q) begin
+            state_q <= S_ROOM;
+            room_next_q <= S_MOVE;
           end else if (32'(walk_len) + 2 <= 32'(walk_bound) && next_valid_q != '0 &&
                        32'(walk_len) + 1 < MAX_KICK) begin
             state_q  <= S_WALK_HASH;
             rotate_q <= rotate_q + 1'b1;
           end else begin
-            state_q <= S_STASH;
+            state_q <= S_ROOM;
+            room_next_q <= S_STASH;
           end
         end
         S_MOVE: begin
@@ -541,6 +563,52 @@ module ar_cuckoo_insert
         end
         default: state_q <= S_IDLE;
       endcase
+    end
+  end
+
+  // List room. A walk publishes where it started and, for a double-width key,
+  // in its reserved slot. A stash insert lists its new entry and, for a key
+  // already in the stash, the clear of the old one. Slots that the batch
+  // writes already merge and take no room.
+  always_comb begin
+    room_tables = '0;
+    room_stash  = '0;
+    case (room_next_q)
+      S_APPLY: begin
+        room_tables = plan_tables;
+        room_stash  = 2'(req_kind_q == EMR_DELETE && stash_match && !stash_match_listed);
+      end
+      S_MOVE: begin
+        room_tables[start_table] = 1'b1;
+        if (reserved_valid_q) room_tables[reserved_table] = 1'b1;
+      end
+      S_STASH: begin
+        if (stash_free && !(stash_match && stash_match_listed)) begin
+          room_stash = 2'd1 + 2'(stash_match);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    room_need = PEND_COUNT_W'(room_stash);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      room_need += PEND_COUNT_W'(room_tables[t] && !home_listed_q[t]);
+    end
+  end
+
+  assign room_fit = LOCK_COUNT_W'(list_count) + LOCK_COUNT_W'(room_need) <= LOCK_COUNT_W'(MAX_WAVE);
+  assign confirm = state_q == S_ROOM && room_fit && room_next_q inside {S_APPLY, S_IDLE};
+
+  // A doomed batch lists nothing more, and its commit is malformed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      doomed_q <= 1'b0;
+    end else if (req.batch_end) begin
+      doomed_q <= 1'b0;
+    end else if (state_q == S_ROOM && !room_fit) begin
+      doomed_q <= 1'b1;
     end
   end
 
@@ -590,13 +658,15 @@ module ar_cuckoo_insert
       .move_index      (move_index),
       .move_entry      (move_entry),
       .reserved_valid_q(reserved_valid_q),
-      .reserved_table  (reserved_table)
+      .reserved_table  (reserved_table),
+      .start_table     (start_table)
   );
 
   ar_cuckoo_plan u_plan (
       .clk               (clk),
       .rst_n             (rst_n),
       .decide            (state_q == S_DECIDE),
+      .confirm           (confirm),
       .publish           (state_q == S_MOVE && op_free && move_last),
       .stashing          (state_q == S_STASH),
       .msg_kind          (req_kind_q),
@@ -642,7 +712,8 @@ module ar_cuckoo_insert
       .class_add         (class_add),
       .class_sub         (class_sub),
       .class_sub_class   (class_sub_class),
-      .repair_alone      (alone_now)
+      .repair_alone      (alone_now),
+      .plan_tables       (plan_tables)
   );
 
   // A double-width key with none of its slots free walks twice. The first

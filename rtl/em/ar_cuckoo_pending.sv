@@ -3,7 +3,8 @@
 // valid bits. A write to a slot that is already listed replaces the listed
 // data, so each slot appears once and the list also serves as the lock table
 // of the batch. Entries are appended and only leave together, so the valid
-// entries are always 0 to count - 1.
+// entries are always 0 to count - 1. The engine lists a message only when all
+// of its writes fit, so a write never finds the list full.
 module ar_cuckoo_pending
   import ar_pkg::*;
 #(
@@ -45,8 +46,7 @@ module ar_cuckoo_pending
     output em_entry_t                  read_entry,
     output logic                       read_abort_clear,
 
-    output logic [LIST_COUNT_W-1:0] count,
-    output logic                    overflow
+    output logic [LIST_COUNT_W-1:0] count
 );
 
   logic      [        DEPTH-1:0]                 valid_q;
@@ -75,20 +75,14 @@ module ar_cuckoo_pending
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q  <= '0;
-      count    <= '0;
-      overflow <= 1'b0;
+      valid_q <= '0;
+      count   <= '0;
     end else if (clear) begin
-      valid_q  <= '0;
-      count    <= '0;
-      overflow <= 1'b0;
-    end else if (write && !merge) begin
-      if (full) begin
-        overflow <= 1'b1;
-      end else begin
-        valid_q[count[PTR_W-1:0]] <= 1'b1;
-        count <= count + 1'b1;
-      end
+      valid_q <= '0;
+      count   <= '0;
+    end else if (write && !merge && !full) begin
+      valid_q[count[PTR_W-1:0]] <= 1'b1;
+      count <= count + 1'b1;
     end
   end
 

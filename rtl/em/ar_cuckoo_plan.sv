@@ -1,6 +1,7 @@
 // Decides what one message writes into the pending list, from its four
 // slots as the batch sees them, and reports the outcome. A walk or a stash
-// entry adds its writes when it ends.
+// entry adds its writes when it ends. The outcome of a decision is reported
+// only once the engine has confirmed that its writes fit in the list.
 module ar_cuckoo_plan
   import ar_pkg::*;
 #(
@@ -13,6 +14,7 @@ module ar_cuckoo_plan
 
     // steps of the main sequence
     input logic decide,
+    input logic confirm,
     input logic publish,
     input logic stashing,
 
@@ -71,7 +73,10 @@ module ar_cuckoo_plan
     output logic                  class_add,
     output logic                  class_sub,
     output logic [EM_CLASS_W-1:0] class_sub_class,
-    output logic                  repair_alone
+    output logic                  repair_alone,
+
+    // table slots the decision writes
+    output logic [NUM_EM_TABLES-1:0] plan_tables
 );
 
   logic      [NUM_EM_TABLES-1:0]                    plan_valid_q;
@@ -263,7 +268,11 @@ module ar_cuckoo_plan
     end
   end
 
-  // Outcomes
+  assign plan_tables = plan_valid_q;
+
+  // Outcomes. The slots, the stash view and the class limit that a decision
+  // reads are registers that hold until the next message, so the outcome can
+  // be taken a cycle after the decision.
   always_comb begin
     outcome_ok = 1'b0;
     outcome_fail = 1'b0;
@@ -273,7 +282,7 @@ module ar_cuckoo_plan
     class_sub_class = msg_class;
     repair_alone = 1'b0;
     case (1'b1)
-      decide: begin
+      confirm: begin
         case (msg_kind)
           EMR_INSERT: begin
             if (single != '0 || pair != '0) begin
