@@ -601,10 +601,18 @@ module ar_cuckoo_tb;
   task automatic insert(int unsigned id, leaf_res_t result, output bit ok);
     int unsigned ok_start = ok_seen;
     int unsigned fail_start = fail_seen;
+    int unsigned parts_before = req.parts;
+    bit doomed_before = req.overflow;
     bit is_new = !batch_present[id];
     bit full = class_full(pool_class[id]);
     send(EMR_INSERT, id, result, 0, 0);
     ok = ok_seen != ok_start;
+    if (req.overflow) begin
+      not_performed(doomed_before, parts_before, is_new && !pool_wide[id] ? 1 : 2, ok_start,
+                    fail_start, delete_seen, $sformatf("insert of key %0d", id));
+      ok = 1'b0;
+      return;
+    end
     check((ok_seen - ok_start) + (fail_seen - fail_start) == 1, $sformatf(
           "insert of key %0d (present %0b): %0d successes and %0d failures",
           id,
@@ -627,7 +635,15 @@ module ar_cuckoo_tb;
 
   task automatic delete(int unsigned id);
     int unsigned deletes_start = delete_seen;
+    int unsigned parts_before = req.parts;
+    bit doomed_before = req.overflow;
     send(EMR_DELETE, id, '0, 0, 0);
+    if (req.overflow) begin
+      // a present key may have left copies behind a walk, so up to four writes
+      not_performed(doomed_before, parts_before, batch_present[id] ? NUM_EM_TABLES + 1 : 0,
+                    ok_seen, fail_seen, deletes_start, $sformatf("delete of key %0d", id));
+      return;
+    end
     check((delete_seen - deletes_start) == int'(batch_present[id]), $sformatf(
           "delete of key %0d: %0d pulses, key present %0b",
           id,
@@ -640,6 +656,23 @@ module ar_cuckoo_tb;
     end
     batch_present[id] = 1'b0;
     last_touch[id] = int'(batch);
+  endtask
+
+  // A message that finds the batch doomed, or whose writes do not fit in the
+  // 16 of the batch, is not performed and gives no outcome. Its writes could
+  // not fit only if the list held more than 16 less the most it can write.
+  int unsigned dropped_messages;
+
+  task automatic not_performed(bit doomed_before, int unsigned parts_before,
+                               int unsigned writes_max, int unsigned ok_start,
+                               int unsigned fail_start, int unsigned delete_start, string what);
+    check(ok_seen == ok_start && fail_seen == fail_start && delete_seen == delete_start,
+          $sformatf("%s in a doomed batch gave an outcome", what));
+    check(doomed_before || parts_before + writes_max > MAX_WAVE, $sformatf(
+          "%s doomed the batch with %0d writes listed", what, parts_before));
+    check(req.parts == WAVE_CNT_W'(parts_before), $sformatf(
+          "%s in a doomed batch listed %0d writes", what, req.parts - parts_before));
+    dropped_messages++;
   endtask
 
   task automatic set_limit(int unsigned key_class, em_limit_t limit);
@@ -664,8 +697,7 @@ module ar_cuckoo_tb;
     int unsigned seen = 0;
     while (!req.idle) @(negedge clk);
     parts = req.parts;
-    check(!req.overflow || parts == MAX_WAVE, $sformatf(
-          "overflow reported with %0d writes listed", parts));
+    check(parts <= MAX_WAVE, $sformatf("%0d writes listed", parts));
     over = req.overflow || stream_writes + parts > MAX_WAVE;
     aborted = over || abort_after_flush;
     batch_part_count[batch] = 0;
@@ -1967,10 +1999,9 @@ module ar_cuckoo_tb;
   endtask
 
 
-  // A stash rewrite that overflows the pending list, so only the new entry
-  // is listed and the old one stays present beside it until the abort. A
-  // second rewrite in the batch finds both and must write the listed entry,
-  // never the old one, which both lanes hold.
+  // A stash rewrite at 15 listed writes needs two more, a new entry and the
+  // clear of the old one. It is not performed, nor is a second rewrite, and
+  // the batch aborts with the key still in its old entry.
   task automatic case_stash_overflow();
     int unsigned gone;
     int unsigned kept;
@@ -1994,11 +2025,104 @@ module ar_cuckoo_tb;
     // Fifteen listed writes, then the rewrite takes the last list entry
     while (req.parts < WAVE_CNT_W'(MAX_WAVE - 1)) insert(new_key(1'b0, 0), new_result(), ok);
     insert(kept, new_result(), ok);
-    check(ok && req.overflow, $sformatf(
-          "stash rewrite at %0d listed writes: ok %0b, overflow %0b", MAX_WAVE - 1, ok, req.overflow));
+    check(!ok && req.overflow && req.parts == WAVE_CNT_W'(MAX_WAVE - 1), $sformatf(
+          "stash rewrite at %0d listed writes: ok %0b, doomed %0b, %0d listed", MAX_WAVE - 1, ok,
+          req.overflow, req.parts));
     insert(kept, new_result(), ok);
+    check(!ok, "second stash rewrite performed in a doomed batch");
     commit(0, 1'b0);
-    settle("stash rewrites after an overflow");
+    settle("stash rewrites in a doomed batch");
+  endtask
+
+  // Batches past 16 writes. A batch of new single-width keys writes one slot
+  // per key and merges nothing, so the first 16 inserts are performed and
+  // every later message of the batch is not. Into an empty table nothing
+  // walks. Into a table about 80% full many inserts walk, and the abort must
+  // leave every key in one slot.
+  task automatic long_batch(int unsigned inserts, int unsigned old_deletes, string phase);
+    int unsigned fresh[$];
+    int unsigned dropped_start = dropped_messages;
+    int unsigned ok_count = 0;
+    bit ok;
+
+    for (int unsigned message = 0; message < inserts; message++) begin
+      fresh.push_back(new_key(1'b0, 0));
+      insert(fresh[message], new_result(), ok);
+      ok_count += int'(ok);
+    end
+    delete(fresh[0]);
+    delete(fresh[inserts/2]);
+    for (int unsigned message = 0; message < old_deletes; message++) delete(random_present());
+    check(ok_count == MAX_WAVE && req.overflow && req.parts == WAVE_CNT_W'(MAX_WAVE), $sformatf(
+          "%s: %0d inserts performed, doomed %0b, %0d writes listed", phase, ok_count,
+          req.overflow, req.parts));
+    check(dropped_messages - dropped_start == inserts - MAX_WAVE + 2 + old_deletes, $sformatf(
+          "%s: %0d messages not performed", phase, dropped_messages - dropped_start));
+    commit(0, 1'b0);
+    settle(phase);
+  endtask
+
+  // Settled table slots of lane 0 that hold a single-width key
+  function automatic int unsigned copies_of(int unsigned id);
+    int unsigned copies = 0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      em_entry_t entry = mem[0][t][pool_slot[id][t]];
+      if (entry.side.valid && !entry.side.wide && entry.side.key_class == pool_class[id] &&
+          entry.key == pool_key[id][KEY_W-1-:EM_HALF_W])
+        copies++;
+    end
+    return copies;
+  endfunction
+
+  task automatic case_long_batch();
+    int unsigned lengths[5] = '{17, 20, 32, 40, 70};
+    int unsigned keys[8];
+    int unsigned walks_start;
+    bit ok;
+
+    long_batch(100, 0, "100 inserts into an empty table");
+
+    // Many messages within 16 writes: deletes of keys the batch publishes merge
+    foreach (keys[k]) begin
+      keys[k] = new_key(1'b0, 0);
+      insert(keys[k], new_result(), ok);
+    end
+    for (int unsigned message = 0; message < 66; message++) delete(keys[message % 8]);
+    check(!req.overflow && req.parts == WAVE_CNT_W'(8), $sformatf(
+          "8 inserts and 66 deletes: doomed %0b, %0d writes listed", req.overflow, req.parts));
+    commit(0, 1'b0);
+    settle("8 inserts and 66 deletes");
+
+    while (fill_percent() < 80) begin
+      for (int unsigned message = 0; message < MAX_WAVE; message++) begin
+        insert(new_key(1'b0, 0), new_result(), ok);
+      end
+      commit(0, 1'b0);
+    end
+    settle("table about 80% full");
+    walks_start = walk_count;
+    foreach (lengths[l]) begin
+      int unsigned chosen[$];
+      long_batch(lengths[l], 1, $sformatf("%0d inserts that walk, aborted", lengths[l]));
+      // Eight keys held in one table slot each, so each message writes one slot
+      while (chosen.size() < 8) begin
+        int unsigned id = random_present();
+        if (pool_wide[id] || id inside {chosen}) continue;
+        check(copies_of(id) <= 1, $sformatf("key %0d in %0d slots after an abort", id,
+                                            copies_of(id)));
+        if (copies_of(id) == 1) chosen.push_back(id);
+      end
+      foreach (chosen[message]) begin
+        if (message % 2 == 0) insert(chosen[message], new_result(), ok);
+        else delete(chosen[message]);
+      end
+      check(!req.overflow && req.parts == WAVE_CNT_W'(8), $sformatf(
+            "8 rewrites and deletes after %0d inserts: %0d writes listed", lengths[l], req.parts));
+      commit(0, 1'b0);
+      settle($sformatf("8 rewrites and deletes after %0d inserts", lengths[l]));
+    end
+    check(walk_count - walks_start >= 10, $sformatf(
+          "only %0d inserts walked in the long batches", walk_count - walks_start));
   endtask
 
   // Directed cases of repairs
@@ -2577,6 +2701,7 @@ module ar_cuckoo_tb;
         "lock_landing": case_lock_landing();
         "rewrite_many": case_rewrite_many();
         "stash_overflow": case_stash_overflow();
+        "long_batch": case_long_batch();
         "repair_order": case_repair_order(0);
         "repair_reverse": case_repair_order(2);
         "repair_moved": case_repair_moved();
