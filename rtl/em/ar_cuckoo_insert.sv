@@ -194,11 +194,7 @@ module ar_cuckoo_insert
 
   // List room of a message
   state_e room_next_q;
-  logic [NUM_EM_TABLES-1:0] plan_tables;
   logic [EM_TABLE_W-1:0] start_table;
-  logic [NUM_EM_TABLES-1:0] room_tables;
-  logic [1:0] room_stash;
-  logic [PEND_COUNT_W-1:0] room_need;
   logic room_fit;
   logic confirm;
   logic doomed_q;
@@ -566,39 +562,6 @@ module ar_cuckoo_insert
     end
   end
 
-  // List room. A walk publishes where it started and, for a double-width key,
-  // in its reserved slot. A stash insert lists its new entry and, for a key
-  // already in the stash, the clear of the old one. Slots that the batch
-  // writes already merge and take no room.
-  always_comb begin
-    room_tables = '0;
-    room_stash  = '0;
-    case (room_next_q)
-      S_APPLY: begin
-        room_tables = plan_tables;
-        room_stash  = 2'(req_kind_q == EMR_DELETE && stash_match && !stash_match_listed);
-      end
-      S_MOVE: begin
-        room_tables[start_table] = 1'b1;
-        if (reserved_valid_q) room_tables[reserved_table] = 1'b1;
-      end
-      S_STASH: begin
-        if (stash_free && !(stash_match && stash_match_listed)) begin
-          room_stash = 2'd1 + 2'(stash_match);
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    room_need = PEND_COUNT_W'(room_stash);
-    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
-      room_need += PEND_COUNT_W'(room_tables[t] && !home_listed_q[t]);
-    end
-  end
-
-  assign room_fit = LOCK_COUNT_W'(list_count) + LOCK_COUNT_W'(room_need) <= LOCK_COUNT_W'(MAX_WAVE);
   assign confirm = state_q == S_ROOM && room_fit && room_next_q inside {S_APPLY, S_IDLE};
 
   // A doomed batch lists nothing more, and its commit is malformed
@@ -713,7 +676,12 @@ module ar_cuckoo_insert
       .class_sub         (class_sub),
       .class_sub_class   (class_sub_class),
       .repair_alone      (alone_now),
-      .plan_tables       (plan_tables)
+      .room_move         (room_next_q == S_MOVE),
+      .room_stash        (room_next_q == S_STASH),
+      .start_table       (start_table),
+      .home_listed       (home_listed_q),
+      .list_count        (list_count),
+      .room_fit          (room_fit)
   );
 
   // A double-width key with none of its slots free walks twice. The first

@@ -5,9 +5,10 @@
 module ar_cuckoo_plan
   import ar_pkg::*;
 #(
-    localparam int unsigned TABLE_IDX_W = $clog2(NUM_EM_TABLES),
-    localparam int unsigned PLAN_STASH  = 2,
-    localparam int unsigned PLAN_PTR_W  = $clog2(NUM_EM_TABLES + PLAN_STASH)
+    localparam int unsigned TABLE_IDX_W  = $clog2(NUM_EM_TABLES),
+    localparam int unsigned PLAN_STASH   = 2,
+    localparam int unsigned PLAN_PTR_W   = $clog2(NUM_EM_TABLES + PLAN_STASH),
+    localparam int unsigned LIST_COUNT_W = $clog2(MAX_WAVE) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,8 +76,13 @@ module ar_cuckoo_plan
     output logic [EM_CLASS_W-1:0] class_sub_class,
     output logic                  repair_alone,
 
-    // table slots the decision writes
-    output logic [NUM_EM_TABLES-1:0] plan_tables
+    // list room for the writes of a decision, a walk or a stash entry
+    input  logic                     room_move,
+    input  logic                     room_stash,
+    input  logic [   EM_TABLE_W-1:0] start_table,
+    input  logic [NUM_EM_TABLES-1:0] home_listed,
+    input  logic [ LIST_COUNT_W-1:0] list_count,
+    output logic                     room_fit
 );
 
   logic      [NUM_EM_TABLES-1:0]                    plan_valid_q;
@@ -268,7 +274,44 @@ module ar_cuckoo_plan
     end
   end
 
-  assign plan_tables = plan_valid_q;
+  // List room. A walk publishes where it started and, for a double-width key,
+  // in its reserved slot. A stash insert lists its new entry and, for a key
+  // already in the stash, the clear of the old one. Slots that the batch
+  // writes already merge and take no room.
+  logic [NUM_EM_TABLES-1:0] room_tables;
+  logic [1:0] room_entries;
+  logic [LIST_COUNT_W-1:0] room_need;
+
+  always_comb begin
+    room_tables  = '0;
+    room_entries = '0;
+    if (room_move) begin
+      room_tables[start_table] = 1'b1;
+      if (reserved_valid) room_tables[reserved_table] = 1'b1;
+    end else if (room_stash) begin
+      if (stash_free && !(stash_match && stash_match_listed)) begin
+        room_entries = 2'd1 + 2'(stash_match);
+      end
+    end else begin
+      room_tables  = plan_valid_q;
+      room_entries = 2'(msg_kind == EMR_DELETE && stash_match && !stash_match_listed);
+    end
+  end
+
+  always_comb begin
+    room_need = LIST_COUNT_W'(room_entries);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      room_need += LIST_COUNT_W'(room_tables[t] && !home_listed[t]);
+    end
+  end
+
+  assign room_fit = ($clog2(
+      MAX_WAVE
+  ) + 2)'(list_count) + ($clog2(
+      MAX_WAVE
+  ) + 2)'(room_need) <= ($clog2(
+      MAX_WAVE
+  ) + 2)'(MAX_WAVE);
 
   // Outcomes. The slots, the stash view and the class limit that a decision
   // reads are registers that hold until the next message, so the outcome can
