@@ -424,9 +424,12 @@ how far a bounded run reaches. At bound 1, ``moves_cover`` reaches
 ``c_move_publish`` in step 19, ``c_move_complete`` in step 20 and
 ``c_move_half`` in step 28, so ``moves`` at depth 29 includes the shortest
 completed single-width move and the shortest completed half move, and every
-other trace of that length. ``single`` is the same proof at depth 21, which
+other trace of that length. ``single`` is the same proof at depth 22, which
 still includes the shortest completed single-width move and is short enough
-for CI. At bound 1 ``f_move_before_break`` meets only partner relinks.
+for CI. The list room check before a move takes one more cycle, so
+``single_cover`` now reaches ``c_move_publish`` in step 20 and
+``c_move_complete`` in step 21. The step numbers of ``moves_cover`` and
+``replace_cover`` given here were found before that cycle was added. At bound 1 ``f_move_before_break`` meets only partner relinks.
 
 With the filled table, ``replace_cover`` reaches ``c_move_two`` in step 27
 and ``c_move_replace`` in step 28, so ``replace`` at depth 29 includes the
@@ -636,13 +639,13 @@ formal`` and ``make formal-cuckoo-replace`` are built from.
    * - ``ar_cuckoo_move-single``
      - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound 1, idle lanes, free
        slots
-     - Bounded at 21
-     - PASS, 930 (293), ``formal-ci``
+     - Bounded at 22
+     - PASS, 127 s, run alone after the list room check, ``formal-ci``
    * - ``ar_cuckoo_move-single_cover``
      - As ``-single``
-     - Cover to 21
-     - PASS, 703 (251), ``formal-ci``. ``c_move_publish`` in step 19,
-       ``c_move_complete`` in step 20
+     - Cover to 22
+     - PASS, 115 s, run alone after the list room check, ``formal-ci``. ``c_move_publish`` in step 20,
+       ``c_move_complete`` in step 21
    * - ``ar_cuckoo_move-moves``
      - As ``-single``
      - Bounded at 29

@@ -15,9 +15,9 @@ moves: vcd_sim on
 bmc: vcd_sim on
 replace: vcd_sim on
 single: mode bmc
-single: depth 21
+single: depth 22
 single_cover: mode cover
-single_cover: depth 21
+single_cover: depth 22
 single_cover: vcd off
 moves: mode bmc
 moves: depth 29
