@@ -8,7 +8,8 @@ S5 from the second, rows F1 to F8 from the review of the fast-reroute
 plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
 quad answer merge found after that review, and rows E8 to E12 come from the
-review of the checked repair. Row C1 comes from the review of the
+review of the checked repair. Row E18 is a fault of batches with more
+than 16 exact-match writes. Row C1 comes from the review of the
 configuration registers after their split into groups. Rows U1 to U5 come
 from the review of the reverse-path check plan, and rows V1 to V9 from the
 review of its specification.
@@ -498,6 +499,27 @@ review of its specification.
      - ``top_em_burst_both`` (overlapping and alternating bursts on both
        lanes, several walking inserts per batch, every record checked
        against the bound)
+   * - E18
+     - A batch with more than 16 exact-match writes went on after its
+       pending list was full. The list is also the batch's lock table and
+       its abort clean-up list, so later walks moved entries out of slots
+       with unlisted pending writes, and their publishes were not cleared
+       after the abort. With four tables of 256 slots about 60% full, a
+       batch of 20 to 70 walking inserts and a commit with no writes left
+       old keys in two slots of both lanes, and 69 inserts into an empty
+       table ran the checker's own slot list out.
+     - high
+     - Before a message moves or changes anything, the engine checks that
+       its writes fit in the list. When they do not, the batch is doomed,
+       that message and every later one of the batch are not performed,
+       and the commit is malformed with code 7 (Commit writes and locks).
+       The checker's slot list now has the depth of the lock ring, and it
+       asserts that nothing is listed past 16 and nothing is read, moved or
+       listed once the batch is doomed.
+     - ``cuckoo_long_batch`` (100 inserts into an empty table, 8 inserts
+       and 66 deletes, then 17 to 70 inserts into a table 80% full, each
+       aborted batch followed by one-placement checks), and
+       ``cuckoo_stash_overflow``
    * - C1
      - An indirect read beyond the depth of a register table was not
        specified. The register groups take only the address bits they need,
