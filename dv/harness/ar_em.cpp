@@ -33,6 +33,7 @@ void ExactPlane::reset() {
   batch_ = Batch();
   open_batches_ = 0;
   totals_.records = {};
+  placed_.clear();
 }
 
 Word ExactPlane::key_word(const ExactKey& key) {
@@ -42,6 +43,10 @@ Word ExactPlane::key_word(const ExactKey& key) {
 }
 
 // Messages
+
+bool ExactPlane::touched(const ExactKey& key) const {
+  return std::find(batch_.touched.begin(), batch_.touched.end(), key) != batch_.touched.end();
+}
 
 // A key touched twice in a batch can have two of its writes merged into one
 void ExactPlane::touch(const ExactKey& key) {
@@ -65,16 +70,34 @@ void ExactPlane::insert(const ExactItem& item, int expect) {
   msg_append_word(message, result_beat(item), 1);
   message.back().last = true;
 
+  int width = item.key.wide ? 2 : 1;
+  auto hint = placed_.find(item.key);
+  bool known = before == Model::kExactPresent && hint != placed_.end();
+  Step step;
+  step.insert = static_cast<int>(batch_.inserts.size());
+  if (touched(item.key)) {
+    step.high = 2;
+  } else if (before == Model::kExactPresent) {
+    step.low = known && !hint->second ? 2 : width;
+    step.high = known ? step.low : 2;
+  } else {
+    // A new key can take a slot whose clear the batch already writes
+    step.low = expect == 1 && !batch_.clears ? width : 0;
+    step.high = width;
+  }
+  batch_.steps.push_back(step);
+  if (before != Model::kExactPresent) placed_.erase(item.key);
+
   touch(item.key);
   uint64_t id = bench_.model().em_insert(bench_.open_epoch(), item.key, item.result);
   batch_.inserts.push_back({id, item, expect});
   if (before == Model::kExactPresent) {
     // One write per half, or a new stash entry set and the old one cleared
     batch_.rewrites++;
-    batch_.writes_min += item.key.wide ? 2 : 1;
-    batch_.writes_max += 2;
+    batch_.writes_min += width;
+    batch_.writes_max += known ? step.high : 2;
   } else {
-    batch_.writes_max += item.key.wide ? 2 : 1;
+    batch_.writes_max += width;
   }
   items_.push_back(item);
   bench_.queue_beats(message);
@@ -96,16 +119,32 @@ void ExactPlane::remove(const ExactKey& key) {
   msg_append_word(message, key_word(key), 5);
   message.back().last = true;
 
+  // Each present key has one placement: a slot, two halves or a stash entry
+  int width = key.wide ? 2 : 1;
+  auto hint = placed_.find(key);
+  bool known = hint != placed_.end();
+  int placed = known ? (hint->second ? width : 1) : -1;
+  bool again = touched(key);
+  Step step;
+
   touch(key);
   int before = bench_.model().em_delete(bench_.open_epoch(), key);
+  step.deleted = before;
   if (before == Model::kExactPresent) {
     batch_.deletes_sure++;
-    batch_.writes_min += 1;
-    batch_.writes_max += 2;
+    batch_.writes_min += known ? placed : 1;
+    batch_.writes_max += known ? placed : 2;
+    step.low = again ? 0 : known ? placed : 1;
+    step.high = again ? width : known ? placed : width;
+    batch_.clears = true;
   } else if (before == Model::kExactMaybe) {
     batch_.deletes_maybe++;
     batch_.writes_max += 2;
+    step.high = width;
+    batch_.clears = true;
   }
+  batch_.steps.push_back(step);
+  placed_.erase(key);
   bench_.queue_beats(message);
 }
 
@@ -149,12 +188,56 @@ void ExactPlane::repair(int table, int index, const ExactKey* held,
   }
   batch_.writes_min += merged ? 0 : 1;
   batch_.writes_max += 1;
+  Step step;
+  step.high = 1;
+  batch_.steps.push_back(step);
+  batch_.clears = true;
+  if (held) placed_.erase(*held);
   bench_.queue_beats(message);
+}
+
+// The first message whose new writes take the batch past 16 is not performed,
+// nor is any message after it, and the commit is malformed with code 7
+void ExactPlane::cut_batch(Batch& batch) const {
+  int low = 0;
+  int high = 0;
+  for (size_t i = 0; i < batch.steps.size(); i++) {
+    int high_before = high;
+    low += batch.steps[i].low;
+    high += batch.steps[i].high;
+    if (high <= kMaxInPlace) continue;
+    if (low <= kMaxInPlace || high_before > kMaxInPlace) {
+      throw std::runtime_error("harness: batch of " + std::to_string(batch.steps.size()) +
+                               " exact-match messages may or may not go past 16 writes at "
+                               "message " + std::to_string(i + 1));
+    }
+    batch.cut = true;
+    for (size_t j = i; j < batch.steps.size(); j++) {
+      const Step& step = batch.steps[j];
+      if (step.insert >= 0) {
+        Insert& insert = batch.inserts[step.insert];
+        insert.performed = false;
+        if (!insert.id) batch.rewrites--;
+      }
+      if (step.deleted == Model::kExactPresent) batch.deletes_sure--;
+      if (step.deleted == Model::kExactMaybe) batch.deletes_maybe--;
+    }
+    return;
+  }
 }
 
 void ExactPlane::commit(const CommitOptions& options) {
   auto batch = std::make_shared<Batch>(std::move(batch_));
   batch_ = Batch();
+  cut_batch(*batch);
+  CommitOptions sent = options;
+  if (batch->cut) {
+    if (!options.replace.empty() || bench_.in_place_open() > 0) {
+      throw std::runtime_error("harness: a batch past 16 exact-match writes with in-place writes");
+    }
+    msg_commit(sent.replace, {}, bench_.open_epoch());
+    sent.error_code = kErrCommitCount;
+  }
   open_batches_++;
   bench_.expect_exact([this, batch](const ExactCounts& counts) {
     open_batches_--;
@@ -164,14 +247,22 @@ void ExactPlane::commit(const CommitOptions& options) {
     totals_.records[2] += counts.deleted;
     return settle(*batch, counts);
   });
-  bench_.commit(options);
+  bench_.commit(sent);
 }
 
 // The record decides each new insert when all succeeded, all failed, or
 // there was one. Otherwise the keys stay unknown and tests delete them.
 std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
   std::vector<std::string> complaints;
-  int inserts = static_cast<int>(batch.inserts.size());
+  int inserts = 0;
+  int sure_ok = 0;
+  int sure_fail = 0;
+  for (const auto& insert : batch.inserts) {
+    if (!insert.performed) continue;
+    inserts++;
+    sure_ok += insert.expect == 1 ? 1 : 0;
+    sure_fail += insert.expect == 0 ? 1 : 0;
+  }
   int fresh = inserts - batch.rewrites;
   int fresh_ok = counts.inserted - batch.rewrites;
   if (counts.inserted + counts.failed != inserts || fresh_ok < 0) {
@@ -194,13 +285,22 @@ std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
     complaints.push_back(std::string("repair-alone flag ") + (counts.alone ? "set" : "clear"));
   }
 
+  if (batch.cut && !counts.aborted) complaints.push_back("a batch past 16 writes was applied");
+  if (counts.aborted && (counts.inserted < sure_ok || counts.failed < sure_fail)) {
+    complaints.push_back("inserts that must succeed " + std::to_string(sure_ok) +
+                         ", that must fail " + std::to_string(sure_fail));
+  }
+  if (counts.aborted && counts.writes != 0) {
+    complaints.push_back("aborted with " + std::to_string(counts.writes) + " writes applied");
+  }
+
   bool decided = fresh_ok == fresh || counts.failed == 0 || fresh_ok == 0 || fresh <= 1;
   int writes_min = batch.writes_min;
   int writes_max = batch.writes_max;
   for (const auto& insert : batch.inserts) {
     if (!insert.id) continue;
     const ExactItem& item = insert.item;
-    if (counts.aborted) {
+    if (counts.aborted || !insert.performed) {
       bench_.model().em_outcome(insert.id, false);
       continue;
     }

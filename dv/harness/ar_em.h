@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -63,6 +64,10 @@ class ExactPlane {
   void repair(int table, int index, const ExactKey* held = nullptr,
               const RepairOutcome* outcome = nullptr, bool merged = false);
   void commit(const CommitOptions& options = CommitOptions());
+  // Where a present key sits, as indirect reads showed it: a table slot (or
+  // two halves) or the stash. Rewrites and deletes of the key then predict
+  // their writes exactly.
+  void place_hint(const ExactKey& key, bool in_table) { placed_[key] = in_table; }
   // Bits 29 and 30 of the open batch's record: 0 clear, 1 set, 2 either
   void expect_damage(int damage) { batch_.damage = damage; }
   void expect_alone(int alone) { batch_.alone = alone; }
@@ -99,6 +104,16 @@ class ExactPlane {
     uint64_t id = 0;  // 0 for a rewrite
     ExactItem item;
     int expect = -1;
+    bool performed = true;
+  };
+
+  // New in-place writes of one message, after merging with the batch's
+  // earlier writes
+  struct Step {
+    int low = 0;
+    int high = 0;
+    int insert = -1;  // index in `inserts`
+    int deleted = Model::kExactAbsent;
   };
 
   struct Batch {
@@ -111,15 +126,21 @@ class ExactPlane {
     int damage = 0;
     int alone = 0;
     std::vector<ExactKey> touched;
+    std::vector<Step> steps;
+    bool clears = false;  // a slot of the batch may hold a pending clear
+    bool cut = false;     // past 16 writes: aborted with code 7
   };
 
+  bool touched(const ExactKey& key) const;
   void touch(const ExactKey& key);
+  void cut_batch(Batch& batch) const;
   std::string settle(const Batch& batch, const ExactCounts& counts);
 
   Bench& bench_;
   Batch batch_;
   std::vector<ExactItem> items_;
   std::array<ExactProfile, kProfiles> profiles_{};
+  std::map<ExactKey, bool> placed_;
   ExactTotals totals_;
   int open_batches_ = 0;
   std::function<void(const ExactItem&)> failure_hook_;
