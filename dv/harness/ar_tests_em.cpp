@@ -1222,6 +1222,7 @@ bool run_exact_test(Bench& bench, const std::string& name) {
   if (name == "em_fill_mixed") return test_em_fill(bench, 2), true;
   if (run_exact_walk_test(bench, name)) return true;
   if (run_exact_damage_test(bench, name)) return true;
+  if (run_exact_over_test(bench, name)) return true;
   return false;
 }
 

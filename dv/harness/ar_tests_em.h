@@ -42,5 +42,7 @@ void locate_all(Bench& bench, std::shared_ptr<ExactPlane> plane,
 bool run_exact_walk_test(Bench& bench, const std::string& name);
 // Damaged slots met by walks and repairs
 bool run_exact_damage_test(Bench& bench, const std::string& name);
+// Batches past 16 exact-match writes
+bool run_exact_over_test(Bench& bench, const std::string& name);
 
 }  // namespace ar

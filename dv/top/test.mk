@@ -120,6 +120,12 @@ EM_TESTS += $(EM_DAMAGE_TESTS)
 $(foreach test,$(EM_DAMAGE_TESTS),$(eval $(call top_test,$(test))) \
   $(eval top_$(test)_FILES := dv/top/tb_em.f))
 
+# Batches whose exact-match writes go past 16, aborted with code 7
+EM_OVER_TESTS := em_batch_over em_batch_empty
+EM_TESTS += $(EM_OVER_TESTS)
+$(foreach test,$(EM_OVER_TESTS),$(eval $(call top_test,$(test))) \
+  $(eval top_$(test)_FILES := dv/top/tb_em.f))
+
 
 # Fill runs until the first failed insert, outside CI. EM_FILL_SHIFT 0 is the
 # full-size table.
