@@ -267,7 +267,8 @@ std::string ExactPlane::settle(const Batch& batch, const ExactCounts& counts) {
   int fresh_ok = counts.inserted - batch.rewrites;
   if (counts.inserted + counts.failed != inserts || fresh_ok < 0) {
     complaints.push_back("inserts counted " + std::to_string(counts.inserted) + " and " +
-                         std::to_string(counts.failed) + ", sent " + std::to_string(inserts) +
+                         std::to_string(counts.failed) + (batch.cut ? ", performed " : ", sent ") +
+                         std::to_string(inserts) +
                          " of which " + std::to_string(batch.rewrites) + " rewrite present keys");
   }
   if (counts.deleted < batch.deletes_sure ||

@@ -304,8 +304,10 @@ void test_em_batch_over(Bench& bench) {
         plane->remove(chosen[i].key);
       }
     }
+    int twice = 0;
+    for (const auto& item : chosen) twice += census->in_two.count(item.key) ? 1 : 0;
     bench.log("batch of " + std::to_string(chosen.size()) + " rewrites and deletes, " +
-              std::to_string(census->in_two.size()) + " of them seen in two slots");
+              std::to_string(twice) + " of them seen in two slots");
     plane->commit();
   });
   bench.wait_completions();
