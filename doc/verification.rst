@@ -340,6 +340,22 @@ Top-level tests
        both lanes (Waits of an insert), counted from the lanes' own idle
        cycles when the batch fits in the operation queue. The test fails
        when a lane breaks the burst rule or strays from 0.7 keys per cycle
+   * - ``top_em_batch_over``
+     - 600 single-width keys of one class at ``TABLE_SHIFT`` 6 (about 60%
+       fill) in batches of 16, then batches of 40 and 70 new keys, most of
+       which walk, followed by deletes of two of them and of an old key and
+       a commit of no writes. The batch goes past 16 writes, so its record
+       must be aborted with code 7 and count only the messages before the
+       cut, as the model predicts. Every slot is then read in both lanes,
+       and each present key must sit in exactly one slot of one table, the
+       same in both lanes, or in the stash, with no copy left by the moves.
+       A last batch of four rewrites and four deletes of keys in the tables,
+       those seen in two slots first, must apply exactly 8 writes
+   * - ``top_em_batch_empty``
+     - 100 inserts of new keys into an empty table, which all find a free
+       slot, aborted with code 7 after the 16th, then 100 deletes of the same
+       absent keys, which write nothing and are applied. The keys' slots
+       and the stash must be empty in both lanes after each batch
    * - ``top_em_half_walk``, ``top_em_half_abort``, ``top_em_half_delete``,
        ``top_em_half_shared``
      - A single whose cheapest path moves a single and then a double-width
