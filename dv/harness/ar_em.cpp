@@ -76,7 +76,7 @@ void ExactPlane::insert(const ExactItem& item, int expect) {
   Step step;
   step.insert = static_cast<int>(batch_.inserts.size());
   if (touched(item.key)) {
-    step.high = 2;
+    step.high = width;
   } else if (before == Model::kExactPresent) {
     step.low = known && !hint->second ? 2 : width;
     step.high = known ? step.low : 2;
