@@ -97,7 +97,10 @@ Top-level tests
        ``rst_n`` low, then in the middle of a batch and in the middle of a
        commit. After each reset a register read offered in the first cycle
        must be taken in the third, and a key, an update beat and a liveness
-       event wait for the first cycle the ports open
+       event wait for the first cycle the ports open. In every cycle after the
+       first edge that samples ``rst_n`` low, up to the first with ``rst_n``
+       high, the handshake outputs, the five AXI4-Lite readies and valids and
+       ``irq`` must be low (this runs at every reset of every test)
    * - ``top_upd_commit16``
      - A commit of 16 in-place writes to one RAM under traffic
    * - ``top_upd_adjacent``

@@ -1032,8 +1032,28 @@ void Bench::count_first_low(const CycleSample& sample) {
     first_low_.axi_taken++;
 }
 
-// Ready low through reset and the first two cycles after it, and a request
-// waiting in the third cycle taken there
+// Handshake outputs and irq low while the units are in reset, from the
+// first edge that samples rst_n low to the first cycle with rst_n high
+void Bench::check_reset_low(const CycleSample& sample) {
+  std::vector<std::pair<std::string, int>> outputs;
+  for (int lane = 0; lane < kLanes; lane++) {
+    outputs.push_back({"key_ready[" + std::to_string(lane) + "]", sample.key_ready[lane]});
+    outputs.push_back({"res_valid[" + std::to_string(lane) + "]", result_samples_[lane].valid});
+  }
+  outputs.push_back({"upd_tready", sample.upd_tready});
+  outputs.push_back({"live_ready", sample.live_ready});
+  outputs.push_back({"irq", irq_});
+
+  for (const auto& [name, level] : outputs) {
+    if (!level) continue;
+    fail(name + " high in cycle " + std::to_string(cycle_) + ", " +
+         std::to_string(cycle_ - reset_edge_) + " after the edge that first sampled rst_n low" +
+         (sample.rst_n ? " and the first with rst_n high" : "") + ", expected low");
+  }
+}
+
+// Readies and responses low through reset and the first two cycles after
+// it, and a request waiting in the third cycle taken there
 void Bench::axi_port_cycle(bool defined, bool low) {
   const AxiSample& axi = axi_port_;
   if (axi.arvalid && axi.arready) {
@@ -1059,9 +1079,17 @@ void Bench::axi_port_cycle(bool defined, bool low) {
       fail("register request offered in cycle " + std::to_string(axi_offered_) + " taken " + when +
            " (cycle " + std::to_string(cycle_) + "), expected in cycle " +
            std::to_string(reset_release_ + 2));
-    } else if (defined && (axi.awready || axi.wready || axi.arready)) {
-      fail("s_axil_awready, wready, arready " + std::to_string(axi.awready) +
-           std::to_string(axi.wready) + std::to_string(axi.arready) + " " + when);
+    }
+    if (!defined) return;
+    const std::pair<const char*, int> outputs[] = {
+        {"s_axil_awready", axi.awready}, {"s_axil_wready", axi.wready},
+        {"s_axil_bvalid", axi.bvalid},   {"s_axil_arready", axi.arready},
+        {"s_axil_rvalid", axi.rvalid}};
+    for (const auto& [name, level] : outputs) {
+      if (level) {
+        fail(std::string(name) + " high " + when + " (cycle " + std::to_string(cycle_) +
+             "), expected low until the third cycle after reset");
+      }
     }
     return;
   }
@@ -1078,9 +1106,10 @@ int Bench::cycle(const CycleSample& sample) {
     if (sample.unknown) fail("unknown value on a control output or a presented result");
     if (sample.rst_n && !last_rst_n_) reset_release_ = cycle_;
 
-    // Reset. The units take it one edge after the first edge that samples
-    // rst_n low, so the ports work as before in the first low cycle and are
-    // undefined in the next.
+    // Reset. The first cycle with rst_n low is a normal one whose transfers
+    // the reset then drops. Every later cycle up to and including the first
+    // with rst_n high must show the outputs low. Only the very first cycle of
+    // the run, before any edge, is undefined.
     bool first_low = !in_reset_ && !sample.rst_n;
     bool defined = true;
     bool open = true;
@@ -1089,16 +1118,13 @@ int Bench::cycle(const CycleSample& sample) {
       if (undefined_edges_ > 0) {
         undefined_edges_--;
         defined = false;
-      } else if (!sample.rst_n) {
-        for (int lane = 0; lane < kLanes; lane++) {
-          if (sample.key_ready[lane]) fail("key_ready high in reset");
-          if (result_samples_[lane].valid) fail("res_valid high in reset");
-        }
-        if (sample.upd_tready || sample.live_ready) fail("upd_tready or live_ready high in reset");
       } else {
-        in_reset_ = false;
-        init_done_ = false;
-        open = true;
+        check_reset_low(sample);
+        if (sample.rst_n) {
+          in_reset_ = false;
+          init_done_ = false;
+          open = true;
+        }
       }
     }
     axi_port_cycle(defined, !sample.rst_n);
@@ -1108,7 +1134,7 @@ int Bench::cycle(const CycleSample& sample) {
       log("reset asserted");
       clear_for_reset();
       in_reset_ = true;
-      undefined_edges_ = 1;
+      reset_edge_ = cycle_;
     }
     last_rst_n_ = sample.rst_n;
 

@@ -45,6 +45,8 @@ struct AxiSample {
   int wready = 0;
   int arvalid = 0;
   int arready = 0;
+  int bvalid = 0;
+  int rvalid = 0;
 };
 
 // Offers and transfers of the first cycle with rst_n low, over every reset
@@ -271,6 +273,7 @@ class Bench {
   void port_cycle(const CycleSample& sample, bool scripted);
   void axi_port_cycle(bool defined, bool low);
   void count_first_low(const CycleSample& sample);
+  void check_reset_low(const CycleSample& sample);
   void check_result(int lane, Pending& pending, const ResultSample& sample);
   void poll_completions();
   void read_record();
@@ -307,7 +310,8 @@ class Bench {
   std::vector<std::function<void()>> reset_hooks_;
   bool in_reset_ = true;
   int last_rst_n_ = 0;
-  int undefined_edges_ = 2;
+  int undefined_edges_ = 1;
+  uint64_t reset_edge_ = 0;
   uint64_t reset_release_ = 0;
   FirstLowCounts first_low_;
   bool init_done_ = false;

@@ -54,7 +54,8 @@ void ar_tb_irq(int level) {
   Bench::get().sample_irq(level);
 }
 
-void ar_tb_axi_port(int awvalid, int awready, int wvalid, int wready, int arvalid, int arready) {
+void ar_tb_axi_port(int awvalid, int awready, int wvalid, int wready, int arvalid, int arready,
+                    int bvalid, int rvalid) {
   ar::AxiSample sample;
   sample.awvalid = awvalid;
   sample.awready = awready;
@@ -62,6 +63,8 @@ void ar_tb_axi_port(int awvalid, int awready, int wvalid, int wready, int arvali
   sample.wready = wready;
   sample.arvalid = arvalid;
   sample.arready = arready;
+  sample.bvalid = bvalid;
+  sample.rvalid = rvalid;
   Bench::get().sample_axi_port(sample);
 }
 

@@ -46,7 +46,9 @@ package ar_tb_pkg;
     input int wvalid,
     input int wready,
     input int arvalid,
-    input int arready
+    input int arready,
+    input int bvalid,
+    input int rvalid
   );
 
   import "DPI-C" function void ar_tb_cycle(

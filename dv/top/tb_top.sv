@@ -97,7 +97,6 @@ module tb_top;
 
   axi_state_e                                   axi_state;
   logic                                         reset_armed;
-  logic                                         reset_seen;
 
   logic                                         flip_valid;
   int                                           flip_ram;
@@ -204,7 +203,6 @@ module tb_top;
     s_axil_rready = 1'b0;
     axi_state = AxiIdle;
     reset_armed = 1'b0;
-    reset_seen = 1'b0;
     flip_valid = 1'b0;
     ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
                        (int'($test$plusargs("exact_counters")) << 1) |
@@ -242,7 +240,7 @@ module tb_top;
     // Results, sampled before this edge updates them
     unknown = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (reset_seen && $isunknown(res_valid[lane])) unknown = 1;
+      if (reset_armed && $isunknown(res_valid[lane])) unknown = 1;
       if (res_valid[lane] === 1'b1 && $isunknown(
               {
                 res_tag[lane],
@@ -271,7 +269,7 @@ module tb_top;
                    int'(res_acl_rule[lane]), int'(res_acl_action[lane]), int'(res_member[lane]),
                    int'(res_backup[lane]), int'(res_rpf_verdict[lane]));
     end
-    if (reset_seen && $isunknown(
+    if (reset_armed && $isunknown(
             {
               key_ready,
               upd_tready,
@@ -286,15 +284,15 @@ module tb_top;
         )) begin
       unknown = 1;
     end
-    // Outputs are known from the edge after the first one that samples rst_n low
+    // Outputs are known from the first edge that samples rst_n low
     if (!rst_n) reset_armed <= 1'b1;
-    if (reset_armed) reset_seen <= 1'b1;
 
     // Register access. Handshakes in the first cycle with rst_n low still
     // count, and the reset then drops the request.
     ar_tb_axi_port(int'(s_axil_awvalid), int'(s_axil_awready === 1'b1), int'(s_axil_wvalid),
                    int'(s_axil_wready === 1'b1), int'(s_axil_arvalid),
-                   int'(s_axil_arready === 1'b1));
+                   int'(s_axil_arready === 1'b1), int'(s_axil_bvalid === 1'b1),
+                   int'(s_axil_rvalid === 1'b1));
     axi_next = axi_state;
     if (axi_state == AxiRead) begin
       if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 1'b0;
