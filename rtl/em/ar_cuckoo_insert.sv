@@ -289,6 +289,7 @@ module ar_cuckoo_insert
       .repair_unjudged   (repair_unjudged),
       .stash             (stash),
       .stashing          (state_q == S_STASH),
+      .room_check        (state_q == S_ROOM),
       .list_stash        (list_stash),
       .stash_listed_bit  (stash_listed_bit),
       .publish           (batch_publish),

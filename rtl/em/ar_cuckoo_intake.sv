@@ -73,6 +73,7 @@ module ar_cuckoo_intake
     // stash view
            ar_stash_if.insert                     stash,
     input  logic                                  stashing,
+    input  logic                                  room_check,
     input  logic              [  STASH_DEPTH-1:0] list_stash,
     input  logic              [  STASH_DEPTH-1:0] stash_listed_bit,
     input  logic                                  publish,
@@ -300,6 +301,7 @@ module ar_cuckoo_intake
       .match       (stash_match),
       .match_index (stash_match_index),
       .match_listed(stash_match_listed),
+      .free_hold   (room_check),
       .free        (stash_free),
       .free_index  (stash_free_index),
       .used        (stash_used)

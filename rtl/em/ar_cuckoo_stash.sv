@@ -33,7 +33,8 @@ module ar_cuckoo_stash
     output logic [STASH_INDEX_W-1:0] match_index,
     output logic                     match_listed,
 
-    // lowest free entry, registered
+    // lowest free entry, registered, and held through the list room check
+    input  logic                     free_hold,
     output logic                     free,
     output logic [STASH_INDEX_W-1:0] free_index,
 
@@ -133,12 +134,14 @@ module ar_cuckoo_stash
     end
   end
 
-  // Lowest free entry
+  // Lowest free entry. It is held through the engine's list room check, so
+  // the stash step that follows takes the very entry whose room was counted,
+  // even when a completion frees another entry in between.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free       <= 1'b0;
       free_index <= '0;
-    end else begin
+    end else if (!free_hold) begin
       free       <= !(&busy);
       free_index <= '0;
       for (int index = STASH_DEPTH - 1; index >= 0; index--) begin

@@ -108,6 +108,7 @@ module ar_cuckoo_tb;
   int unsigned lane_applied[NUM_LANES];
   int unsigned landed_count;
   int unsigned land_wait;
+  bit land_hold;
   bit dbe_flag[NUM_EM_TABLES][TB_DEPTH];
   // Check bits damaged in one lane's copy alone. The merge then passes on the
   // other lane's copy, and a write to the slot in that lane heals it.
@@ -498,7 +499,7 @@ module ar_cuckoo_tb;
 
       // Completion of a commit once both lanes applied it
       landed <= 1'b0;
-      if (lane_applied[0] > landed_count && lane_applied[1] > landed_count) begin
+      if (lane_applied[0] > landed_count && lane_applied[1] > landed_count && !land_hold) begin
         if (land_wait == 0) begin
           landed <= 1'b1;
           landed_count++;
@@ -2034,6 +2035,99 @@ module ar_cuckoo_tb;
     settle("stash rewrites in a doomed batch");
   endtask
 
+  // A full stash whose first entry was cleared by a commit that has not
+  // completed yet, so the entry stays taken until the completion is let go
+  task automatic stash_held_full(output int unsigned held[STASH_DEPTH]);
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned cleared;
+    bit ok;
+
+    kick_bound <= 8'd0;
+    for (int unsigned n = 0; n < STASH_DEPTH; n++) begin
+      crowded_key(held[n], occupant);
+      insert(held[n], new_result(), ok);
+      check(ok, $sformatf("stash insert %0d of key %0d failed", n, held[n]));
+      if (n % 8 == 7 || n == STASH_DEPTH - 1) commit(0, 1'b0);
+    end
+    settle("stash full");
+    check(stash_used == 7'(STASH_DEPTH), $sformatf("stash used %0d after the fill", stash_used));
+
+    land_hold = 1'b1;
+    delete(held[0]);
+    commit(0, 1'b0);
+    cleared = batch - 1;
+    while (lane_applied[0] <= cleared || lane_applied[1] <= cleared) @(negedge clk);
+    kick_bound <= 8'd10;
+  endtask
+
+  // Send an insert and let the held completion go in the cycle of its
+  // decision, so the entry it frees turns free between the list room check
+  // and the stash step
+  task automatic insert_landing(int unsigned id, output bit ok);
+    bit released = 1'b0;
+    fork
+      insert(id, new_result(), ok);
+      begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (dut.state_q.name() != "S_DECIDE");
+        check(stash_used == 7'(STASH_DEPTH), $sformatf(
+              "stash used %0d at the decision, expected full", stash_used));
+        land_wait = 0;
+        land_hold = 1'b0;
+        released  = 1'b1;
+      end
+    join
+    check(released, "the held completion was never let go");
+  endtask
+
+  // A stash rewrite needs two list entries, the new entry and the clear of
+  // the old one. With 15 listed it either finds the stash full and fails, or
+  // dooms the batch. The key must keep exactly one entry.
+  task automatic case_stash_race();
+    int unsigned held[STASH_DEPTH];
+    bit ok;
+
+    stash_held_full(held);
+    while (req.parts < WAVE_CNT_W'(MAX_WAVE - 1)) insert(new_key(1'b0, 0), new_result(), ok);
+    check(!req.overflow && req.parts == WAVE_CNT_W'(MAX_WAVE - 1), $sformatf(
+          "%0d writes listed before the rewrite, doomed %0b", req.parts, req.overflow));
+    insert_landing(held[STASH_DEPTH-1], ok);
+    check(!ok, $sformatf("stash rewrite performed with %0d writes listed", MAX_WAVE - 1));
+    check(req.overflow || req.parts == WAVE_CNT_W'(MAX_WAVE - 1), $sformatf(
+          "failed stash rewrite listed %0d writes", req.parts - (MAX_WAVE - 1)));
+    commit(0, 1'b0);
+    settle("stash rewrite as an entry is freed");
+    insert(held[STASH_DEPTH-1], new_result(), ok);
+    check(ok, "stash rewrite in an empty batch failed");
+    commit(0, 1'b0);
+    settle("stash rewrite after the race");
+  endtask
+
+  // A new key for the stash with 16 writes listed either finds the stash full
+  // and fails, or dooms the batch. It is never counted as inserted.
+  task automatic case_stash_race_new();
+    int unsigned held[STASH_DEPTH];
+    int unsigned occupant[NUM_EM_TABLES];
+    int unsigned late;
+    bit ok;
+
+    stash_held_full(held);
+    crowded_key(late, occupant);
+    while (req.parts < WAVE_CNT_W'(MAX_WAVE)) insert(new_key(1'b0, 0), new_result(), ok);
+    check(!req.overflow, "batch doomed before the stash insert");
+    kick_bound <= 8'd0;
+    insert_landing(late, ok);
+    check(!ok, $sformatf("stash insert performed with %0d writes listed", MAX_WAVE));
+    commit(0, 1'b0);
+    settle("stash insert as an entry is freed");
+    insert(late, new_result(), ok);
+    check(ok, "stash insert in an empty batch failed");
+    commit(0, 1'b0);
+    settle("stash insert after the race");
+  endtask
+
   // Batches past 16 writes. A batch of new single-width keys writes one slot
   // per key and merges nothing, so the first 16 inserts are performed and
   // every later message of the batch is not. Into an empty table nothing
@@ -2701,6 +2795,8 @@ module ar_cuckoo_tb;
         "lock_landing": case_lock_landing();
         "rewrite_many": case_rewrite_many();
         "stash_overflow": case_stash_overflow();
+        "stash_race": case_stash_race();
+        "stash_race_new": case_stash_race_new();
         "long_batch": case_long_batch();
         "repair_order": case_repair_order(0);
         "repair_reverse": case_repair_order(2);

@@ -23,12 +23,13 @@ $(foreach mode,$(CUCKOO_MODES), \
 # Directed cases: the counterexamples of the cuckoo move model, a stash
 # insert after a class limit is lifted, walks that move double-width halves, a
 # walker whose cheapest path moves a single and then a half, repairs of
-# double-width halves, a home read that waits for the operation port, and
-# batches past 16 writes
+# double-width halves, a home read that waits for the operation port,
+# batches past 16 writes, and stash inserts whose free entry turns up between
+# the list room check and the stash step
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
   half_walk half_batch half_locks half_after_single
 CUCKOO_CASES += half_abort half_view wide_walks
-CUCKOO_CASES += lock_landing rewrite_many stash_overflow long_batch
+CUCKOO_CASES += lock_landing rewrite_many stash_overflow stash_race stash_race_new long_batch
 CUCKOO_CASES += repair_order repair_reverse repair_moved repair_locked
 CUCKOO_CASES += repair_keep repair_pair repair_orphan
 CUCKOO_CASES += home_wait
