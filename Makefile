@@ -565,9 +565,9 @@ MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),1))
 MUTANT_BASELINES := $(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_baseline,$(row))))
 
 # Survivors that have neither a test nor a proof yet. They are reported and do
-# not fail the target, and each is in the README's known issues. Two stash
-# hits, which m082 needs, come only from a fault of the insert engine's list
-# room check, so m082 has no passing test and no proof until that is fixed.
+# not fail the target, and each is in the README's known issues. No legal
+# input is known to give a key the two stash hits that m082 needs, and its
+# equivalence has not been proved.
 MUTANT_KNOWN_OPEN := m072 m082
 
 mutants: $(patsubst %,$(BUILD)/mutants/%.outcome,$(MUTANT_IDS))

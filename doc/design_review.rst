@@ -8,8 +8,8 @@ S5 from the second, rows F1 to F8 from the review of the fast-reroute
 plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
 quad answer merge found after that review, and rows E8 to E12 come from the
-review of the checked repair. Row E18 is a fault of batches with more
-than 16 exact-match writes. Row C1 comes from the review of the
+review of the checked repair. Rows E18 and E19 are faults of batches with
+more than 16 exact-match writes. Row C1 comes from the review of the
 configuration registers after their split into groups. Rows U1 to U5 come
 from the review of the reverse-path check plan, and rows V1 to V9 from the
 review of its specification. Row T1 comes from the review of the reset's
@@ -521,6 +521,28 @@ timing.
        and 66 deletes, then 17 to 70 inserts into a table 80% full, each
        aborted batch followed by one-placement checks), and
        ``cuckoo_stash_overflow``
+   * - E19
+     - A stash insert had its list room checked in ``S_ROOM`` with the free
+       flag that the stash view registered in the cycle before, while
+       ``S_STASH`` took its entry with the flag of its own cycle. When the
+       completion that frees the last stash entry arrived in the decision
+       cycle, the check counted no writes. A rewrite of a stash key at 15
+       listed writes then listed its new entry as the 16th, the clear of the
+       old entry was dropped, and the batch committed with the key in two
+       stash entries. A new stash key at 16 listed writes was counted as
+       inserted, and its entry was never listed.
+     - high
+     - The stash view holds its free flag and lowest free entry through
+       ``S_ROOM``, so the stash step, the stash data write and the planned
+       list writes use exactly the values the check counted. An entry freed
+       during the check goes to a later message. The other inputs of the
+       check (stash match, list count, listed home slots, planned slots and
+       the walk's tables) are registers that do not change between the check
+       and the last list write of the message.
+     - ``cuckoo_stash_race`` and ``cuckoo_stash_race_new`` (full stash, one
+       entry freed by a completion held back until the decision cycle, 15 or
+       16 writes listed; the insert must fail or doom the batch, and every
+       key keeps one placement)
    * - C1
      - An indirect read beyond the depth of a register table was not
        specified. The register groups take only the address bits they need,

@@ -250,7 +250,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` and `make synth-units` ran with other jobs on the machine. The check's paths are therefore timed only by synthesis. |
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Mutant m072 survives | The release 1.0 row m072 in the scrubber (`corrected_q` loaded only outside the checked step) no longer fails its catching test `table_mem` at seed 1 on this tree, and `table_mem_scrub_pass` and `top_scrub_retry` did not fail on it either. No stronger test or equivalence proof was made in time, so it is in `MUTANT_KNOWN_OPEN`. |
-| Mutant m082 survives, and a stash rewrite can overrun the list | `cuckoo_stash_overflow` no longer kills m082 (`ar_cuckoo_stash` takes every stash hit instead of the lowest), because a doomed batch lists nothing. The one input found that makes a key hit two stash entries is a fault of the insert engine. A rewrite of a stash key has its list room checked with the stash free flag of the cycle before its decision, and takes its new entry with the flag of the next cycle. When the completion that frees the last stash entry arrives in that decision cycle and the list holds 15 writes, the new entry is listed as the 16th write and the clear of the old entry is dropped, so the batch commits with the key in two stash entries instead of being aborted (Commit writes and locks in `doc/interface.rst`). A directed case that times the completion this way fails on this tree. The RTL is unchanged, so m082 is in `MUTANT_KNOWN_OPEN` (see `dv/mutants/README.rst`). |
+| Mutant m082 survives | `cuckoo_stash_overflow` no longer kills m082 (`ar_cuckoo_stash` takes every stash hit instead of the lowest), because a doomed batch lists nothing. The mutant shows only when a key hits two stash entries. The one input found that did this was a fault of the list room check of a stash rewrite, which is fixed (row E19 of `doc/design_review.rst`), and `cuckoo_stash_race` covers it. No other legal input is known to give two hits, but no equivalence proof has been made, so m082 stays in `MUTANT_KNOWN_OPEN` (see `dv/mutants/README.rst`). |
 | Verilator runs of `top_rpf_mix` and `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_mix` checked 29,184 results against its own minimum of 30,000 and failed, and `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and neither run gave coverage data. Both pass in the simulator at seeds 1 and 2. |
 | Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
