@@ -1143,6 +1143,138 @@ module ar_cuckoo_tb;
     settle("insert twice of a walking key");
   endtask
 
+  // The occupant of x's slots that x's walk moved, found by its two copies in
+  // lane 0, and the slot of its old copy
+  task automatic moved_occupant(int unsigned occupant[NUM_EM_TABLES], output int unsigned id,
+                                output int unsigned table_id, output int unsigned row);
+    bit found = 1'b0;
+    for (int unsigned t = 0; t < NUM_EM_TABLES && !found; t++) begin
+      bit hit;
+      bit in_stash;
+      leaf_res_t result;
+      int unsigned copies;
+      lookup(0, occupant[t], hit, result, copies, in_stash);
+      if (copies == 2) begin
+        id = occupant[t];
+        table_id = t;
+        row = pool_slot[id][t];
+        found = 1'b1;
+      end
+    end
+    check(found, "the walk left no moved key in two slots");
+  endtask
+
+  // Fill the free slots of a key, except in one table
+  function automatic void crowd_slots(int unsigned id, int unsigned skip_table);
+    for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+      if (t != skip_table && slot_free(t, pool_slot[id][t])) preload(key_in_slot(t, pool_slot[id][t]), t);
+    end
+  endfunction
+
+  // An aborted walk leaves the old copy of its moved key v until the clean-up
+  // write. Lane 1 holds that write while the next batch reads v's old slot,
+  // in even rounds as a home slot of a new key whose other slots are taken,
+  // and in odd rounds as the only free alternative of an occupant p of the new
+  // key. Rounds 0 and 1 abort after the flush, which locks the slot until the
+  // aborted commit lands. Rounds 2 and 3 abort a commit with too many writes,
+  // which is never flushed, so nothing locks the slot. Every key must end
+  // with one copy.
+  task automatic case_abort_reuse();
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned x;
+      int unsigned occupant[NUM_EM_TABLES];
+      int unsigned v;
+      int unsigned table_id;
+      int unsigned row;
+      int unsigned fresh;
+      bit ok;
+
+      crowded_key(x, occupant);
+      insert(x, new_result(), ok);
+      check(ok, "insert into four taken slots failed");
+      moved_occupant(occupant, v, table_id, row);
+      while (lane_queue[1].size() != 0) @(negedge clk);
+      hold_until[1] = cycle + HOLD_CYCLES;
+      if (round < 2) commit(0, 1'b1);
+      else commit(MAX_WAVE, 1'b0);
+
+      if (round % 2 == 0) begin
+        fresh = key_in_slot(table_id, row);
+        crowd_slots(fresh, table_id);
+      end else begin
+        int unsigned p = key_in_slot(table_id, row);
+        int unsigned home = (table_id + 1) % NUM_EM_TABLES;
+        while (!slot_free(home, pool_slot[p][home])) begin
+          p = key_in_slot(table_id, row);
+        end
+        preload(p, home);
+        fresh = key_in_slot(home, pool_slot[p][home]);
+        crowd_slots(fresh, home);
+        crowd_slots(p, table_id);
+        for (int unsigned t = 0; t < NUM_EM_TABLES; t++) begin
+          em_entry_t entry = mem[0][t][pool_slot[fresh][t]];
+          for (int unsigned id = 0; id < pool_size; id++) begin
+            if (t != home && batch_present[id] && !pool_wide[id] && pool_slot[id][t] == pool_slot[fresh][t] &&
+                entry.key == pool_key[id][KEY_W-1-:EM_HALF_W]) begin
+              crowd_slots(id, t);
+            end
+          end
+        end
+      end
+
+      insert(fresh, new_result(), ok);
+      check(ok, $sformatf("insert of key %0d next to an aborted walk failed", fresh));
+      commit(0, 1'b0);
+      check(mem[1][table_id][row].side.valid && mem[1][table_id][row].key == pool_key[v][KEY_W-1-:EM_HALF_W],
+            "lane 1 performed the clean-up write before the next batch");
+      hold_until[1] = cycle;
+      case (round)
+        0: settle("home slot behind the clean-up of a flushed abort");
+        1: settle("walk into a slot behind the clean-up of a flushed abort");
+        2: settle("home slot behind the clean-up of a malformed commit");
+        default: settle("walk into a slot behind the clean-up of a malformed commit");
+      endcase
+    end
+  endtask
+
+  // x's walk moves v out of a slot that x's publish takes. A later message of
+  // the batch deletes v, rewrites x or deletes x. The batch view shows x in
+  // v's old slot, so a delete of v clears only v's new slot, and a merge into
+  // x's listed write keeps the clean-up of v's old copy for an abort.
+  task automatic case_view_merge();
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned x;
+      int unsigned occupant[NUM_EM_TABLES];
+      int unsigned v;
+      int unsigned table_id;
+      int unsigned row;
+      bit ok;
+
+      crowded_key(x, occupant);
+      insert(x, new_result(), ok);
+      check(ok, "insert into four taken slots failed");
+      moved_occupant(occupant, v, table_id, row);
+      case (round)
+        0, 1: delete(v);
+        2: insert(x, new_result(), ok);
+        3: delete(x);
+        default: begin
+          delete(x);
+          insert(x, new_result(), ok);
+        end
+      endcase
+      commit(0, round != 0 && round != 5);
+      case (round)
+        0: settle("delete of a moved key");
+        1: settle("delete of a moved key, aborted");
+        2: settle("rewrite of a walking key, aborted");
+        3: settle("insert and delete of a walking key, aborted");
+        4: settle("insert, delete and insert of a walking key, aborted");
+        default: settle("insert, delete and insert of a walking key");
+      endcase
+    end
+  endtask
+
   // A walk that reaches its own path once a lock has gone. The new key X has
   // one movable occupant P, whose alternatives are Q (which can only move back
   // into P's slot), a slot locked by a clear of the last batch, and a flagged
@@ -2686,6 +2818,8 @@ module ar_cuckoo_tb;
     if (case_name != "") begin
       case (case_name)
         "batch_view": case_batch_view();
+        "abort_reuse": case_abort_reuse();
+        "view_merge": case_view_merge();
         "walk_path": case_walk_path();
         "s4_batch": case_s4_batch();
         "stash_rewrite": case_stash_rewrite();

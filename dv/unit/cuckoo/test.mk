@@ -27,6 +27,7 @@ $(foreach mode,$(CUCKOO_MODES), \
 # batches past 16 writes
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
   half_walk half_batch half_locks half_after_single
+CUCKOO_CASES += abort_reuse view_merge
 CUCKOO_CASES += half_abort half_view wide_walks
 CUCKOO_CASES += lock_landing rewrite_many stash_overflow long_batch
 CUCKOO_CASES += repair_order repair_reverse repair_moved repair_locked
