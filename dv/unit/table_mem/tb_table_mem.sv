@@ -2497,6 +2497,67 @@ module tb_table_mem;
       read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
   endtask
 
+  // Wave writes to exact-match words with a single error, each queued when the scrubber reads
+  // its word. A wave that lands before the check must cancel the write-back, and one that is
+  // held behind the write-back overwrites it, so the wave's data must survive either way.
+  localparam int unsigned WAVE_RACE_WORDS = 48;
+
+  int unsigned wave_race_cancels;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.scrub_load
+        && dut.u_em.g_copy[RACE_TABLE].u_table.u_ram.scrub_stale_q)
+      wave_race_cancels++;
+  end
+
+  task automatic case_scrub_wave();
+    longint unsigned start;
+    int last;
+    traffic_on = 1'b0;
+    waves_on = 1'b0;
+    op_percent = 100;
+    wave_race_cancels = 0;
+    for (int unsigned index = 0; index < WAVE_RACE_WORDS; index++)
+      op_queue.push_back(
+          make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, index), rand_word() & width_mask(TBL_EM), 0
+          ));
+    drain();
+    scrub_words.delete();
+    for (int unsigned index = 0; index < WAVE_RACE_WORDS; index++) begin
+      inject(TBL_EM, 0, em_addr(RACE_TABLE, index), '{rand_below(EM_ENTRY_W)});
+      scrub_words[word_key(TBL_EM, em_addr(RACE_TABLE, index))] = 0;
+    end
+
+    scrub_phase = 1'b1;
+    scrub_interval = 16'd1;
+    waves_on = 1'b1;
+    start = cycle;
+    while (int'(dut.u_scrub.target_q) != TGT_EM_FIRST + RACE_TABLE && cycle - start < 200_000)
+      step();
+    last = -1;
+    while (int'(dut.u_scrub.target_q) == TGT_EM_FIRST + RACE_TABLE &&
+           int'(dut.u_scrub.word_q) < WAVE_RACE_WORDS) begin
+      if (dut.u_scrub.busy_q && int'(dut.u_scrub.word_q) != last) begin
+        op_t writes[$];
+        last = int'(dut.u_scrub.word_q);
+        writes.push_back(make_op(OP_WRITE, TBL_EM, em_addr(RACE_TABLE, last),
+                                 rand_word() & width_mask(TBL_EM), 0));
+        push_wave(writes);
+      end
+      step();
+    end
+    scrub_interval = '0;
+    drain();
+    scrub_phase = 1'b0;
+    waves_on = 1'b0;
+
+    if (last != WAVE_RACE_WORDS - 1) fail("the scrub walk never reached the wave race words");
+    $display("table_mem: %0d write-backs cancelled by a wave write", wave_race_cancels);
+    if (wave_race_cancels == 0) fail("no wave write landed between a scrub read and its check");
+    for (int unsigned index = 0; index < WAVE_RACE_WORDS; index++)
+      read_op(TBL_EM, em_addr(RACE_TABLE, index), 1'b0, 1'b0);
+  endtask
+
   // Scrub reads since the last pass pulse, and the count of each finished pass
   int unsigned scrub_reads;
   int unsigned pass_reads[$];
@@ -2836,6 +2897,13 @@ module tb_table_mem;
     // Directed cases on their own
     if ($test$plusargs("case=em_hold")) begin
       case_em_hold();
+      check_counts();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+    if ($test$plusargs("case=scrub_wave")) begin
+      case_scrub_wave();
       check_counts();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");

@@ -57,3 +57,12 @@ table_mem_scrub_pass_TOP := tb_table_mem
 table_mem_scrub_pass_DUT := ar_table_mem
 table_mem_scrub_pass_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
 table_mem_scrub_pass_PLUSARGS = +seed=$(2) +case=scrub_pass
+
+# Directed case: wave writes to exact-match words between their scrub read and write-back
+TESTS += table_mem_scrub_wave
+table_mem_scrub_wave_FILES := dv/unit/table_mem/table_mem.f
+table_mem_scrub_wave_TOP := tb_table_mem
+table_mem_scrub_wave_DUT := ar_table_mem
+table_mem_scrub_wave_SEEDS := $(shell cat dv/tests/cases/table_mem/unit.seeds)
+table_mem_scrub_wave_PLUSARGS = +seed=$(2) +case=scrub_wave
+table_mem_scrub_wave_VERILATOR_OPT := -O1
