@@ -9,11 +9,14 @@ plan, and rows E1 to E6 from the review of the walk that moves double-width
 halves and of quad reads answered by either lane. Row E7 is a fault of the
 quad answer merge found after that review, and rows E8 to E12 come from the
 review of the checked repair. Row E18 is a fault of batches with more
-than 16 exact-match writes. Row C1 comes from the review of the
+than 16 exact-match writes. Rows E19 to E21 come from a review of the
+abort clean-up, the batch view and the scrubber against the requirements,
+which found no fault. Row C1 comes from the review of the
 configuration registers after their split into groups. Rows U1 to U5 come
 from the review of the reverse-path check plan, and rows V1 to V9 from the
 review of its specification. Row T1 comes from the review of the reset's
-timing.
+timing, and rows T2 to T5 from the review of the reset change that
+followed it.
 
 .. list-table::
    :header-rows: 1
@@ -521,6 +524,60 @@ timing.
        and 66 deletes, then 17 to 70 inserts into a table 80% full, each
        aborted batch followed by one-placement checks), and
        ``cuckoo_stash_overflow``
+   * - E19
+     - An aborted batch moved ``V`` from slot ``s1`` to ``s2``, and the old
+       copy stays in ``s1`` until the clean-up write that follows the
+       aborted commit. A next batch that read ``s1`` before that write
+       could move the old copy to a free slot and leave ``V`` in two slots
+       after the clean-up, or list its own key over a key just written.
+     - medium
+     - This does not happen. The engine takes no message while it sends the
+       clean-up writes, and it sends each of them to both lane queues
+       before it goes idle. The next batch's quad reads and moves are
+       queued behind them, so each lane performs them after the clean-up,
+       and the answer that the engine uses comes from a lane that has
+       already cleared ``s1``. A commit that is flushed and then aborted
+       also keeps ``s1`` in the lock ring until it lands. The locks of an
+       applied commit are released only when its record is pushed, after
+       the commit has taken effect in both lanes.
+     - ``cuckoo_abort_reuse`` (lane 1 held with the clean-up write still
+       queued while the next batch publishes a key in ``s1`` or walks an
+       occupant into it, after a flushed abort and after a commit with too
+       many writes), and the testbench's lock check on every ordinary write
+       in every ``cuckoo`` test
+   * - E20
+     - Insert ``X`` walks, moves ``V`` from ``s1`` to ``s2`` and lists the
+       publish of ``X`` in ``s1`` with its abort clean-up. A later delete of
+       ``V`` in the batch might find the old copy in ``s1`` and turn the
+       publish into a clear, so ``X`` is lost while ``V`` stays in ``s2``.
+       A later rewrite or delete of ``X`` that merges into the listed write
+       might drop the clean-up, so an abort leaves ``V`` in both slots.
+     - medium
+     - This does not happen. A message judges its own slots on the batch
+       view, where a listed write takes the place of the table word, so
+       the delete of ``V`` finds ``X`` in ``s1`` and clears only ``s2``. A
+       merge into a listed write keeps the abort clean-up flag that the
+       first write set.
+     - ``cuckoo_view_merge`` (a delete of the moved key, committed and
+       aborted, then a rewrite of ``X``, a delete of ``X``, and a delete and
+       insert of ``X``, each aborted), and ``cuckoo_batch_view`` for the
+       committed cases
+   * - E21
+     - The scrubber reads an exact-match word with a corrected error, then a
+       move, an abort clean-up or a commit writes that word, and the
+       write-back puts the older corrected word back.
+     - medium
+     - This does not happen. Each RAM marks the scrubbed word stale when its
+       pending operation or a wave writes it after the scrub read, and then
+       drops the write-back. The insert engine's moves and clean-up writes
+       are ordinary operations of their table's RAM, so they are included.
+       A wave that arrives after the check waits behind the write-back and
+       overwrites the word afterwards.
+     - ``table_mem`` (ordinary writes to exact-match words between their
+       scrub read and write-back, every word read back with the newest
+       data) and ``table_mem_scrub_wave`` (a wave write to each of 48
+       exact-match words queued at its scrub read, every write-back
+       cancelled and every word read back with the wave's data)
    * - C1
      - An indirect read beyond the depth of a register table was not
        specified. The register groups take only the address bits they need,
@@ -670,3 +727,39 @@ timing.
      - ``make synth`` (port to the reset registers), ``make pnr`` (each
        register to its unit's flops, through the unit's ``rst_n`` port), and
        ``top_reset``
+   * - T2
+     - After a reset of one cycle, the units' ready outputs still held their
+       values from before the reset, so a transfer could be accepted that
+       the unit's reset then dropped.
+     - high
+     - ``ar_top`` ANDs every handshake output and ``irq`` with the reset
+       register of the unit behind it, so no transfer is made while that
+       unit is in reset.
+     - ``top_reset`` (a reset of one cycle)
+   * - T3
+     - Synthesis could join reset registers that have the same input and
+       leave one register driving the reset of several units.
+     - medium
+     - The reset registers are kept registers and are not merged.
+     - ``make synth``, whose gate-level netlist keeps 28 reset registers
+   * - T4
+     - Checkers bound with the port ``rst_n`` of ``ar_top`` would leave
+       reset one cycle before the unit they check.
+     - low
+     - None needed. Every bind statement in ``rtl/check`` and
+       ``dv/cover`` connects the checker's ``rst_n`` to the ``rst_n`` port
+       of the module it is bound into, which carries the reset register of
+       that unit. The top-level cover points bind ``top_rst_n``, the
+       register of ``ar_top`` itself, and the port ``rst_n`` drives only
+       the reset registers.
+     - Reading the bind statements of the 18 checkers and 7 cover modules,
+       not run
+   * - T5
+     - A clock gate whose enable comes from state before the reset could
+       keep a register's old value through a reset of one cycle.
+     - low
+     - None needed. The RTL has no clock gate wrapper and no instance of
+       one, and the synthesis run excludes the library's clock gate cells,
+       so every flop is clocked in every cycle of the reset.
+     - Reading ``rtl`` for clock gate modules and instances, and the
+       synthesis run's list of excluded cells
