@@ -531,10 +531,11 @@ followed it.
        could move the old copy to a free slot and leave ``V`` in two slots
        after the clean-up, or list its own key over a key just written.
      - medium
-     - This does not happen. The engine takes no message while it sends the
-       clean-up writes, and it sends each of them to both lane queues
-       before it goes idle. The next batch's quad reads and moves are
-       queued behind them, so each lane performs them after the clean-up,
+     - This does not happen. The engine takes no message until it has
+       offered the last clean-up write, and the update engine pushes every
+       such write into both lane queues in one cycle. The next batch's quad
+       reads and moves are queued behind them, so each lane performs them
+       after the clean-up,
        and the answer that the engine uses comes from a lane that has
        already cleared ``s1``. A commit that is flushed and then aborted
        also keeps ``s1`` in the lock ring until it lands. The locks of an
