@@ -28,6 +28,7 @@ $(foreach mode,$(CUCKOO_MODES), \
 # the list room check and the stash step
 CUCKOO_CASES := batch_view walk_path s4_batch stash_rewrite em_hold limit_lift \
   half_walk half_batch half_locks half_after_single
+CUCKOO_CASES += abort_reuse view_merge
 CUCKOO_CASES += half_abort half_view wide_walks
 CUCKOO_CASES += lock_landing rewrite_many stash_overflow stash_race stash_race_new long_batch
 CUCKOO_CASES += repair_order repair_reverse repair_moved repair_locked
