@@ -363,7 +363,7 @@ Table memory
 ------------
 
 ``ar_table_mem`` does not fit the flow in one piece. Even at ``TABLE_SHIFT``
-10 its parts add up to 809,283 cells after layout (see "Results"), because
+10 its parts add up to 856,685 cells after layout (see "Results"), because
 the RAM wrappers build every array of 4,096 bits or less from flip-flops, and
 the configuration registers and the two root tables do not scale with
 ``TABLE_SHIFT`` at all. The proof of the whole unit at full size had no
@@ -512,10 +512,11 @@ under "Results".
 What is left in ``ar_table_mem`` itself is the glue: the initialization
 counter, the clear enable of each RAM, the gates that steer addresses and
 read enables, and the OR of the read data of the four configuration groups
-in ``ar_tmem_cfg``. It is 668 cells with 17 registers around 24 part
-instances. ``make pnr-ar_tmem_glue`` synthesizes ``ar_table_mem`` at
+in ``ar_tmem_cfg``, together with the logic of ``ar_tmem_rpf``, whose four
+RPF tables are ``ar_tmem_table`` black boxes with parameters that no part here
+has. It is 700 cells with 17 registers around 28 part instances. ``make pnr-ar_tmem_glue`` synthesizes ``ar_table_mem`` at
 ``TABLE_SHIFT`` 10 with every part module kept as a black box and proves that
-netlist equal to the RTL, the 24 part instances compared at their pins. The
+netlist equal to the RTL, the 28 part instances compared at their pins. The
 synthesis log names each black box with its parameter values, and these are
 the values of the table above. A change of the parameters in
 ``ar_table_mem`` must be carried into the Makefile by hand.
@@ -529,37 +530,34 @@ Each part meets its own port budgets, and the whole path is timed by
 Results
 -------
 
-Every figure below comes from ``make -k -j3 PNR_CORES=2 pnr`` on this tree.
-The run was made in two steps in one build folder. The first laid out and
-proved all 31 units and parts and proved the glue on the tree of commit
-1306a10, in 1 h 41 min of wall time (6,060 s), with three jobs at a time on
-two threads each, on a machine of 8 cores shared with other long runs (load
-average 7 to 31, 16 at the median). The second ran on the tree of commit
-c318f20, whose RTL, Makefile and layout files are those of this tree. It
-redid the nine rows whose inputs had changed since, in 21 minutes: the
-fast-reroute selector and the FIB resolver (the selector's compares moved a
-cycle), the four configuration register parts and the glue (comments, size
-checks and names), and the ACL counters and the update engine with their
-register-file macros. make found every other row up to date, and all 32 rows
-pass. The flows of ``ar_tmem_cfg_profile`` and ``ar_update_engine`` took the
-most memory, 3.2 GB at their peak.
+Every figure below comes from ``make -k -j4 PNR_CORES=2 pnr`` on this tree,
+run in one build folder on a machine of 8 cores shared with simulation and
+synthesis runs. make redoes a row when its RTL, the config, the SDC or a
+layout script changes. The last call redid the insert engine and the update
+engine on the tree of commit f23ce21, whose RTL and layout files are those of
+this tree, and found every other row up to date. Those rows were laid out and
+proved on the tree of commit e762e23 (every flow again, in 29 minutes), from
+netlists synthesized on commit 13299fc, and their RTL has not changed since.
+All 32 rows pass, with setup and hold slack of 0 or more at both corners.
 
-Slack is in ps at 2,352 ps, setup at the slow corner and hold at the fast
-corner. The total negative slack of every unit is 0. Cells count every
-instance of the routed netlist but fill and tap cells, so they include the
-port, repair and hold buffers that the flow adds, and macros are given in
-parentheses. The proof time covers the reference and the proof, and the flow
-time the flow alone, from floorplan to sign-off. Every row has no unrouted
-net and no violation left by the router.
+Slack is in ps at 2,352 ps. The total negative slack of every unit is 0 at
+both corners. Cells count every instance of the routed netlist but fill and
+tap cells, so they include the port, repair and hold buffers that the flow
+adds, and macros are given in parentheses. The proof time covers the
+reference and the proof, and the flow time the flow alone, from floorplan to
+sign-off, both on a loaded machine. Every row has no unrouted net and no
+violation left by the router.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 18 13 9 8 6 10 16 8
+   :widths: 18 17 12 7 7 7 7 5 9 15 6
 
    * - Unit or part
      - Depth
      - Cells (macros)
      - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
      - Hold BC (ps)
      - DRC
      - Routed nets
@@ -569,281 +567,343 @@ net and no violation left by the router.
      - ``ADDR_BITS=6`` ``ENTRIES=16`` ``ENTRY_WORDS=3`` ``DATA_W=512``
      - 132,183 (0)
      - 298.6
+     - 25.6
+     - 809.3
      - 17.0
      - 0
      - 133,255
-     - proved, from reset rst_n (39 s)
-     - 692
+     - proved, from reset rst_n (37 s)
+     - 425
    * - ``ar_update_engine``
      - ``OP_QUEUE_DEPTH=128``
-     - 193,417 (30)
-     - 510.2
-     - 17.3
+     - 192,760 (30)
+     - 457.3
+     - 21.9
+     - 954.5
+     - 15.5
      - 0
-     - 215,381
-     - proved, from reset rst_n (145 s)
-     - 668
+     - 214,716
+     - proved, from reset rst_n (97 s)
+     - 332
    * - ``ar_tmem_em``
      - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=199`` ``SHARED_FREE=1`` ``COPY_LSB=14``
      - 73,459 (0)
      - 567.2
+     - 10.9
+     - 1182.4
      - 10.7
      - 0
      - 74,296
-     - proved, from reset rst_n (51 s)
-     - 242
+     - proved, from reset rst_n (28 s)
+     - 219
    * - ``ar_live_map``
      - ``TABLE_SHIFT=2``
      - 42,764 (0)
      - 492.8
+     - 30.8
+     - 966.9
      - 21.2
      - 0
      - 43,121
-     - proved, from reset rst_n (38 s)
-     - 333
+     - proved, from reset rst_n (25 s)
+     - 230
    * - ``ar_acl_pipe``
      - full
-     - 74,691 (0)
-     - 77.4
-     - 13.1
+     - 75,790 (0)
+     - 76.8
+     - 23.3
+     - 1006.1
+     - 16.3
      - 0
-     - 86,233
-     - proved, from reset rst_n (52 s)
-     - 582
+     - 87,332
+     - proved, from reset rst_n (40 s)
+     - 204
    * - ``ar_cuckoo_insert``
      - full
-     - 168,305 (0)
-     - 380.0
-     - 12.5
+     - 166,635 (0)
+     - 390.3
+     - 21.5
+     - 920.8
+     - 15.5
      - 0
-     - 188,836
-     - proved, from reset rst_n (183 s)
-     - 1590
+     - 187,169
+     - proved, from reset rst_n (72 s)
+     - 261
    * - ``ar_tmem_scrub``
      - ``TABLE_SHIFT=10``
-     - 61,594 (0)
-     - 365.9
-     - 36.1
+     - 67,156 (0)
+     - 513.6
+     - 62.9
+     - 930.6
+     - 35.3
      - 0
-     - 89,936
-     - proved, from reset rst_n (118 s)
-     - 791
+     - 97,810
+     - proved, from reset rst_n (82 s)
+     - 175
    * - ``ar_em_stash``
      - full
      - 88,081 (0)
      - 1293.6
+     - 26.5
+     - 1584.2
      - 18.4
      - 0
      - 88,423
-     - proved, from reset rst_n (38 s)
-     - 637
+     - proved, from reset rst_n (22 s)
+     - 136
    * - ``ar_key_builder``
      - full
-     - 61,673 (0)
-     - 1100.1
-     - 10.7
+     - 63,453 (0)
+     - 1083.3
+     - 12.1
+     - 1354.3
+     - 11.0
      - 0
-     - 81,531
-     - proved, from reset rst_n (46 s)
-     - 1470
+     - 83,551
+     - proved, from reset rst_n (24 s)
+     - 139
    * - ``ar_tmem_cfg_root``
      - ``ADDR_BITS=4`` ``ENTRIES=16`` ``ENTRY_WORDS=1`` ``DATA_W=512``
      - 44,038 (0)
      - 772.1
+     - 22.5
+     - 1088.0
      - 17.6
      - 0
      - 45,107
-     - proved, from reset rst_n (22 s)
-     - 210
+     - proved, from reset rst_n (13 s)
+     - 88
    * - ``ar_em_engine``
      - full
-     - 60,671 (0)
-     - 397.8
-     - 10.3
+     - 60,676 (0)
+     - 448.1
+     - 6.0
+     - 1210.1
+     - 11.2
      - 0
-     - 82,182
-     - proved, from reset rst_n (17 s)
-     - 1318
+     - 82,187
+     - proved, from reset rst_n (11 s)
+     - 108
    * - ``ar_tmem_quad``
      - ``DEPTH_LOG2=4``
      - 8,351 (0)
      - 722.1
+     - 33.6
+     - 1325.2
      - 22.9
      - 0
      - 9,295
-     - proved, from reset rst_n (5 s)
-     - 383
+     - proved, from reset rst_n (3 s)
+     - 39
    * - ``ar_tmem_wave``
      - full
-     - 43,459 (0)
-     - 1106.5
-     - 25.7
+     - 43,535 (0)
+     - 1149.2
+     - 39.9
+     - 1283.9
+     - 29.9
      - 0
-     - 44,128
-     - proved, from reset rst_n (25 s)
-     - 976
+     - 44,208
+     - proved, from reset rst_n (14 s)
+     - 77
    * - ``ar_tmem_read``
      - full
-     - 62,076 (0)
-     - 502.6
-     - 19.5
+     - 70,585 (0)
+     - 500.9
+     - 33.7
+     - 1214.1
+     - 19.8
      - 0
-     - 90,953
-     - proved, from reset rst_n (42 s)
-     - 1431
+     - 101,770
+     - proved, from reset rst_n (28 s)
+     - 178
    * - ``ar_tmem_report``
      - ``NUM_SOURCES=39``
      - 2,019 (0)
      - 940.6
+     - 55.7
+     - 1436.1
      - 34.8
      - 0
      - 3,140
-     - proved, from reset rst_n (5 s)
-     - 255
+     - proved, from reset rst_n (3 s)
+     - 28
    * - ``ar_tmem_rule``
      - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=371``
      - 29,380 (40)
      - 560.6
+     - 7.2
+     - 1187.2
      - 9.9
      - 0
      - 32,417
-     - proved, from reset rst_n (19 s)
-     - 562
+     - proved, from reset rst_n (13 s)
+     - 81
    * - ``ar_tmem_fib``
      - ``TABLE_SHIFT=10``
      - 51,287 (0)
      - 742.3
+     - 12.0
+     - 1225.8
      - 11.4
      - 0
      - 52,033
-     - proved, from reset rst_n (35 s)
-     - 639
+     - proved, from reset rst_n (24 s)
+     - 105
    * - ``ar_tmem_cfg_small``
      - full
-     - 1,518 (0)
-     - 822.4
-     - 24.8
+     - 1,646 (0)
+     - 777.0
+     - 37.8
+     - 1213.6
+     - 25.7
      - 0
-     - 1,661
+     - 1,789
      - proved, from reset rst_n (3 s)
-     - 67
+     - 31
    * - ``ar_tmem_dispatch``
      - ``TABLE_SHIFT=10``
-     - 7,221 (0)
-     - 986.5
-     - 18.9
+     - 7,196 (0)
+     - 928.2
+     - 25.6
+     - 1180.4
+     - 17.6
      - 0
-     - 7,855
-     - proved, from reset rst_n (10 s)
-     - 259
+     - 7,836
+     - proved, from reset rst_n (6 s)
+     - 48
    * - ``ar_tmem_column``
      - ``ROWS=4``
-     - 31,606 (52)
-     - 373.3
-     - 15.3
+     - 35,746 (52)
+     - 381.9
+     - 18.1
+     - 1137.3
+     - 15.6
      - 0
-     - 35,716
-     - proved, from reset rst_n (19 s)
-     - 410
+     - 39,867
+     - proved, from reset rst_n (20 s)
+     - 106
    * - ``ar_lane_ctrl``
      - full
-     - 20,548 (11)
-     - 512.6
-     - 24.4
+     - 20,499 (11)
+     - 626.2
+     - 19.3
+     - 1277.6
+     - 17.4
      - 0
-     - 21,620
-     - proved, from reset rst_n (15 s)
-     - 346
+     - 21,575
+     - proved, from reset rst_n (12 s)
+     - 84
    * - ``ar_tmem_root``
      - ``DEPTH_LOG2=12`` ``DATA_W=512``
      - 15,480 (30)
      - 446.7
+     - 11.3
+     - 1175.4
      - 11.0
      - 0
      - 18,442
-     - proved, from reset rst_n (8 s)
-     - 310
+     - proved, from reset rst_n (6 s)
+     - 96
    * - ``ar_emq_merge``
      - full
      - 16,851 (0)
      - 785.1
+     - 53.0
+     - 1097.7
      - 31.5
      - 0
      - 18,456
-     - proved, from reset rst_n (12 s)
-     - 222
+     - proved, from reset rst_n (8 s)
+     - 65
    * - ``ar_tmem_cfg_bind``
      - ``ADDR_BITS=8`` ``ENTRIES=256`` ``ENTRY_WORDS=1`` ``DATA_W=5``
      - 6,926 (0)
      - 891.4
+     - 32.5
+     - 1200.7
      - 21.4
      - 0
      - 6,988
      - proved, from reset rst_n (4 s)
-     - 81
+     - 43
    * - ``ar_tmem_bind``
      - ``DEPTH_LOG2=12`` ``DATA_W=5``
      - 1,296 (16)
      - 826.1
+     - 14.7
+     - 1258.6
      - 16.9
      - 0
      - 1,502
-     - proved, from reset rst_n (3 s)
-     - 199
+     - proved, from reset rst_n (2 s)
+     - 62
    * - ``ar_frr_selector``
      - full
      - 2,136 (0)
      - 397.0
+     - 16.1
+     - 1090.1
      - 16.6
      - 0
      - 2,576
      - proved, no reset input (3 s)
-     - 71
+     - 39
    * - ``ar_lpm_pipe``
      - full
-     - 29,587 (0)
-     - 162.5
-     - 10.4
+     - 29,827 (0)
+     - 154.2
+     - 10.9
+     - 1048.7
+     - 10.7
      - 0
-     - 34,450
-     - proved, from reset rst_n (15 s)
-     - 213
+     - 34,689
+     - proved, from reset rst_n (11 s)
+     - 82
    * - ``ar_csr``
      - full
-     - 19,701 (0)
-     - 952.0
-     - 13.3
+     - 21,173 (0)
+     - 882.4
+     - 13.0
+     - 1523.0
+     - 13.1
      - 0
-     - 21,204
-     - proved, from reset rst_n (13 s)
-     - 170
+     - 22,680
+     - proved, from reset rst_n (10 s)
+     - 73
    * - ``ar_acl_count``
      - ``TABLE_SHIFT=3``
      - 3,653 (8)
      - 1174.8
+     - 45.7
+     - 1355.2
      - 16.7
      - 0
      - 4,129
      - proved, from reset rst_n (3 s)
-     - 99
+     - 62
    * - ``ar_result_builder``
      - full
-     - 2,690 (0)
-     - 1012.4
-     - 15.0
+     - 2,679 (0)
+     - 1081.7
+     - 17.9
+     - 1491.4
+     - 16.1
      - 0
-     - 2,822
+     - 2,811
      - proved, from reset rst_n (7 s)
-     - 102
+     - 46
    * - ``ar_fib_resolver``
      - full
-     - 5,205 (0)
-     - 349.1
-     - 11.7
+     - 5,289 (0)
+     - 479.8
+     - 8.3
+     - 1198.6
+     - 10.2
      - 0
-     - 5,821
-     - proved, from reset rst_n (7 s)
-     - 76
+     - 5,912
+     - proved, from reset rst_n (9 s)
+     - 54
    * - ``ar_tmem_glue``
      - ``TABLE_SHIFT=10``
      - not laid out
@@ -851,19 +911,23 @@ net and no violation left by the router.
      - -
      - -
      - -
-     - proved, from reset rst_n (16 s)
+     - -
+     - -
+     - proved, from reset rst_n (7 s)
      - -
 
-The fast-reroute selector has no reset input, so its proof names none and
-lets the RTL start in whatever state matches the netlist. The lowest setup
-slack is that of the ACL pipeline (77.4 ps), and the lowest hold slack that
-of the rule copies (9.9 ps), above the 5 ps that the hold repair aims for.
+The lowest figures are setup at WC in the ACL pipeline (76.8 ps), hold at WC
+in the exact-match engine (6.0 ps), setup at BC in the profile registers
+(809.3 ps) and hold at BC in the rule copies (9.9 ps). Hold at WC is lower
+than hold at BC in six of the 31 rows, though never below the 5 ps that
+the hold repair aims for.
 
-The laid-out parts, each counted once per instance, and the 668 synthesized
-cells of the glue come to 809,283 cells and 532 macros for the table memory
-of one lane at ``TABLE_SHIFT`` 10. Every part passes and the glue is proved
-with the parts as black boxes, so ``ar_table_mem`` at that depth is proved
-equal to its RTL part by part, and all of it but the glue is laid out.
+The fast-reroute selector has no reset input, so its proof names none and
+lets the RTL start in whatever state matches the netlist.
+
+The laid-out parts, each counted once per instance, and the 700
+synthesized cells of the glue come to 856,685 cells and 532 macros for the
+table memory of one lane at ``TABLE_SHIFT`` 10, the RPF tables not included.
 
 What the layout does not cover
 ------------------------------
@@ -872,6 +936,8 @@ What the layout does not cover
   glue, are timed only by ``make synth`` on the whole block. Each unit meets
   its own port budgets of a fifth of the period.
 * The glue of the table memory is proved but not laid out.
+* The reverse-path check (``ar_rpf_check``) and the four RPF tables of
+  ``ar_tmem_rpf`` are not laid out.
 * The ACL counters are laid out at 1,024 counters in eight register-file
   macros, not at the 8,192 counters and 64 macros of the chip, and the
   liveness map at 1,024 bits (see "Unit settings").
