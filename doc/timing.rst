@@ -76,6 +76,21 @@ between the table memory and the LPM pipeline of lane 0. Note that
 ``make synth-units`` fails only when synthesis fails. A late unit path shows
 in its report and does not change its exit code.
 
+Results of this tree
+--------------------
+
+``make synth`` was run on commit f23ce21, whose RTL and constraints are those
+of this tree, with four threads on a machine shared with layout and
+simulation runs. It meets the clock with 118 ps to spare by the layout
+estimate: 1,884,629 cells, 358,817 of them registers, in 3 min 53 s with a
+peak of 6.4 GiB. The latest path runs from the segment select of the RPF
+port of search column 2 in lane 0 to the RPF walk's next address
+(``g_lane[0].u_rpf_lpm.addr_stage``). The ``rst_n`` port drives the 28 reset
+registers and nothing else, and the run timed it with the port delays above.
+Synthesis leaves the buffers of that net to layout and counts them as built.
+``make synth-units`` was not run on this tree, so the unit tables below are
+those of older trees.
+
 Results with the reverse-path check
 -----------------------------------
 
