@@ -429,7 +429,9 @@ still includes the shortest completed single-width move and is short enough
 for CI. The list room check before a move takes one more cycle, so
 ``single_cover`` now reaches ``c_move_publish`` in step 20 and
 ``c_move_complete`` in step 21. The step numbers of ``moves_cover`` and
-``replace_cover`` given here were found before that cycle was added. At bound 1 ``f_move_before_break`` meets only partner relinks.
+``replace_cover`` given here were found before that cycle was added, and
+those proofs were not run again since. At bound 1 ``f_move_before_break``
+meets only partner relinks.
 
 With the filled table, ``replace_cover`` reaches ``c_move_two`` in step 27
 and ``c_move_replace`` in step 28, so ``replace`` at depth 29 includes the
@@ -640,12 +642,12 @@ formal`` and ``make formal-cuckoo-replace`` are built from.
      - ``TABLE_SHIFT`` = 10, 4 key bits, kick-out bound 1, idle lanes, free
        slots
      - Bounded at 22
-     - PASS, 127 s, run alone after the list room check, ``formal-ci``
+     - PASS, 127 s on commit 5e5d3fc, ``formal-ci``
    * - ``ar_cuckoo_move-single_cover``
      - As ``-single``
      - Cover to 22
-     - PASS, 115 s, run alone after the list room check, ``formal-ci``. ``c_move_publish`` in step 20,
-       ``c_move_complete`` in step 21
+     - PASS, 115 s on commit 5e5d3fc, ``formal-ci``. ``c_move_publish`` in
+       step 20, ``c_move_complete`` in step 21
    * - ``ar_cuckoo_move-moves``
      - As ``-single``
      - Bounded at 29
