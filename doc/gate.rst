@@ -95,11 +95,10 @@ Results
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-From ``make JOBS=3 gate-sim`` on commit 16e144e, whose RTL is that of this
-tree, on the whole top at ``TABLE_SHIFT`` 4 and at the effort of
-``make synth``. ``JOBS`` sets the threads of synthesis, and the simulation
-runs on one thread. The machine was loaded with layouts, coverage and formal
-runs at the time.
+From ``make gate-sim`` on commit f23ce21, whose RTL is that of this tree, on
+the whole top at ``TABLE_SHIFT`` 4 and at the effort of ``make synth``. The
+simulation runs on one thread. The machine was shared with layout and
+simulation runs at the time.
 
 .. list-table::
    :header-rows: 1
@@ -108,18 +107,18 @@ runs at the time.
    * - Item
      - Result
    * - Netlist
-     - 1,638,094 cells, 331,755 of them registers and 2,084 of them macros.
-       The layout estimate meets the clock with 83 ps to spare.
-   * - Synthesis
-     - about 15 minutes on 3 threads, which is the run's 1,370 s less the
-       457 s of simulation. The peak memory was not recorded.
+     - 1,814,739 cells, 355,349 of them registers and 2,218 of them macros.
+       The layout estimate meets the clock with 72 ps to spare.
+   * - Run time
+     - 10 min 7 s in all, of which 311 s of simulation, with a peak of
+       6.3 GiB
    * - Reset from x
      - passed: control outputs known for 256 cycles after reset
    * - ``top_smoke``
-     - passed (harness seed 11903751 from simulator seed 1): 3,050 results
-       checked against the model over 18,852 cycles, in 457 s of simulation
+     - passed (simulator seed 1): 2,933 results checked against the model
+       over 18,837 cycles
 
-The macros at this size are 124 fakeram7_2048x39, 64 fakeram7_256x256, 696
+The macros at this size are 248 fakeram7_2048x39, 64 fakeram7_256x256, 706
 fakeram_256x64, 1,040 fakeram_32x46, 100 fakeram_512x8, 32
 fakeregfile_128x64 and 28 fakeregfile_32x46.
 

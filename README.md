@@ -48,16 +48,18 @@ This tree is release 1.0 plus the unicast reverse-path check, which is the
 first feature of release 1.1 and is not signed off yet. Every feature is
 built and checked against the reference model by the top-level tests
 (`top_*`), at the reduced table sizes of the test command unless a full-size
-run is named, and no data loss or hang is known. `make synth` and
-`make synth-units` ran on the RTL of this tree and meet the clock. What is
-still open before the tree can be called release 1.1: `make pnr` has not been
-run on the units and parts that the check added or changed, `make gate-sim`
-has not been run on this tree, `make coverage` fails on this tree because two
-of its Verilator runs fail (its figures are met by the other 109), one mutant
-survives its test, and 128K IPv4 prefixes that touch nowhere do not fit
-beside their RPF view and 8K ACL rules (Known issues). Release 1.0 (commit
-b059add) passed `make pnr` on every unit and part, met the target of
-`make coverage`, and ran `make synth` and `make gate-sim` on its RTL.
+run is named, and no data loss or hang is known. On the RTL of this tree
+`make synth` meets the clock, `make pnr` passes on every unit and part that
+it lays out, with setup and hold slack of 0 or more at both corners, and
+`make gate-sim` passes. What is still open before the tree can be called
+release 1.1: the check's own unit `ar_rpf_check` and the RPF tables have no
+layout, `make coverage` fails on this tree's check because two of its
+Verilator runs fail (its figures are met by the other 109) and was not run
+again since, two mutants survive their tests, and 128K IPv4 prefixes that
+touch nowhere do not fit beside their RPF view and 8K ACL rules (Known
+issues). Release 1.0 (commit b059add) passed `make pnr` on every unit and
+part, met the target of `make coverage`, and ran `make synth` and
+`make gate-sim` on its RTL.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -225,12 +227,12 @@ nothing of the check.
 | Reverse-path check against the model: modes, leaf kinds, actions against every kind of result, default routes, two VRFs, repointed path lists and sets, a shrinking group, banks moved between owners, reset, RPF table errors and scrubbing, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_*`) | all pass; `top_rpf_mix` checks about 31,000 results under 40 batches of table changes with no key stall, and `top_rpf_repoint` found no key of either epoch on the wrong side of its commit |
 | RPF node writes under 0.7 keys per cycle per lane in bursts of up to 256, both lanes, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_rate`) | no key stall; fills on four RPF banks at once 0.754 writes per bank per cycle (target 0.25), one-beat bursts 0.408; IPv4 and IPv6 node bursts fed by the stream 0.234 and 0.121 |
 | Check-on capacity at full size, commit a8da7d6 (this tree's RTL but for the lane controller's CPU counter fix) | `make capacity` (`rpf_capacity4`, `rpf_capacity6`) | 131,072 random IPv4 prefixes (224,509 intervals per tree) with an unmerged RPF view beside 8K rules in 16 sets: pass, 898,714 results checked in 909 s. 32,768 IPv6 prefixes the same way: pass, 228,942 results checked in 283 s. Carvings in `doc/design.rst` (Reverse-path check) |
-| Full-size synthesis at 425 MHz, slow corner, commit 6d50504 (this tree's RTL), not alone on the machine | `make synth` | met with +119 ps by the layout estimate, 1,879,194 cells, 357,947 registers, in 15 min 39 s on 3 threads, 6.9 GB at peak |
-| The same with every unit kept as a module, commit 6d50504 (this tree's RTL), not alone on the machine | `make synth-units` | met with +79 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +58.3 ps (lane 1's lane controller, into its context FIFO), with no negative slack. The RPF walk's column read +186.5 ps, the reverse-path check +915.0 ps (`doc/timing.rst`) |
+| Full-size synthesis at 425 MHz, slow corner, commit f23ce21 (this tree's RTL and constraints, `rst_n` timed with the port delays), not alone on the machine | `make synth` | met with +118 ps by the layout estimate, 1,884,629 cells, 358,817 registers, in 3 min 53 s on 4 threads, 6.4 GiB at peak (`doc/timing.rst`) |
+| Full-size synthesis with every unit kept as a module, commit 6d50504 (the reverse-path check, before the reset registers and the insert engine's list room check), not alone on the machine | `make synth-units` | met with +79 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +58.3 ps (lane 1's lane controller, into its context FIFO), with no negative slack. The RPF walk's column read +186.5 ps, the reverse-path check +915.0 ps (`doc/timing.rst`) |
 | Full-size synthesis at 425 MHz, slow corner, commit 16e144e (release 1.0) | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
 | The same with every unit kept as a module, commit 16e144e (release 1.0) | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
-| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, release 1.0 (commit b059add) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup met at WC and hold at BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. The lowest setup slack is +77.4 ps (`ar_acl_pipe`) and the lowest hold slack +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
-| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit 16e144e (release 1.0) | `make gate-sim` | `top_smoke` passes on the 1,638,094-cell netlist (3,050 results checked over 18,852 cycles), and started from X every control output is known after reset |
+| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, this tree's RTL and layout files (last rows on commit f23ce21) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup and hold slack of 0 or more at both WC and BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. Lowest slack: setup WC +76.8 ps (`ar_acl_pipe`), hold WC +6.0 ps (`ar_em_engine`), setup BC +809.3 ps (`ar_tmem_cfg_profile`), hold BC +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
+| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit f23ce21 (this tree's RTL) | `make gate-sim` | `top_smoke` passes on the 1,814,739-cell netlist (2,933 results checked over 18,837 cycles), and started from X every control output is known after reset (`doc/gate.rst`) |
 | Mutants, commit ceff736 (release 1.0) | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit 9e0dca0 in `.ci/run`, the longest the wave proof with the RPF targets in 1,184 s and `ar_lane_ctrl-release` in 1,122 s, and on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
 | Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
@@ -247,17 +249,17 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Reverse-path check not signed off | The check is built and tested, but the sign-off runs of a release have not been made on this tree: `make pnr` has not been run on the units and parts the check added or changed (`ar_rpf_check`, `ar_key_builder`, `ar_lpm_pipe`, `ar_fib_resolver`, `ar_lane_ctrl`, `ar_csr`, and the table memory parts with the three-port columns, the carve owners and the new `ar_tmem_rpf`, which has no layout part yet), `make gate-sim` has not been run, `make coverage` has not been run to its end, and `make synth` and `make synth-units` ran with other jobs on the machine. The check's paths are therefore timed only by synthesis. |
+| Reverse-path check not signed off | The check is built and tested, and `make pnr`, `make synth` and `make gate-sim` ran on this tree, but the check's own unit `ar_rpf_check` and the four RPF tables of `ar_tmem_rpf` have no layout (the logic of `ar_tmem_rpf` is proved as part of the table memory's glue), so their paths are timed only by `make synth`. `make coverage` has not been run to its end on the check (see the Verilator runs below), and `make synth-units` was last run before the reset registers and the insert engine's list room check. |
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Mutant m072 survives | The release 1.0 row m072 in the scrubber (`corrected_q` loaded only outside the checked step) no longer fails its catching test `table_mem` at seed 1 on this tree, and `table_mem_scrub_pass` and `top_scrub_retry` did not fail on it either. No stronger test or equivalence proof was made in time, so it is in `MUTANT_KNOWN_OPEN`. |
 | Mutant m082 survives | `cuckoo_stash_overflow` no longer kills m082 (`ar_cuckoo_stash` takes every stash hit instead of the lowest), because a doomed batch lists nothing. The mutant shows only when a key hits two stash entries. The one input found that did this was a fault of the list room check of a stash rewrite, which is fixed (row E19 of `doc/design_review.rst`), and `cuckoo_stash_race` covers it. No other legal input is known to give two hits, but no equivalence proof has been made, so m082 stays in `MUTANT_KNOWN_OPEN` (see `dv/mutants/README.rst`). |
 | Verilator runs of `top_rpf_mix` and `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_mix` checked 29,184 results against its own minimum of 30,000 and failed, and `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and neither run gave coverage data. Both pass in the simulator at seeds 1 and 2. |
-| Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (668 cells, 17 registers) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
+| Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (700 cells, 17 registers, the logic of `ar_tmem_rpf` included) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
 | Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
 | Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on release 1.0 or this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it. Under bursts on both lanes a batch of walking inserts is therefore bounded by each lane's own idle cycles, for one insert walking ten steps at kick-out bound 10 by cycle a + 12,068 (28.4 us), and for two such inserts by a + 50,692 (119 us), counted from the first beat of the batch's first exact-match message (`doc/interface.rst`, Waits of an insert). `top_em_burst_both` checks every record against the bound, and its worst batches took about a third of theirs. |
-| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 21, `make formal-ci`) reaches a completed single-width move in step 20, and `ar_cuckoo_move-moves` (depth 29, `make formal` only) a completed half move in step 28. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 28, and `f_move_before_break` holds on it. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
+| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 22, `make formal-ci`) reaches a completed single-width move in step 21. `ar_cuckoo_move-moves` (depth 29, `make formal` only) reached a completed half move in step 28, and at bound 2 from a filled table `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reached the move that replaces the entry the previous move copied in step 28 with `f_move_before_break` holding, both on commit 1306a10. The list room check added a cycle before every move, and these two proofs have not been run since, so their covers may now need one more step. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
 | Orphan halves and class counts | A key whose half was cleared while unreadable in both lanes still counts against its class until its orphan half is repaired, also if the key is inserted again, so a class limit can refuse an insert in between (`doc/interface.rst`, Repairs). This is reasoned from the specification and not tested. |
 | Read order in `top_em_ecc_walk` | The test assumes that the engine issues a walk step's reads in the table order of the occupants, which the specification does not state. A different order would make the test weaker, not fail it. |
