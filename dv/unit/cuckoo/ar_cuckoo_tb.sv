@@ -166,6 +166,8 @@ module ar_cuckoo_tb;
 
   // Directed cases: lane holds and the key set of every epoch
   string case_name;
+  bit setup_done = 1'b0;
+  int unsigned case_group = 0;
   bit trace;
   // Run mode: single-width keys first (the default), double-width, or mixed
   string mode;
@@ -2909,44 +2911,14 @@ module ar_cuckoo_tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    setup_done = 1'b1;
     if (case_name != "") begin
-      case (case_name)
-        "batch_view": case_batch_view();
-        "abort_reuse": case_abort_reuse();
-        "view_merge": case_view_merge();
-        "walk_path": case_walk_path();
-        "s4_batch": case_s4_batch();
-        "stash_rewrite": case_stash_rewrite();
-        "em_hold": case_em_hold();
-        "limit_lift": case_limit_lift();
-        "half_walk": case_half_walk();
-        "half_batch": case_half_batch();
-        "half_locks": case_half_locks();
-        "half_abort": case_half_abort();
-        "half_view": case_half_view();
-        "wide_walks": case_wide_walks();
-        "half_after_single": case_half_after_single();
-        "lock_landing": case_lock_landing();
-        "rewrite_many": case_rewrite_many();
-        "stash_overflow": case_stash_overflow();
-        "stash_race": case_stash_race();
-        "stash_race_new": case_stash_race_new();
-        "long_batch": case_long_batch();
-        "repair_order": case_repair_order(0);
-        "repair_reverse": case_repair_order(2);
-        "repair_moved": case_repair_moved();
-        "repair_locked": case_repair_locked();
-        "repair_keep": case_repair_keep();
-        "repair_pair": case_repair_pair();
-        "repair_orphan": case_repair_orphan();
-        "home_wait": case_home_wait();
-        default: fail($sformatf("unknown case %s", case_name));
-      endcase
-      $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
-               failures);
-      if (failures == 0 && checks > 100) $display("TEST PASSED");
-      else if (failures == 0) $display("TEST FAILED");
-      $finish;
+      @(negedge clk);
+      if (case_group == 0) begin
+        fail($sformatf("unknown case %s", case_name));
+        $finish;
+      end
+      wait (0);
     end
 
     if (mode != "single") begin
@@ -2982,6 +2954,165 @@ module ar_cuckoo_tb;
       $display("TEST PASSED");
     else if (failures == 0) $display("TEST FAILED");
     $finish;
+  end
+
+  // Directed cases run from initial blocks of their own, a group each, so the
+  // simulator builds each group as a separate routine. One routine holding every
+  // case took the C++ compiler most of an hour.
+  function automatic void finish_case();
+    $display("%0d checks, %0d batches, %0d moves, %0d failures", checks, batch, moves_total,
+             failures);
+    if (failures == 0 && checks > 100) $display("TEST PASSED");
+    else if (failures == 0) $display("TEST FAILED");
+    $finish;
+  endfunction
+
+  initial begin
+    wait (setup_done);
+    case (case_name)
+      "batch_view": begin
+        case_group = 1;
+        case_batch_view();
+      end
+      "abort_reuse": begin
+        case_group = 1;
+        case_abort_reuse();
+      end
+      "view_merge": begin
+        case_group = 1;
+        case_view_merge();
+      end
+      "walk_path": begin
+        case_group = 1;
+        case_walk_path();
+      end
+      "s4_batch": begin
+        case_group = 1;
+        case_s4_batch();
+      end
+      "stash_rewrite": begin
+        case_group = 1;
+        case_stash_rewrite();
+      end
+      "em_hold": begin
+        case_group = 1;
+        case_em_hold();
+      end
+      "limit_lift": begin
+        case_group = 1;
+        case_limit_lift();
+      end
+      default: ;
+    endcase
+    if (case_group == 1) finish_case();
+  end
+
+  initial begin
+    wait (setup_done);
+    case (case_name)
+      "half_walk": begin
+        case_group = 2;
+        case_half_walk();
+      end
+      "half_batch": begin
+        case_group = 2;
+        case_half_batch();
+      end
+      "half_locks": begin
+        case_group = 2;
+        case_half_locks();
+      end
+      "half_abort": begin
+        case_group = 2;
+        case_half_abort();
+      end
+      "half_view": begin
+        case_group = 2;
+        case_half_view();
+      end
+      "wide_walks": begin
+        case_group = 2;
+        case_wide_walks();
+      end
+      "half_after_single": begin
+        case_group = 2;
+        case_half_after_single();
+      end
+      default: ;
+    endcase
+    if (case_group == 2) finish_case();
+  end
+
+  initial begin
+    wait (setup_done);
+    case (case_name)
+      "lock_landing": begin
+        case_group = 3;
+        case_lock_landing();
+      end
+      "rewrite_many": begin
+        case_group = 3;
+        case_rewrite_many();
+      end
+      "stash_overflow": begin
+        case_group = 3;
+        case_stash_overflow();
+      end
+      "stash_race": begin
+        case_group = 3;
+        case_stash_race();
+      end
+      "stash_race_new": begin
+        case_group = 3;
+        case_stash_race_new();
+      end
+      "long_batch": begin
+        case_group = 3;
+        case_long_batch();
+      end
+      default: ;
+    endcase
+    if (case_group == 3) finish_case();
+  end
+
+  initial begin
+    wait (setup_done);
+    case (case_name)
+      "repair_order": begin
+        case_group = 4;
+        case_repair_order(0);
+      end
+      "repair_reverse": begin
+        case_group = 4;
+        case_repair_order(2);
+      end
+      "repair_moved": begin
+        case_group = 4;
+        case_repair_moved();
+      end
+      "repair_locked": begin
+        case_group = 4;
+        case_repair_locked();
+      end
+      "repair_keep": begin
+        case_group = 4;
+        case_repair_keep();
+      end
+      "repair_pair": begin
+        case_group = 4;
+        case_repair_pair();
+      end
+      "repair_orphan": begin
+        case_group = 4;
+        case_repair_orphan();
+      end
+      "home_wait": begin
+        case_group = 4;
+        case_home_wait();
+      end
+      default: ;
+    endcase
+    if (case_group == 4) finish_case();
   end
 
 endmodule
