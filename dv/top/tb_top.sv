@@ -170,6 +170,15 @@ module tb_top;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The units take rst_n through registers of ar_top that start unknown, so
+  // the bound checkers are held off until the first edge has loaded them
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // Harness start and driven values before the first edge
   initial begin
     string test_name;
