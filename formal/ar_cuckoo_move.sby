@@ -20,16 +20,16 @@ single_cover: mode cover
 single_cover: depth 22
 single_cover: vcd off
 moves: mode bmc
-moves: depth 29
+moves: depth 30
 moves_cover: mode cover
-moves_cover: depth 29
+moves_cover: depth 30
 moves_cover: vcd off
 bmc: mode bmc
 bmc: depth 22
 replace: mode bmc
-replace: depth 29
+replace: depth 30
 replace_cover: mode cover
-replace_cover: depth 29
+replace_cover: depth 30
 replace_cover: vcd off
 
 [engines]
