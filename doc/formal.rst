@@ -421,23 +421,21 @@ moves the first move's old slot is overwritten by the second move, and
 A bounded run checks every property in steps 0 to its depth less one, and a
 cover run stops at the first step that reaches each cover. The covers show
 how far a bounded run reaches. At bound 1, ``moves_cover`` reaches
-``c_move_publish`` in step 19, ``c_move_complete`` in step 20 and
-``c_move_half`` in step 28, so ``moves`` at depth 29 includes the shortest
+``c_move_publish`` in step 20, ``c_move_complete`` in step 21 and
+``c_move_half`` in step 29, so ``moves`` at depth 30 includes the shortest
 completed single-width move and the shortest completed half move, and every
 other trace of that length. ``single`` is the same proof at depth 22, which
 still includes the shortest completed single-width move and is short enough
-for CI. The list room check before a move takes one more cycle, so
-``single_cover`` now reaches ``c_move_publish`` in step 20 and
-``c_move_complete`` in step 21. The step numbers of ``moves_cover`` and
-``replace_cover`` given here were found before that cycle was added, and
-those proofs were not run again since. At bound 1 ``f_move_before_break``
-meets only partner relinks.
+for CI. The list room check before a move takes a cycle, which is why these
+depths are one more than the walk alone needs. At bound 1
+``f_move_before_break`` meets only partner relinks.
 
-With the filled table, ``replace_cover`` reaches ``c_move_two`` in step 27
-and ``c_move_replace`` in step 28, so ``replace`` at depth 29 includes the
+With the filled table, ``replace_cover`` reaches ``c_move_two`` in step 28
+and ``c_move_replace`` in step 29, so ``replace`` at depth 30 includes the
 shortest walk of two moves, and ``f_move_before_break`` is proved on the move
 that replaces the entry that the previous move copied, for every trace of
-that length.
+that length. The trace below was found at depth 29 before the list room
+check, so its cycles are one earlier than those of this tree.
 
 For example, in the trace of ``c_move_replace`` the table holds key 0 at
 index 8 of table 3, key 1 at index 7 of table 1, key 10 at index 0 of table 2
@@ -650,26 +648,26 @@ formal`` and ``make formal-cuckoo-replace`` are built from.
        step 20, ``c_move_complete`` in step 21
    * - ``ar_cuckoo_move-moves``
      - As ``-single``
-     - Bounded at 29
-     - PASS, 1,368 (1,376), own result target
+     - Bounded at 30
+     - PASS, 637 s on commit 82c7f27, own result target
    * - ``ar_cuckoo_move-moves_cover``
      - As ``-single``
-     - Cover to 29
-     - PASS, 461 (463), own result target. ``c_move_publish`` in step 19,
-       ``c_move_complete`` in step 20, ``c_move_half`` in step 28
+     - Cover to 30
+     - PASS, 259 s on commit 82c7f27, own result target. ``c_move_publish``
+       in step 20, ``c_move_complete`` in step 21, ``c_move_half`` in step 29
    * - ``ar_cuckoo_move-bmc``
      - As ``-single``, kick-out bound up to 2, free lanes
      - Bounded at 22
      - PASS, 416 (423), own result target
    * - ``ar_cuckoo_move-replace``
      - As ``-single``, kick-out bound up to 2, filled table
-     - Bounded at 29
-     - PASS, 1,849 (1,748), ``formal-cuckoo-replace``
+     - Bounded at 30
+     - PASS, 675 s on commit 82c7f27, ``formal-cuckoo-replace``
    * - ``ar_cuckoo_move-replace_cover``
      - As ``-replace``
-     - Cover to 29
-     - PASS, 752 (744), ``formal-cuckoo-replace``. ``c_move_two`` in step
-       27, ``c_move_replace`` in step 28
+     - Cover to 30
+     - PASS, 312 s on commit 82c7f27, ``formal-cuckoo-replace``.
+       ``c_move_two`` in step 28, ``c_move_replace`` in step 29
 
 We checked each induction harness against planted faults (a stage-0 write
 left undelivered, a write booked one cycle late, a slack limit one cycle
