@@ -234,9 +234,9 @@ nothing of the check.
 | Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, this tree's RTL and layout files (last rows on commit f23ce21) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup and hold slack of 0 or more at both WC and BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. Lowest slack: setup WC +76.8 ps (`ar_acl_pipe`), hold WC +6.0 ps (`ar_em_engine`), setup BC +809.3 ps (`ar_tmem_cfg_profile`), hold BC +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
 | Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit f23ce21 (this tree's RTL) | `make gate-sim` | `top_smoke` passes on the 1,814,739-cell netlist (2,933 results checked over 18,837 cycles), and started from X every control output is known after reset (`doc/gate.rst`) |
 | Mutants, commit ceff736 (release 1.0) | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Formal proofs, CI set | `make formal-ci` | 11 of 11 passed on commit 9e0dca0 in `.ci/run`, the longest the wave proof with the RPF targets in 1,184 s and `ar_lane_ctrl-release` in 1,122 s, and on commit ceff736 in `.ci/run`, and on commit 1306a10 in 1,506 s, eight at a time on a shared machine: nine k-inductions, and the insert engine's single-width move proof bounded at depth 21 with its covers, the completed move in step 20 (`doc/formal.rst`) |
-| Insert engine half moves, commit 1306a10 | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 29, in 1,368 s; the covers reached in 461 s, the completed half move in step 28 |
-| Insert engine walk of two moves, commit 1306a10 | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 29, in 1,849 s; the covers reached in 752 s, the move that replaces the entry the previous move copied in step 28 |
+| Formal proofs, CI set | `make formal-ci` | 11 of 11 passed in `.ci/run` on commit 153f616 (this tree's RTL and proofs), eight at a time beside layout and synthesis runs, the longest the wave proof in 394 s and `ar_lane_ctrl-release` in 385 s: nine k-inductions, and the insert engine's single-width move proof bounded at depth 22 with its covers, the completed move in step 21 (`doc/formal.rst`) |
+| Insert engine half moves, commit 82c7f27 (this tree's RTL) | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 30, in 637 s; the covers reached in 259 s, the completed half move in step 29 |
+| Insert engine walk of two moves, commit 82c7f27 (this tree's RTL) | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 30, in 675 s; the covers reached in 312 s, the move that replaces the entry the previous move copied in step 29 |
 | Insert engine walk of two moves against two deliberate test bugs in the moves, each in a copy of the tree, commit dda030b | `make formal-cuckoo-replace-fault` | both caught with a counterexample: f01 in step 27 by `f_move_one_owner` in 1,370 s, f02 (only the second move's copy sent empty) in step 28 by `f_move_before_break` in 1,482 s. Without a fault the proof passed in 1,736 s on the same commit (`doc/formal.rst`) |
 | Line and branch coverage, every test at its first seed in Verilator, commit 6a0a07f (this tree's RTL and tests but for the insert engine's home-read case), on a shared machine | `make coverage COVERAGE_SEEDS=first` | the target fails: 109 of 111 runs pass and 2 fail (Known issues). Over the 109: 98.4% of line points (739 of 751) and 99.1% of branch points (1,049 of 1,058), every unit at 90% or more of both (the lowest `ar_table_mem` at 94.7% of lines and `ar_update_engine` at 95.2% of branches, `ar_rpf_check` at 100%), all 37 test-plan cover points hit, 25 of them new for the check; 1 h 24 min (`doc/verification.rst`) |
 | Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of release 1.0) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
@@ -259,7 +259,7 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
 | Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on release 1.0 or this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it. Under bursts on both lanes a batch of walking inserts is therefore bounded by each lane's own idle cycles, for one insert walking ten steps at kick-out bound 10 by cycle a + 12,068 (28.4 us), and for two such inserts by a + 50,692 (119 us), counted from the first beat of the batch's first exact-match message (`doc/interface.rst`, Waits of an insert). `top_em_burst_both` checks every record against the bound, and its worst batches took about a third of theirs. |
-| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 22, `make formal-ci`) reaches a completed single-width move in step 21. `ar_cuckoo_move-moves` (depth 29, `make formal` only) reached a completed half move in step 28, and at bound 2 from a filled table `ar_cuckoo_move-replace` (depth 29, `make formal-cuckoo-replace`) reached the move that replaces the entry the previous move copied in step 28 with `f_move_before_break` holding, both on commit 1306a10. The list room check added a cycle before every move, and these two proofs have not been run since, so their covers may now need one more step. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
+| Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 22, `make formal-ci`) reaches a completed single-width move in step 21, and `ar_cuckoo_move-moves` (depth 30, `make formal` only) a completed half move in step 29. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 30, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 29, and `f_move_before_break` holds on it. The deliberate test bugs of `make formal-cuckoo-replace-fault` were last run at depth 29 on commit dda030b. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
 | Double-width model | `model/cuckoo_wide.m` sends quad reads through one lane and limits the walk's start pointer to two values to stay within five minutes (`doc/cuckoo_model.rst`). |
 | Orphan halves and class counts | A key whose half was cleared while unreadable in both lanes still counts against its class until its orphan half is repaired, also if the key is inserted again, so a class limit can refuse an insert in between (`doc/interface.rst`, Repairs). This is reasoned from the specification and not tested. |
 | Read order in `top_em_ecc_walk` | The test assumes that the engine issues a walk step's reads in the table order of the occupants, which the specification does not state. A different order would make the test weaker, not fail it. |
