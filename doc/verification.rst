@@ -641,6 +641,28 @@ Unit tests
        failed it at both seeds: a home read loaded over the waiting move, and
        messages refused while an operation waits, which leaves the wait at
        zero
+   * - ``cuckoo_long_batch``
+     - Batches past 16 in-place writes: 100 inserts into an empty table
+       (the first 16 performed), 8 inserts and 66 deletes in one applied
+       batch, then 17, 20, 32, 40 and 70 inserts into a table 80% full, each
+       aborted batch followed by a check of one placement per key and a
+       batch of 8 rewrites and deletes that must report 8 writes. The
+       checker's ``a_doomed_quiet`` and ``a_list_room`` are on throughout
+   * - ``cuckoo_stash_race``, ``cuckoo_stash_race_new``
+     - A full stash whose last entry is freed by a completion held back
+       until the decision cycle of a stash rewrite at 15 listed writes, or
+       of a new stash key at 16. The message must fail or doom the batch,
+       and every key keeps one placement
+   * - ``cuckoo_abort_reuse``, ``cuckoo_view_merge``
+     - The next batch behind an abort clean-up that lane 1 has not yet
+       performed, publishing a key in the stale slot or walking an occupant
+       into it, and later messages of a batch that delete the moved key or
+       rewrite the walking key, each aborted (design review rows E20 and
+       E21)
+   * - ``table_mem_scrub_wave``
+     - A wave write to each of 48 exact-match words queued at its scrub
+       read. Every write-back must be cancelled and every word read back
+       with the wave's data
    * - ``emq_merge``
      - The merge of both lanes' quad answers against the testbench's own
        rule: answers from either lane first, ties, a flagged copy held for
