@@ -170,15 +170,6 @@ module tb_top;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // The units take rst_n through registers of ar_top that start unknown, so
-  // the bound checkers are held off until the first edge has loaded them
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
-  end
-
   // Harness start and driven values before the first edge
   initial begin
     string test_name;
@@ -217,6 +208,16 @@ module tb_top;
                        (int'($test$plusargs("exact_counters")) << 1) |
                        (int'($test$plusargs("error_counts")) << 2));
     ar_tb_start(test_name, seed, TableShift);
+  end
+
+  // The units take rst_n through registers of ar_top that start unknown, so
+  // the bound checkers are held off until the first edge has loaded them. The
+  // block comes after the harness start to keep that process's random seed.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
   end
 
   // One harness step per rising edge
