@@ -1655,7 +1655,7 @@ When a batch is aborted, none of its exact-match changes take effect. Moves
 already made stay, and the old copies they left behind are cleared by
 ordinary writes after the aborted commit, so every key keeps exactly one
 placement. The completion record of an aborted batch still carries the
-counts of its messages.
+counts of the messages that were performed.
 
 Counts and statistics
 ^^^^^^^^^^^^^^^^^^^^^
