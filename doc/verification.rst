@@ -195,7 +195,8 @@ Top-level tests
        and a map entry moved onto it, a new path list and map entry written
        in shadow for a new route, RPF profile fields rewritten in place. Each
        verdict, mode and action must be reached, and no walk may leave its
-       owner's banks
+       owner's banks. Traffic goes on after the batches until 30,000
+       results are checked
    * - ``top_rpf_cases``
      - Directed sources in two VRFs: /0 and /32 IPv4 and /0 and /128 IPv6
        sources, the default route on a path list of its own on the group of
@@ -836,7 +837,9 @@ Of the 111 first-seed runs 109 passed and wrote data, and two failed in
 Verilator without writing any:
 
 * ``top_rpf_mix`` seed 1 (harness seed 1604469840) checked 29,184 results,
-  below the 30,000 the test asks for, and reported a failure.
+  below the 30,000 the test asks for, and reported a failure. Its rounds of
+  table changes had drawn short waits and ended the traffic early, with no
+  key lost. The test now keeps its traffic on until the minimum is met.
 * ``top_rpf_scrub`` seed 1 was stopped after 1,800 s, three times its test
   limit. Its last message was the end of the first scrub pass, at cycle
   277,423, with the expected 24 corrected and 8 uncorrectable words.

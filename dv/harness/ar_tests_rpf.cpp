@@ -189,6 +189,8 @@ class Coverage {
 // rpf_mix: random profiles with the check off, loose and strict, 256-key
 // bursts on both lanes, and table changes, RPF tables included, under them
 
+constexpr uint64_t kMixResults = 30000;
+
 struct MixPlane {
   explicit MixPlane(Bench& bench) : bench(bench) {}
 
@@ -453,7 +455,7 @@ void test_rpf_mix(Bench& bench) {
   while (chosen.size() < 8) chosen.insert(static_cast<int>(bench.random(kVrfs)));
   plane->vrfs.assign(chosen.begin(), chosen.end());
   bench.set_active_vrfs(plane->vrfs);
-  bench.set_min_results(30000);
+  bench.set_min_results(kMixResults);
   bench.set_rate(0.7, 256, true);
   bench.set_update_gaps(0.1);
   bench.set_rpf_mirror(true);
@@ -523,6 +525,10 @@ void test_rpf_mix(Bench& bench) {
     bench.wait_cycles(250 + static_cast<int>(bench.random(500)));
     if (bench.chance(0.15)) bench.wait_completions();
   }
+
+  // The rounds' drawn waits can end the traffic a few hundred results short
+  // of the minimum, so keys keep coming under the last tables until it is met
+  bench.then([&bench]() { return bench.results_checked() >= kMixResults; });
   bench.wait_cycles(500);
   bench.then_do([&bench, plane]() {
     bench.log("rpf_mix: " + std::to_string(bench.builder().rpf_intervals_merged()) +

@@ -254,8 +254,8 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Mutant m072 survives | The release 1.0 row m072 in the scrubber (`corrected_q` loaded only outside the checked step) no longer fails its catching test `table_mem` at seed 1 on this tree, and `table_mem_scrub_pass` and `top_scrub_retry` did not fail on it either. No stronger test or equivalence proof was made in time, so it is in `MUTANT_KNOWN_OPEN`. |
 | Mutant m082 survives | `cuckoo_stash_overflow` no longer kills m082 (`ar_cuckoo_stash` takes every stash hit instead of the lowest), because a doomed batch lists nothing. The mutant shows only when a key hits two stash entries. The one input found that did this was a fault of the list room check of a stash rewrite, which is fixed (row E19 of `doc/design_review.rst`), and `cuckoo_stash_race` covers it. No other legal input is known to give two hits, but no equivalence proof has been made, so m082 stays in `MUTANT_KNOWN_OPEN` (see `dv/mutants/README.rst`). |
-| Verilator runs of `top_rpf_mix` and `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_mix` checked 29,184 results against its own minimum of 30,000 and failed, and `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and neither run gave coverage data. Both pass in the simulator at seeds 1 and 2. |
-| Harness seeds of `top_rpf_mix` and `top_acl` | The simulator draws the harness seed of every top-level test from the testbench's process order, and a test run of this tree with another order drew seed 928145094. With it `top_rpf_mix` checked 29,118 results against its own minimum of 30,000, and `top_acl` loaded its 512 rules and then ran past its watchdog of 2,000,000 cycles with no further message. The tree of release 1.0 plus the reverse-path check before this work (commit 9f4bf46) does the same at that seed, so neither comes from the changes of this tree, but neither was looked into, and the `top_acl` run may hide a hang. The test command runs both at the seed that the current order gives, where they pass. |
+| Verilator run of `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and the run gave no coverage data. It passes in the simulator at seeds 1 and 2. `top_rpf_mix` failed in that run as well, by the cause given in the next row, and now passes in Verilator at its first seed. |
+| Harness seeds of `top_rpf_mix` and `top_acl` | The simulator draws the harness seed of every top-level test from the testbench's process order, and a test run of this tree with another order drew seed 928145094. With it `top_rpf_mix` checked 29,118 results against its own minimum of 30,000, and `top_acl` loaded its 512 rules and then ran past its watchdog of 2,000,000 cycles with no further message. The tree of release 1.0 plus the reverse-path check before this work (commit 9f4bf46) does the same at that seed. The `top_rpf_mix` shortfall came from the test's own draw. Every key offered was taken and answered exactly once (14,559 a lane), but the 40 rounds' random waits gave only 20,718 cycles of traffic at 0.7 keys a cycle. The test now keeps its traffic on after the rounds until 30,000 results are checked, and passes at that seed (`+seed=928145094`). The `top_acl` run was not looked into and may hide a hang. |
 | Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (700 cells, 17 registers, the logic of `ar_tmem_rpf` included) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
 | Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
