@@ -769,14 +769,18 @@ followed it.
      - Checkers bound with the port ``rst_n`` of ``ar_top`` would leave
        reset one cycle before the unit they check.
      - low
-     - None needed. Every bind statement in ``rtl/check`` and
-       ``dv/cover`` connects the checker's ``rst_n`` to the ``rst_n`` port
+     - None needed. Every unit checker in ``rtl/check`` and every cover
+       module in ``dv/cover`` connects its ``rst_n`` to the ``rst_n`` port
        of the module it is bound into, which carries the reset register of
        that unit. The top-level cover points bind ``top_rst_n``, the
        register of ``ar_top`` itself, and the port ``rst_n`` drives only
-       the reset registers.
-     - Reading the bind statements of the 18 checkers and 7 cover modules,
-       not run
+       the reset registers. The hold checks of the input ports
+       (``ar_port_chk.sv``) bind the port ``rst_n`` on purpose, because they
+       judge the sources, which drop valid as soon as their reset is low. A
+       unit testbench binds the same checks into its unit, whose ``rst_n``
+       is then the source's reset.
+     - Reading the bind statements of the 18 unit checkers, the port checks
+       and the 7 cover modules, not run
    * - T5
      - A clock gate whose enable comes from state before the reset could
        keep a register's old value through a reset of one cycle.

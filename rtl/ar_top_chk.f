@@ -9,8 +9,10 @@ rtl/check/ar_fib_resolver_chk.sv
 rtl/check/ar_frr_selector_chk.sv
 rtl/check/ar_frr_live_chk.sv
 rtl/check/ar_frr_log_chk.sv
+rtl/check/ar_hold_chk.sv
 rtl/check/ar_lane_ctrl_chk.sv
 rtl/check/ar_lpm_pipe_chk.sv
+rtl/check/ar_port_chk.sv
 rtl/check/ar_rpf_check_chk.sv
 rtl/check/ar_result_builder_chk.sv
 rtl/check/ar_table_mem_chk.sv

@@ -9,17 +9,13 @@ module ar_csr_chk
     input logic                                       rst_n,
     input logic                                       awvalid,
     input logic                                       awready,
-    input logic   [            11:0]                  awaddr,
     input logic                                       wvalid,
     input logic                                       wready,
-    input logic   [            31:0]                  wdata,
-    input logic   [             3:0]                  wstrb,
     input logic                                       bvalid,
     input logic                                       bready,
     input logic   [             1:0]                  bresp,
     input logic                                       arvalid,
     input logic                                       arready,
-    input logic   [            11:0]                  araddr,
     input logic                                       rvalid,
     input logic                                       rready,
     input logic   [            31:0]                  rdata,
@@ -91,27 +87,7 @@ module ar_csr_chk
   assert property (@(posedge clk) !rst_n |=> !ind_valid && !comp_pop && !fo_pop && !fo_clear)
   else $error("csr: request out of reset");
 
-  // Handshake stability, both directions
-  a_aw_stable :
-  assert property (@(posedge clk) disable iff (!live) awvalid && !awready |=> awvalid && $stable(
-      awaddr
-  ))
-  else $error("csr: AW changed before its handshake");
-
-  a_w_stable :
-  assert property (@(posedge clk) disable iff (!live) wvalid && !wready |=> wvalid && $stable(
-      wdata
-  ) && $stable(
-      wstrb
-  ))
-  else $error("csr: W changed before its handshake");
-
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!live) arvalid && !arready |=> arvalid && $stable(
-      araddr
-  ))
-  else $error("csr: AR changed before its handshake");
-
+  // Output handshake stability
   a_b_stable :
   assert property (@(posedge clk) disable iff (!live) bvalid && !bready |=> bvalid && $stable(
       bresp
@@ -232,17 +208,13 @@ bind ar_csr ar_csr_chk #(
     .rst_n      (rst_n),
     .awvalid    (s_axil_awvalid),
     .awready    (s_axil_awready),
-    .awaddr     (s_axil_awaddr),
     .wvalid     (s_axil_wvalid),
     .wready     (s_axil_wready),
-    .wdata      (s_axil_wdata),
-    .wstrb      (s_axil_wstrb),
     .bvalid     (s_axil_bvalid),
     .bready     (s_axil_bready),
     .bresp      (s_axil_bresp),
     .arvalid    (s_axil_arvalid),
     .arready    (s_axil_arready),
-    .araddr     (s_axil_araddr),
     .rvalid     (s_axil_rvalid),
     .rready     (s_axil_rready),
     .rdata      (s_axil_rdata),

@@ -6,10 +6,7 @@ module ar_update_engine_chk
     input logic rst_n,
     input logic init_done,
 
-    input logic             upd_tvalid,
-    input logic             upd_tready,
-    input logic [UPD_W-1:0] upd_tdata,
-    input logic             upd_tlast,
+    input logic upd_tready,
 
     input logic [NUM_LANES-1:0] lane_valid,
     input logic [NUM_LANES-1:0] lane_ready,
@@ -65,19 +62,12 @@ module ar_update_engine_chk
 
   default disable iff (!rst_n);
 
-  // Update stream handshake
+  // Update stream ready
   a_tready_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !upd_tready);
 
   a_tready_after_init :
   assert property (upd_tready |-> init_done);
-
-  a_tvalid_held :
-  assert property (upd_tvalid && !upd_tready |=> upd_tvalid && $stable(
-      upd_tdata
-  ) && $stable(
-      upd_tlast
-  ));
 
   // Completion FIFO
   a_comp_count :
@@ -170,10 +160,7 @@ bind ar_update_engine ar_update_engine_chk u_update_engine_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .init_done        (init_done),
-    .upd_tvalid       (upd_tvalid),
     .upd_tready       (upd_tready),
-    .upd_tdata        (upd_tdata),
-    .upd_tlast        (upd_tlast),
     .lane_valid       (lane_valid),
     .lane_ready       (lane_ready),
     .lane_op          (lane_op),

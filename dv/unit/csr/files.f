@@ -6,4 +6,6 @@ rtl/csr/ar_csr_counters.sv
 rtl/csr/ar_csr_errors.sv
 rtl/csr/ar_csr.sv
 rtl/check/ar_csr_chk.sv
+rtl/check/ar_hold_chk.sv
+dv/unit/csr/ar_csr_hold.sv
 dv/unit/csr/ar_csr_tb.sv

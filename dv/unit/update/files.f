@@ -30,6 +30,8 @@ rtl/update/ar_completion.sv
 rtl/update/ar_update_engine.sv
 rtl/check/ar_cuckoo_insert_chk.sv
 rtl/check/ar_update_engine_chk.sv
+rtl/check/ar_hold_chk.sv
+dv/unit/update/ar_update_engine_hold.sv
 dv/unit/update/ar_tb_prng_pkg.sv
 dv/unit/update/ar_upd_tb_pkg.sv
 dv/unit/update/ar_upd_tb_stat.sv
