@@ -260,6 +260,7 @@ bool Bench::drive_key(int lane, Key& key) {
     }
   }
   key = offer.key;
+  if (reset_withdraw_ && !next_rst_n_) return false;
   return offer.valid;
 }
 
@@ -281,6 +282,7 @@ bool Bench::drive_update(uint64_t& data, bool& last) {
   }
   data = beat_.data;
   last = beat_.last;
+  if (reset_withdraw_ && !next_rst_n_) return false;
   return beat_offered_;
 }
 
@@ -299,6 +301,7 @@ bool Bench::drive_live(int& index, int& state) {
   }
   index = live_index_;
   state = live_state_;
+  if (reset_withdraw_ && !next_rst_n_) return false;
   return live_offered_;
 }
 
@@ -315,7 +318,19 @@ bool Bench::drive_axi(AxiOp& op) {
   return true;
 }
 
+bool Bench::drive_axi_levels(AxiLevels& levels) {
+  if (!axi_manual_) return false;
+  levels = axi_levels_;
+  return true;
+}
+
 // Registers
+
+void Bench::set_axi_levels(const AxiLevels& levels) {
+  if (axi_busy_) throw std::runtime_error("harness: register levels set with an access in flight");
+  axi_levels_ = levels;
+  axi_manual_ = true;
+}
 
 void Bench::axi_read(uint32_t addr, std::function<void(uint32_t)> done) {
   axi_ops_.push_back({false, addr, 0, std::move(done)});
@@ -1103,6 +1118,7 @@ void Bench::axi_port_cycle(bool defined, bool low) {
 int Bench::cycle(const CycleSample& sample) {
   int code = 0;
   try {
+    port_sample_ = sample;
     if (sample.unknown) fail("unknown value on a control output or a presented result");
     if (sample.rst_n && !last_rst_n_) reset_release_ = cycle_;
 

@@ -60,6 +60,18 @@ struct FirstLowCounts {
   int axi_taken = 0;
 };
 
+// Register port levels that a test drives itself, cycle by cycle
+struct AxiLevels {
+  int awvalid = 0;
+  uint32_t awaddr = 0;
+  int wvalid = 0;
+  uint32_t wdata = 0;
+  int bready = 0;
+  int arvalid = 0;
+  uint32_t araddr = 0;
+  int rready = 0;
+};
+
 struct AxiOp {
   bool write = false;
   uint32_t addr = 0;
@@ -115,6 +127,7 @@ class Bench {
   bool drive_update(uint64_t& data, bool& last);
   bool drive_live(int& index, int& state);
   bool drive_axi(AxiOp& op);
+  bool drive_axi_levels(AxiLevels& levels);
   bool drive_flip(FlipRequest& request) { return store_->next_flip(request); }
   void sample_irq(int level) { irq_ = level; }
 
@@ -203,6 +216,7 @@ class Bench {
   void mark_last(int mark);  // on the last beat queued so far
   void mark_beat(size_t index, int mark);  // on a beat still queued, counted from the front
   size_t stream_backlog() const { return stream_.size(); }
+  bool beat_offered() const { return beat_offered_; }
   int in_place_open() const { return static_cast<int>(batch_in_place_.size()); }
   Builder& builder() { return *builder_; }
   Model& model() { return *model_; }
@@ -222,6 +236,11 @@ class Bench {
   void axi_write(uint32_t addr, uint32_t data, std::function<void(uint32_t)> done = nullptr);
   void expect_register(uint32_t addr, uint32_t value, const std::string& name);
   void sample_axi_port(const AxiSample& sample) { axi_port_ = sample; }
+  const AxiSample& axi_port() const { return axi_port_; }
+  // The test drives the register port until released, and queued accesses
+  // wait. Release only with every level low, as the port keeps its last levels.
+  void set_axi_levels(const AxiLevels& levels);
+  void release_axi_levels() { axi_manual_ = false; }
   // First cycle of the current request's valid, and cycle of its address (and
   // data) handshake
   uint64_t axi_offered() const { return axi_offered_; }
@@ -240,6 +259,10 @@ class Bench {
   // First cycle with rst_n high after the last reset
   uint64_t reset_release() const { return reset_release_; }
   const FirstLowCounts& first_low() const { return first_low_; }
+  // Key, update and liveness valids go low with rst_n, in its first low cycle
+  void set_reset_withdraw(bool withdraw) { reset_withdraw_ = withdraw; }
+  // Port levels of the cycle just sampled
+  const CycleSample& port_sample() const { return port_sample_; }
   uint64_t completed_epoch() const { return completed_floor_; }
   uint64_t commits_accepted() const { return commits_accepted_; }
   uint64_t results_checked() const { return results_checked_; }
@@ -252,6 +275,9 @@ class Bench {
 
   std::string test() const { return test_; }
   uint32_t seed() const { return seed_; }
+  // Case of a test run alone, 0 for every case
+  void set_test_case(int test_case) { test_case_ = test_case; }
+  int test_case() const { return test_case_; }
   void log(const std::string& text) const;
 
  private:
@@ -288,6 +314,7 @@ class Bench {
 
   std::string test_;
   uint32_t seed_ = 0;
+  int test_case_ = 0;
   Geometry geometry_;
   std::mt19937_64 rng_;
   std::unique_ptr<Model> model_;
@@ -314,6 +341,8 @@ class Bench {
   uint64_t reset_edge_ = 0;
   uint64_t reset_release_ = 0;
   FirstLowCounts first_low_;
+  bool reset_withdraw_ = false;
+  CycleSample port_sample_;
   bool init_done_ = false;
   uint64_t init_cycle_ = 0;
   uint64_t status_zero_ar_ = 0;
@@ -400,6 +429,8 @@ class Bench {
   bool axi_address_taken_ = false;
   bool axi_data_taken_ = false;
   AxiSample axi_port_;
+  bool axi_manual_ = false;
+  AxiLevels axi_levels_;
   bool polling_ = false;
 };
 

@@ -17,6 +17,10 @@ void ar_tb_exact_engine(int built) {
   Bench::get().set_error_counts((built & 4) != 0);
 }
 
+void ar_tb_case(int test_case) {
+  Bench::get().set_test_case(test_case);
+}
+
 void ar_tb_start(const char* test, int seed, int shift) {
   Bench::get().start(test, static_cast<uint32_t>(seed), shift);
 }
@@ -154,6 +158,21 @@ svBit ar_tb_axi_next(svBit* write, svBitVecVal* addr, svBitVecVal* data) {
   *write = op.write;
   *addr = op.addr;
   *data = op.data;
+  return 1;
+}
+
+svBit ar_tb_axi_levels(svBit* awvalid, svBitVecVal* awaddr, svBit* wvalid, svBitVecVal* wdata,
+                       svBit* bready, svBit* arvalid, svBitVecVal* araddr, svBit* rready) {
+  ar::AxiLevels levels;
+  if (!Bench::get().drive_axi_levels(levels)) return 0;
+  *awvalid = levels.awvalid != 0;
+  *awaddr = levels.awaddr;
+  *wvalid = levels.wvalid != 0;
+  *wdata = levels.wdata;
+  *bready = levels.bready != 0;
+  *arvalid = levels.arvalid != 0;
+  *araddr = levels.araddr;
+  *rready = levels.rready != 0;
   return 1;
 }
 

@@ -10,6 +10,8 @@ package ar_tb_pkg;
 
   import "DPI-C" function void ar_tb_exact_engine(input int built);
 
+  import "DPI-C" function void ar_tb_case(input int test_case);
+
   import "DPI-C" function void ar_tb_result(
     input int lane,
     input int valid,
@@ -100,5 +102,16 @@ package ar_tb_pkg;
     output bit write,
     output bit [11:0] addr,
     output bit [31:0] data
+  );
+
+  import "DPI-C" function bit ar_tb_axi_levels(
+    output bit awvalid,
+    output bit [11:0] awaddr,
+    output bit wvalid,
+    output bit [31:0] wdata,
+    output bit bready,
+    output bit arvalid,
+    output bit [11:0] araddr,
+    output bit rready
   );
 endpackage

@@ -174,8 +174,10 @@ module tb_top;
   initial begin
     string test_name;
     int seed;
+    int test_case;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
+    if (!$value$plusargs("case=%d", test_case)) test_case = 0;
     rst_n = 1'b0;
     key_valid = '0;
     key_hdr = '0;
@@ -207,6 +209,7 @@ module tb_top;
     ar_tb_exact_engine(int'($test$plusargs("exact_engine")) |
                        (int'($test$plusargs("exact_counters")) << 1) |
                        (int'($test$plusargs("error_counts")) << 2));
+    ar_tb_case(test_case);
     ar_tb_start(test_name, seed, TableShift);
   end
 
@@ -239,6 +242,14 @@ module tb_top;
     bit write;
     bit [11:0] addr;
     bit [31:0] wdata;
+    bit aw_level;
+    bit [11:0] aw_addr;
+    bit w_level;
+    bit [31:0] w_data;
+    bit b_level;
+    bit ar_level;
+    bit [11:0] ar_addr;
+    bit r_level;
     int ram;
     int target_lane;
     int copy;
@@ -354,7 +365,20 @@ module tb_top;
     live_index <= index;
     live_state <= state;
 
-    if (axi_next == AxiIdle && ar_tb_axi_next(write, addr, wdata)) begin
+    // Levels from the harness take the place of the transaction master
+    if (ar_tb_axi_levels(aw_level, aw_addr, w_level, w_data, b_level, ar_level, ar_addr, r_level))
+    begin
+      axi_next = AxiIdle;
+      s_axil_awvalid <= aw_level;
+      s_axil_awaddr  <= aw_addr;
+      s_axil_wvalid  <= w_level;
+      s_axil_wdata   <= w_data;
+      s_axil_wstrb   <= 4'hF;
+      s_axil_bready  <= b_level;
+      s_axil_arvalid <= ar_level;
+      s_axil_araddr  <= ar_addr;
+      s_axil_rready  <= r_level;
+    end else if (axi_next == AxiIdle && ar_tb_axi_next(write, addr, wdata)) begin
       if (write) begin
         axi_next = AxiWrite;
         s_axil_awvalid <= 1'b1;
