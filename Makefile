@@ -193,9 +193,12 @@ VERILATOR_KNOWN_FAIL ?=
 test-verilator: $(verilator_results) | test-definitions
 	@$(TEST_SUMMARY) test-verilator '$(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL)' $^
 
-# The CI subset that keeps the Verilator build working: top_smoke and every unit
-# test, first seed each, without coverage, in a build folder of its own
-VERILATOR_CI_TESTS := top_smoke $(filter-out top_%,$(TESTS))
+# The CI subset that keeps the Verilator build working: top_smoke, top_reset_wait
+# and every unit test, first seed each, without coverage, in a build folder of its
+# own. top_reset_wait is here because Verilator reads the reset of a disable iff as
+# it was before the clock edge, so a checker that trips in a reset's first cycle
+# fails there and not in the simulator.
+VERILATOR_CI_TESTS := top_smoke top_reset_wait $(filter-out top_%,$(TESTS))
 
 test-verilator-ci: | test-definitions
 	$(MAKE) test-verilator TESTS='$(VERILATOR_CI_TESTS)' VERILATOR_SEEDS=first COVERAGE= \

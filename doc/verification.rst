@@ -101,6 +101,17 @@ Top-level tests
        first edge that samples ``rst_n`` low, up to the first with ``rst_n``
        high, the handshake outputs, the five AXI4-Lite readies and valids and
        ``irq`` must be low (this runs at every reset of every test)
+   * - ``top_reset_wait``
+     - Four resets whose first cycle withdraws a valid that waits for its
+       ready, as AXI asks of a source in reset: an insert beat held by the
+       busy insert engine, a second read address behind a read whose
+       ``rvalid`` is held by ``rready`` low, a second write address behind an
+       address taken without data, and the next write's data behind a write
+       whose ``bvalid`` is held. The test fails unless the valid was high with
+       its ready low in the cycle before the reset and low in the first cycle
+       with ``rst_n`` low. After each reset the registers read their reset
+       values, a write reads back, and inserts and lookups are checked.
+       ``+case=N`` runs case N alone
    * - ``top_upd_commit16``
      - A commit of 16 in-place writes to one RAM under traffic
    * - ``top_upd_adjacent``

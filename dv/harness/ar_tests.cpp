@@ -2694,6 +2694,7 @@ void run_test(Bench& bench, const std::string& name) {
   if (run_rpf_test(bench, name)) return;
   if (run_rpf_update_test(bench, name)) return;
   if (run_rpf_error_test(bench, name)) return;
+  if (run_reset_test(bench, name)) return;
   throw std::runtime_error("no test named " + name);
 }
 

@@ -122,6 +122,7 @@ bool run_error_test(Bench& bench, const std::string& name);
 bool run_check_test(Bench& bench, const std::string& name);
 bool run_rpf_update_test(Bench& bench, const std::string& name);
 bool run_rpf_error_test(Bench& bench, const std::string& name);
+bool run_reset_test(Bench& bench, const std::string& name);
 
 // Table errors: damage, keys, a rewrite, keys again, then the error counters,
 // ECC_LOG, ECC_LOST and the interrupt bits against the reads the harness counted

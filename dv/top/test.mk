@@ -1,6 +1,6 @@
 # Top-level tests of ar_top against the reference model
 
-TOP_TESTS := smoke random reset upd_commit16 upd_adjacent upd_b2b upd_behind_wave upd_repoint \
+TOP_TESTS := smoke random reset reset_wait upd_commit16 upd_adjacent upd_b2b upd_behind_wave upd_repoint \
   upd_shrink upd_malformed rate ecc indirect live carve \
   frr_bound frr_spread frr_policy frr_shrink frr_events
 TOP_TESTS += acl acl_batch acl_count acl_carve
