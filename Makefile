@@ -362,7 +362,8 @@ PNR_UNITS ?= ar_tmem_cfg_profile ar_update_engine ar_tmem_em ar_live_map ar_acl_
   ar_cuckoo_insert ar_tmem_scrub ar_em_stash ar_key_builder ar_tmem_cfg_root ar_em_engine \
   ar_tmem_quad ar_tmem_wave ar_tmem_read ar_tmem_report ar_tmem_rule ar_tmem_fib ar_tmem_cfg_small \
   ar_tmem_dispatch ar_tmem_column ar_lane_ctrl ar_tmem_root ar_emq_merge ar_tmem_cfg_bind \
-  ar_tmem_bind ar_frr_selector ar_lpm_pipe ar_csr ar_acl_count ar_result_builder ar_fib_resolver
+  ar_tmem_bind ar_frr_selector ar_lpm_pipe ar_csr ar_acl_count ar_result_builder ar_fib_resolver \
+  ar_tmem_rpf_set ar_tmem_rpf_map ar_rpf_check
 PNR_UTILIZATION ?= 50
 PNR_PIN_TRACKS ?= 1
 
@@ -393,8 +394,10 @@ ar_update_engine_PNR_PIN_KEEPOUT ?= 1
 # The table memory is laid out part by part at TABLE_SHIFT 10, with each
 # part's parameters as ar_table_mem gives them at that depth. A part whose
 # module is used with two sets of parameters gets a name of its own and
-# names its module in UNIT_PNR_TOP. The glue left in ar_table_mem is proved
-# by pnr-ar_tmem_glue with every part as a black box.
+# names its module in UNIT_PNR_TOP. The RPF roots of ar_tmem_rpf have the
+# parameters of the destination roots, so ar_tmem_root stands for all four.
+# The glue left in ar_table_mem is proved by pnr-ar_tmem_glue with every part
+# as a black box, and its synthesis log names each box with its parameters.
 PNR_TMEM_SHIFT := 10
 ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=39
 ar_tmem_quad_PNR_PARAMETERS ?= DEPTH_LOG2=4
@@ -409,6 +412,10 @@ ar_tmem_bind_PNR_TOP := ar_tmem_table
 ar_tmem_bind_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=5
 ar_tmem_root_PNR_TOP := ar_tmem_table
 ar_tmem_root_PNR_PARAMETERS ?= DEPTH_LOG2=12 DATA_W=512
+ar_tmem_rpf_map_PNR_TOP := ar_tmem_table
+ar_tmem_rpf_map_PNR_PARAMETERS ?= DEPTH_LOG2=6 DATA_W=14
+ar_tmem_rpf_set_PNR_TOP := ar_tmem_table
+ar_tmem_rpf_set_PNR_PARAMETERS ?= DEPTH_LOG2=4 DATA_W=256
 ar_tmem_column_PNR_PARAMETERS ?= ROWS=4
 ar_tmem_cfg_bind_PNR_TOP := ar_tmem_cfg_regs
 ar_tmem_cfg_bind_PNR_PARAMETERS ?= ADDR_BITS=8 ENTRIES=256 ENTRY_WORDS=1 DATA_W=5
