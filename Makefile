@@ -471,8 +471,11 @@ pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 $(PNR_DIR)/%/netlist.v: SYNTH_THREADS = $(PNR_CORES)
 $(PNR_DIR)/%/equivalence.pass: EQ_THREADS = $(PNR_CORES)
 
-# One row per unit and per proof, from the files that the runs left
-pnr_table = python3 syn/pnr/table.py \
+# One row per unit and per proof, from the files that the runs left.
+# PNR_TABLE_RST=doc/layout.rst also writes them into the results table there,
+# where a unit without a folder in this build keeps its row.
+PNR_TABLE_RST ?=
+pnr_table = python3 syn/pnr/table.py $(if $(PNR_TABLE_RST),--rst $(PNR_TABLE_RST)) \
   $(foreach unit,$(PNR_UNITS),--unit $(unit) '$($(unit)_PNR_PARAMETERS)' $(call pnr_reports,$(unit))/signoff.txt \
     $(PNR_DIR)/$(unit)/flow.done $(PNR_DIR)/$(unit)/equivalence/result) \
   $(foreach proof,$(PNR_PROOFS),--proof $(proof) '$($(proof)_PNR_PARAMETERS)' $(PNR_DIR)/$(proof)/equivalence/result)

@@ -2,6 +2,7 @@
 """Table of the layout runs, one row per unit or part, from their sign-off and proof files."""
 
 import argparse
+import os
 import re
 import sys
 
@@ -75,17 +76,80 @@ def number(text):
     return f"{int(text):,}" if text.isdigit() else text
 
 
+def rst_rows(lines):
+    """Start and end of the results table's rows in a document, and the rows by unit."""
+    for index, line in enumerate(lines):
+        if line.strip() == "* - Unit or part" and index > 0:
+            break
+    else:
+        return None
+    rows = {}
+    start = end = None
+    for index in range(index + 1, len(lines)):
+        line = lines[index]
+        if line.strip() and not line.startswith("   "):
+            break
+        if line.startswith("   * - "):
+            start = index if start is None else start
+            name = line.strip()[4:].strip("`")
+            rows[name] = []
+        if start is not None and line.strip():
+            rows[name].append(line)
+            end = index + 1
+    return start, end, rows
+
+
+def rst_row(row):
+    name, depth = row[0], row[1]
+    cells = [f"``{name}``", " ".join(f"``{word}``" for word in depth.split()) if depth != "full"
+             else depth] + list(row[2:])
+    return [f"   * - {cells[0]}"] + [f"     - {cell}".rstrip() for cell in cells[1:]]
+
+
+def update_document(path, rows, kept):
+    """Write the rows into the results table of a document, keeping the rows of units
+    that have no run files here, and name those."""
+    with open(path) as text:
+        lines = text.read().split("\n")
+    found = rst_rows(lines)
+    if not found or found[0] is None:
+        return f"no results table in {path}"
+    start, end, old_rows = found
+    missing = [name for name in kept if name not in old_rows]
+    if missing:
+        return f"{path} has no row of " + ", ".join(missing)
+    body = []
+    for row in rows:
+        body += old_rows[row[0]] if row[0] in kept else rst_row(row)
+    with open(path, "w") as text:
+        text.write("\n".join(lines[:start] + body + lines[end:]))
+    for row in rows:
+        if row[0] in kept:
+            print(f"kept {row[0]} from {path}")
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", nargs=5, action="append", default=[],
                         metavar=("NAME", "DEPTH", "SIGNOFF", "FLOW", "RESULT"))
     parser.add_argument("--proof", nargs=3, action="append", default=[],
                         metavar=("NAME", "DEPTH", "RESULT"))
+    parser.add_argument("--rst", metavar="FILE",
+                        help="also write the rows into the results table of FILE, where a unit "
+                        "or proof without a build folder keeps its row")
     args = parser.parse_args()
 
     rows = []
     faults = []
+    kept = set()
     for name, depth, signoff, flow, result in args.unit:
+        # A unit counts as not run here only without a folder of its own, so a unit
+        # whose synthesis failed still gets its failing row
+        if args.rst and not os.path.isdir(os.path.dirname(flow)):
+            kept.add(name)
+            rows.append((name, depth))
+            continue
         figures, fault = signoff_row(signoff)
         figures = figures or {}
         proof, proof_fault = proof_cell(result)
@@ -97,19 +161,29 @@ def main():
                      proof, flow_seconds(flow)))
         faults += [f"{name}: {text}" for text in (fault, proof_fault) if text]
     for name, depth, result in args.proof:
+        if args.rst and not os.path.isdir(os.path.dirname(os.path.dirname(result))):
+            kept.add(name)
+            rows.append((name, depth))
+            continue
         proof, proof_fault = proof_cell(result)
         rows.append((name, depth or "full", "not laid out", "-", "-", "-", "-", "-", "-", proof, "-"))
         if proof_fault:
             faults.append(f"{name}: {proof_fault}")
 
-    widths = [max(len(row[column]) for row in rows + [HEADER]) for column in range(len(HEADER))]
-    for row in [HEADER] + rows:
+    measured = [row for row in rows if row[0] not in kept]
+    widths = [max(len(row[column]) for row in measured + [HEADER]) for column in range(len(HEADER))]
+    for row in [HEADER] + measured:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if args.rst:
+        fault = update_document(args.rst, rows, kept)
+        if fault:
+            faults.append(f"{args.rst}: {fault}")
     for fault in faults:
         print(f"failed {fault}")
     failing = {fault.split(":")[0] for fault in faults}
-    passed = not failing and bool(rows)
-    print(f"verdict {'PASS' if passed else 'FAIL'}, {len(rows) - len(failing)} of {len(rows)} pass")
+    passed = not failing and bool(measured)
+    print(f"verdict {'PASS' if passed else 'FAIL'}, {len(measured) - len(failing & {row[0] for row in measured})}"
+          f" of {len(measured)} pass")
     return 0 if passed else 1
 
 
