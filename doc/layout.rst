@@ -24,8 +24,11 @@ A unit or part passes when all of these hold:
 table memory's glue, then prints one table of them all, and it fails when
 any row fails. ``make pnr-UNIT`` runs one of them, for example
 ``make pnr-ar_csr``, and ``make pnr-table`` prints the table from whatever
-``build/pnr`` holds, which is useful after a run that stopped. Each unit's
-files land in ``build/pnr/UNIT``. Which tool runs each step is listed in
+``build/pnr`` holds, which is useful after a run that stopped. With
+``PNR_TABLE_RST=doc/layout.rst`` it also writes the rows into the table under
+"Results" and keeps the row of every unit that has no folder in the build, so
+a run of a few units can be merged in. Each unit's files land in
+``build/pnr/UNIT``. Which tool runs each step is listed in
 ``tools/README.rst``.
 
 A unit's synthesis depends on the RTL files of its own module tree, which
@@ -363,17 +366,18 @@ Table memory
 ------------
 
 ``ar_table_mem`` does not fit the flow in one piece. Even at ``TABLE_SHIFT``
-10 its parts add up to 856,685 cells after layout (see "Results"), because
+10 its parts add up to 899,086 cells after layout (see "Results"), because
 the RAM wrappers build every array of 4,096 bits or less from flip-flops, and
-the configuration registers and the two root tables do not scale with
+the configuration registers and the four root tables do not scale with
 ``TABLE_SHIFT`` at all. The proof of the whole unit at full size had no
 answer within the hour (``doc/gate.rst``).
 
 We therefore lay it out by parts. Every module that ``ar_table_mem``
-instantiates is a part, but for the configuration registers
-(``ar_tmem_cfg``), whose four register groups are parts instead. A part is synthesized with itself
-as top, laid out from the same config and SDC and proved against its own RTL
-like any unit. It gets the parameters that ``ar_table_mem`` hands it at
+instantiates is a part, but for the configuration registers (``ar_tmem_cfg``)
+and the RPF tables (``ar_tmem_rpf``), whose register groups and tables are
+parts instead. A part is synthesized with itself as top, laid out from the
+same config and SDC and proved against its own RTL like any unit. It gets the
+parameters that ``ar_table_mem`` (or ``ar_tmem_rpf``) hands it at
 ``TABLE_SHIFT`` 10, the layout depth of the table memory (``PNR_TMEM_SHIFT``
 in the Makefile). A module that is used with more than one set of parameters
 becomes one part for each, with a name of its own, and ``UNIT_PNR_TOP`` names
@@ -397,13 +401,24 @@ the module.
    * - ``ar_tmem_root``
      - ``ar_tmem_table``
      - ``DEPTH_LOG2`` 12, ``DATA_W`` 512
-     - 2
-     - IPv4 or IPv6 root table, 30 ``fakeram7_2048x39``, full size
+     - 4
+     - IPv4 or IPv6 root table of the destination or of the source (RPF),
+       30 ``fakeram7_2048x39``, full size
    * - ``ar_tmem_bind``
      - ``ar_tmem_table``
      - ``DEPTH_LOG2`` 12, ``DATA_W`` 5
      - 1
      - VRF binding table, 16 ``fakeram_512x8``, full size
+   * - ``ar_tmem_rpf_map``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 6, ``DATA_W`` 14
+     - 1
+     - RPF map from path list to port set, in flip-flops
+   * - ``ar_tmem_rpf_set``
+     - ``ar_tmem_table``
+     - ``DEPTH_LOG2`` 4, ``DATA_W`` 256
+     - 1
+     - RPF port sets, 7 ``fakeram_32x46``
    * - ``ar_tmem_em``
      - ``ar_tmem_copies``
      - ``COPIES`` 4, ``DEPTH_LOG2`` 4, ``DATA_W`` 199, ``SHARED_FREE`` 1,
@@ -473,10 +488,12 @@ the module.
      - Error report
 
 At this depth every search column has 16 rows, so one layout of
-``ar_tmem_column`` stands for all eight, and the two root tables share one
-layout too. The parts hold every macro of the unit: 8 x 52 in the columns,
-2 x 30 in the root tables, 16 in the binding table and 40 in the rule copies,
-532 in all.
+``ar_tmem_column`` stands for all eight. The RPF roots in ``ar_tmem_rpf``
+(``u_rpf.u_root4``, ``u_rpf.u_root6``) have the parameters of the destination
+roots (``u_root4``, ``u_root6``), so one layout of ``ar_tmem_root`` stands
+for all four. The parts hold every macro of the unit: 8 x 52 in the columns,
+4 x 30 in the root tables, 16 in the binding table, 40 in the rule copies and
+7 in the RPF sets, 599 in all.
 
 Some parts are as large as their pins make them, because they read or drive
 every bit of their ports and none can be dropped as unread. They get a
@@ -512,14 +529,19 @@ under "Results".
 What is left in ``ar_table_mem`` itself is the glue: the initialization
 counter, the clear enable of each RAM, the gates that steer addresses and
 read enables, and the OR of the read data of the four configuration groups
-in ``ar_tmem_cfg``, together with the logic of ``ar_tmem_rpf``, whose four
-RPF tables are ``ar_tmem_table`` black boxes with parameters that no part here
-has. It is 700 cells with 17 registers around 28 part instances. ``make pnr-ar_tmem_glue`` synthesizes ``ar_table_mem`` at
-``TABLE_SHIFT`` 10 with every part module kept as a black box and proves that
-netlist equal to the RTL, the 28 part instances compared at their pins. The
-synthesis log names each black box with its parameter values, and these are
-the values of the table above. A change of the parameters in
-``ar_table_mem`` must be carried into the Makefile by hand.
+in ``ar_tmem_cfg``. The wiring of ``ar_tmem_rpf`` around its four tables is
+part of it too. It is 700 cells with 17 registers around 28 part instances.
+``make pnr-ar_tmem_glue`` synthesizes ``ar_table_mem`` at ``TABLE_SHIFT`` 10
+with every part module kept as a black box and proves that netlist equal to
+the RTL, the 28 part instances compared at their pins.
+
+The synthesis log names each set of parameter values once, at the first
+instance that has it. The four root tables, for example, appear only as
+``rtl/mem/ar_tmem_rpf.sv:65`` with ``DATA_W`` 512 and ``DEPTH_LOG2`` 12, and
+the netlist shows which instances share that box. These are the values of
+the table above but for the error report, which ``ar_table_mem`` gives 51
+sources while ``ar_tmem_report`` is laid out with 39. A change of the
+parameters in ``ar_table_mem`` must be carried into the Makefile by hand.
 
 Note that the glue is proved but not laid out. Placing it would need an
 abstract view of every part, which the flow does not build here. A path from
@@ -530,15 +552,23 @@ Each part meets its own port budgets, and the whole path is timed by
 Results
 -------
 
-Every figure below comes from ``make -k -j4 PNR_CORES=2 pnr`` on this tree,
-run in one build folder on a machine of 8 cores shared with simulation and
-synthesis runs. make redoes a row when its RTL, the config, the SDC or a
+The first 31 rows below come from ``make -k -j4 PNR_CORES=2 pnr`` on this
+tree, run in one build folder on a machine of 8 cores shared with simulation
+and synthesis runs. make redoes a row when its RTL, the config, the SDC or a
 layout script changes. The last call redid the insert engine and the update
 engine on the tree of commit f23ce21, whose RTL and layout files are those of
 this tree, and found every other row up to date. Those rows were laid out and
 proved on the tree of commit e762e23 (every flow again, in 29 minutes), from
 netlists synthesized on commit 13299fc, and their RTL has not changed since.
-All 32 rows pass, with setup and hold slack of 0 or more at both corners.
+
+The RPF sets, the RPF map, the reverse-path check and the glue proof were run
+afterwards in a build folder of their own, with ``make -k -j2 PNR_CORES=2
+pnr-ar_tmem_rpf_set pnr-ar_tmem_rpf_map pnr-ar_rpf_check pnr-ar_tmem_glue`` on
+the tree of commit 6c42597, whose RTL is that of commit f23ce21. The four took
+88 s together. ``make pnr-table PNR_TABLE_RST=doc/layout.rst`` then wrote
+their rows into the table and kept every row whose unit had no folder in that
+build. All 35 rows pass, with setup and hold slack of 0 or more at both
+corners.
 
 Slack is in ps at 2,352 ps. The total negative slack of every unit is 0 at
 both corners. Cells count every instance of the routed netlist but fill and
@@ -904,6 +934,39 @@ violation left by the router.
      - 5,912
      - proved, from reset rst_n (9 s)
      - 54
+   * - ``ar_tmem_rpf_set``
+     - ``DEPTH_LOG2=4`` ``DATA_W=256``
+     - 5,299 (7)
+     - 692.5
+     - 16.7
+     - 1200.2
+     - 14.9
+     - 0
+     - 6,508
+     - proved, from reset rst_n (2 s)
+     - 43
+   * - ``ar_tmem_rpf_map``
+     - ``DEPTH_LOG2=6`` ``DATA_W=14``
+     - 6,142 (0)
+     - 769.7
+     - 12.7
+     - 1251.3
+     - 11.5
+     - 0
+     - 6,278
+     - proved, from reset rst_n (3 s)
+     - 40
+   * - ``ar_rpf_check``
+     - full
+     - 1,947 (0)
+     - 1304.0
+     - 17.0
+     - 1360.0
+     - 14.5
+     - 0
+     - 2,259
+     - proved, from reset rst_n (1 s)
+     - 35
    * - ``ar_tmem_glue``
      - ``TABLE_SHIFT=10``
      - not laid out
@@ -913,21 +976,21 @@ violation left by the router.
      - -
      - -
      - -
-     - proved, from reset rst_n (7 s)
+     - proved, from reset rst_n (12 s)
      - -
 
 The lowest figures are setup at WC in the ACL pipeline (76.8 ps), hold at WC
 in the exact-match engine (6.0 ps), setup at BC in the profile registers
 (809.3 ps) and hold at BC in the rule copies (9.9 ps). Hold at WC is lower
-than hold at BC in six of the 31 rows, though never below the 5 ps that
+than hold at BC in six of the 34 rows, though never below the 5 ps that
 the hold repair aims for.
 
 The fast-reroute selector has no reset input, so its proof names none and
 lets the RTL start in whatever state matches the netlist.
 
 The laid-out parts, each counted once per instance, and the 700
-synthesized cells of the glue come to 856,685 cells and 532 macros for the
-table memory of one lane at ``TABLE_SHIFT`` 10, the RPF tables not included.
+synthesized cells of the glue come to 899,086 cells and 599 macros for the
+table memory of one lane at ``TABLE_SHIFT`` 10.
 
 What the layout does not cover
 ------------------------------
@@ -936,8 +999,8 @@ What the layout does not cover
   glue, are timed only by ``make synth`` on the whole block. Each unit meets
   its own port budgets of a fifth of the period.
 * The glue of the table memory is proved but not laid out.
-* The reverse-path check (``ar_rpf_check``) and the four RPF tables of
-  ``ar_tmem_rpf`` are not laid out.
+* The error report of the table memory is laid out with 39 sources, while
+  ``ar_table_mem`` gives it 51 (see "Table memory").
 * The ACL counters are laid out at 1,024 counters in eight register-file
   macros, not at the 8,192 counters and 64 macros of the chip, and the
   liveness map at 1,024 bits (see "Unit settings").
