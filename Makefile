@@ -399,7 +399,7 @@ ar_update_engine_PNR_PIN_KEEPOUT ?= 1
 # The glue left in ar_table_mem is proved by pnr-ar_tmem_glue with every part
 # as a black box, and its synthesis log names each box with its parameters.
 PNR_TMEM_SHIFT := 10
-ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=39
+ar_tmem_report_PNR_PARAMETERS ?= NUM_SOURCES=51
 ar_tmem_quad_PNR_PARAMETERS ?= DEPTH_LOG2=4
 ar_tmem_dispatch_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
 ar_tmem_scrub_PNR_PARAMETERS ?= TABLE_SHIFT=$(PNR_TMEM_SHIFT)
@@ -501,7 +501,7 @@ ifneq ($(filter pnr pnr-% $(PNR_DIR)/%,$(MAKECMDGOALS)),)
 -include $(PNR_SOURCES)
 endif
 
-$(PNR_SOURCES): $(RTL_LIST) $(RTL_SOURCES) scripts/unit_sources.py
+$(PNR_SOURCES): $(RTL_LIST) $(RTL_SOURCES) scripts/unit_sources.py Makefile
 	@mkdir -p $(@D)
 	python3 scripts/unit_sources.py --list $(RTL_LIST) --dir $(PNR_DIR) \
 	  $(foreach unit,$(PNR_UNITS) $(PNR_PROOFS),$(unit)=$(call pnr_top,$(unit))) > $@.tmp

@@ -366,7 +366,7 @@ Table memory
 ------------
 
 ``ar_table_mem`` does not fit the flow in one piece. Even at ``TABLE_SHIFT``
-10 its parts add up to 899,086 cells after layout (see "Results"), because
+10 its parts add up to 899,751 cells after layout (see "Results"), because
 the RAM wrappers build every array of 4,096 bits or less from flip-flops, and
 the configuration registers and the four root tables do not scale with
 ``TABLE_SHIFT`` at all. The proof of the whole unit at full size had no
@@ -483,7 +483,7 @@ the module.
      - Scrubber
    * - ``ar_tmem_report``
      - ``ar_tmem_report``
-     - ``NUM_SOURCES`` 39
+     - ``NUM_SOURCES`` 51
      - 1
      - Error report
 
@@ -539,9 +539,8 @@ The synthesis log names each set of parameter values once, at the first
 instance that has it. The four root tables, for example, appear only as
 ``rtl/mem/ar_tmem_rpf.sv:65`` with ``DATA_W`` 512 and ``DEPTH_LOG2`` 12, and
 the netlist shows which instances share that box. These are the values of
-the table above but for the error report, which ``ar_table_mem`` gives 51
-sources while ``ar_tmem_report`` is laid out with 39. A change of the
-parameters in ``ar_table_mem`` must be carried into the Makefile by hand.
+the table above. A change of the parameters in ``ar_table_mem`` must be
+carried into the Makefile by hand.
 
 Note that the glue is proved but not laid out. Placing it would need an
 abstract view of every part, which the flow does not build here. A path from
@@ -748,16 +747,16 @@ violation left by the router.
      - proved, from reset rst_n (28 s)
      - 178
    * - ``ar_tmem_report``
-     - ``NUM_SOURCES=39``
-     - 2,019 (0)
-     - 940.6
-     - 55.7
-     - 1436.1
-     - 34.8
+     - ``NUM_SOURCES=51``
+     - 2,684 (0)
+     - 767.4
+     - 49.5
+     - 1359.6
+     - 31.1
      - 0
-     - 3,140
+     - 4,153
      - proved, from reset rst_n (3 s)
-     - 28
+     - 40
    * - ``ar_tmem_rule``
      - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=371``
      - 29,380 (40)
@@ -989,7 +988,7 @@ The fast-reroute selector has no reset input, so its proof names none and
 lets the RTL start in whatever state matches the netlist.
 
 The laid-out parts, each counted once per instance, and the 700
-synthesized cells of the glue come to 899,086 cells and 599 macros for the
+synthesized cells of the glue come to 899,751 cells and 599 macros for the
 table memory of one lane at ``TABLE_SHIFT`` 10.
 
 What the layout does not cover
@@ -999,8 +998,6 @@ What the layout does not cover
   glue, are timed only by ``make synth`` on the whole block. Each unit meets
   its own port budgets of a fifth of the period.
 * The glue of the table memory is proved but not laid out.
-* The error report of the table memory is laid out with 39 sources, while
-  ``ar_table_mem`` gives it 51 (see "Table memory").
 * The ACL counters are laid out at 1,024 counters in eight register-file
   macros, not at the 8,192 counters and 64 macros of the chip, and the
   liveness map at 1,024 bits (see "Unit settings").
