@@ -16,7 +16,8 @@ configuration registers after their split into groups. Rows U1 to U5 come
 from the review of the reverse-path check plan, and rows V1 to V9 from the
 review of its specification. Row T1 comes from the review of the reset's
 timing, and rows T2 to T5 from the review of the reset change that
-followed it.
+followed it. Row T6 is a fault of the checkers that the same change
+brought.
 
 .. list-table::
    :header-rows: 1
@@ -790,3 +791,16 @@ followed it.
        so every flop is clocked in every cycle of the reset.
      - Reading ``rtl`` for clock gate modules and instances, and the
        synthesis run's list of excluded cells
+   * - T6
+     - A source that waits for ready drops its valid in the first cycle with
+       the port ``rst_n`` low, as AXI requires. The hold properties of the
+       update engine and register block checkers took the unit's reset
+       register, still high in that cycle, and failed on this legal input
+       where ``disable iff`` reads the value before the edge (Verilator).
+     - low
+     - The hold rule of the update stream and the AW, W and AR channels is
+       judged at the ports of ``ar_top`` against the port ``rst_n``
+       (``ar_port_chk.sv``). The unit testbenches bind the same checker
+       into their unit.
+     - ``top_reset_wait``, whose four cases each failed in Verilator before
+       the change
