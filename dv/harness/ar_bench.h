@@ -152,6 +152,8 @@ class Bench {
 
   // Traffic
   void set_keys(bool enabled) { keys_enabled_ = enabled; }
+  // The lane offers a key in the next cycle, because it is not in a gap
+  bool key_due(int lane) const { return keys_enabled_ && gap_left_[lane] == 0; }
   // Bursts of 1 to burst_max keys, or of exactly burst_max with `fixed`,
   // with gaps that keep the mean rate
   void set_rate(double rate, int burst_max, bool fixed = false);

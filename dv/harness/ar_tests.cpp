@@ -988,6 +988,7 @@ void test_reset(Bench& bench) {
         // A queued register request goes out in the next cycle unless one is
         // still in flight, and completion polling keeps the queue busy
         if (bench.axi_in_flight() || bench.stream_backlog() == 0) return false;
+        if (!bench.key_due(0) && !bench.key_due(1)) return false;
         if (bench.axi_idle()) bench.axi_read(kRegId, [](uint32_t) {});
       }
       *before = bench.first_low();
