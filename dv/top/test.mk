@@ -193,3 +193,6 @@ $(foreach test,$(RPF_UPDATE_TESTS),$(eval $(call top_test,$(test))))
 # Table errors and scrubbing of the reverse-path check
 RPF_ERROR_TESTS := rpf_ecc rpf_scrub
 $(foreach test,$(RPF_ERROR_TESTS),$(eval $(call top_test,$(test))))
+# Two scrub passes take 544,000 cycles, which a coverage build in Verilator
+# runs in about 20 min on a lightly loaded machine
+top_rpf_scrub_TIMEOUT := 1200
