@@ -253,13 +253,13 @@ bool Bench::drive_key(int lane, Key& key) {
         if (--burst_left_[lane] == 0 && rate_ < 1.0) {
           double mean_burst = burst_fixed_ ? burst_max_ : (burst_max_ + 1) / 2.0;
           double mean_gap = mean_burst * (1.0 - rate_) / rate_;
-          // A mean gap under half a cycle would truncate to no gap ever, and a
+          // A mean gap under half a cycle would round to no gap ever, and a
           // lane with keys in every cycle holds a ready wave back for good. Such
           // a gap is one cycle with the mean as its probability.
-          if (burst_fixed_) {
-            gap_left_[lane] = static_cast<int>(mean_gap + 0.5);
-          } else if (2 * mean_gap < 1.0) {
+          if (2 * mean_gap < 1.0) {
             gap_left_[lane] = chance(mean_gap) ? 1 : 0;
+          } else if (burst_fixed_) {
+            gap_left_[lane] = static_cast<int>(mean_gap + 0.5);
           } else {
             gap_left_[lane] = static_cast<int>(random(static_cast<uint64_t>(2 * mean_gap) + 1));
           }
