@@ -74,6 +74,14 @@ Tests run in the simulator with the DUT's registers started from random
 values and every bound checker on (``make test``), and in Verilator
 (``make test-verilator``), which ``make coverage`` uses to measure coverage.
 
+The bound checkers of ``rtl/check`` take the reset of the unit they are
+bound into, which is a register of ``rst_n`` in ``ar_top``. The rule that a
+source holds its valid and payload until ready is the one exception. It is
+checked at the ports of ``ar_top`` against the port ``rst_n``
+(``ar_port_chk.sv``), because a source drops its valid in the first cycle of
+its reset, a cycle before the units enter theirs. The unit testbenches of the
+update engine and the register block bind the same check into their unit.
+
 Top-level tests
 ---------------
 
