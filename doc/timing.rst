@@ -88,14 +88,63 @@ port of search column 2 in lane 0 to the RPF walk's next address
 (``g_lane[0].u_rpf_lpm.addr_stage``). The ``rst_n`` port drives the 28 reset
 registers and nothing else, and the run timed it with the port delays above.
 Synthesis leaves the buffers of that net to layout and counts them as built.
-``make synth-units`` was not run on this tree, so the unit tables below are
-those of older trees.
+
+``make synth-units`` was run on commit 3ca3585, whose RTL and constraints are
+also those of this tree, with two threads beside a coverage run. It meets the
+clock with 17 ps to spare by the layout estimate (1,912,340 cells, 359,329 of
+them registers, 7 min 14 s, 3.8 GiB at peak). By ideal clocks every unit
+meets the clock. The unit tables further below are those of older trees, and
+the units with the least slack on this tree are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 36
+
+   * - Instance
+     - Cells
+     - Registers
+     - Slack (ps)
+     - Worst path end
+   * - ``g_lane[0].u_lpm``
+     - 21,568
+     - 7,220
+     - +147.0
+     - ``addr_stage``, the walk's next address
+   * - ``u_update/u_insert``
+     - 132,221
+     - 20,727
+     - +159.3
+     - a class count of the intake (``class_live_q``)
+   * - ``g_lane[*].u_acl``
+     - 57,707
+     - 14,450
+     - +185.9
+     - ``addr_stage``, the walk's next address
+   * - ``g_lane[*].u_table_mem``
+     - 572,385
+     - 104,732
+     - +194.1
+     - the dispatcher's run length (``u_dispatch.run_m1_q``)
+   * - ``g_lane[*].u_rpf_lpm``
+     - 21,435
+     - 7,140
+     - +214.2
+     - ``addr_stage``, the walk's next address
+   * - ``g_lane[*].u_lane_ctrl``
+     - 17,980
+     - 5,031
+     - +270.9
+     - the context FIFO, from the acceptance stamp
+
+Every other instance has more than 250 ps, ``u_live`` +675.1 ps and
+``g_lane[*].u_rpf`` +902.1 ps among them.
 
 Results with the reverse-path check
 -----------------------------------
 
-Both runs were made again on commit 6d50504, whose RTL is that of this tree,
-with three threads each on a machine shared with simulation runs, so they were
+Both runs were made again on commit 6d50504, whose RTL has the check but
+not yet the reset registers and the insert engine's list room check, with
+three threads each on a machine shared with simulation runs, so they were
 not alone on it either. The tables further below are those of release 1.0.
 
 .. list-table::
@@ -153,15 +202,16 @@ The paths the check added, from ``make synth-units`` by ideal clocks, lane 0:
      - +186.5 ps
      - 21,418 cells, 7,140 registers
 
-The worst unit path is now in the lane controllers (+58.3 ps in lane 1 and
-+206.7 ps in lane 0, the same logic), where release 1.0 had ``u_live`` at
-+93.7 ps. Why the two lanes differ by 148 ps has not been looked into.
+On that commit the worst unit path was in the lane controllers (+58.3 ps
+in lane 1 and +206.7 ps in lane 0, the same logic), where release 1.0 had
+``u_live`` at +93.7 ps. On this tree the same paths have +349.8 ps and
++270.9 ps. Why the two lanes differ has not been looked into.
 
-Results
--------
+Results of release 1.0
+----------------------
 
 Both runs (``make JOBS=4 synth`` and ``make JOBS=4 synth-units``) were made
-on commit 16e144e, whose RTL is that of this tree. The machine was loaded at
+on commit 16e144e, whose RTL is that of release 1.0. The machine was loaded at
 the time, with a layout run, a coverage run and formal proofs beside them.
 Each run averaged less than one busy core over its four threads (72 % for
 ``make synth`` and 68 % for ``make synth-units``, CPU time over wall time),
