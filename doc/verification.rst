@@ -848,27 +848,16 @@ unrolled at each inlined read and took the front end past 6 GB.
 Results
 ~~~~~~~
 
-``make coverage COVERAGE_SEEDS=first JOBS=4`` ran to its end on commit
-``6a0a07f``, the first with the RPF cover points, in 1 h 24 min. Its summary
-was written by the script of ``4cc500e``, which only names ``rtl/rpf`` as the
-``ar_rpf_check`` unit. The machine was shared with other builds and runs.
-Of the 111 first-seed runs 109 passed and wrote data, and two failed in
-Verilator without writing any:
+``make coverage COVERAGE_SEEDS=first JOBS=6`` ran to its end on commit
+``7fd340a`` in 44 min, on a machine shared with synthesis and simulator
+runs. That commit differs from this tree only in documents and in a harness
+branch for fixed key bursts at rates that no test draws. All 121 runs passed
+and wrote data, and the target passed: every unit reached 90% of its lines
+and of its branches, and all 31 cover points were hit. The figures of
+commit ``e538bb1``, before the check, were 98.3% of lines (709 of 721) and
+99.0% of branches (1,026 of 1,036).
 
-* ``top_rpf_mix`` seed 1 (harness seed 1604469840) checked 29,184 results,
-  below the 30,000 the test asks for, and reported a failure. Its rounds of
-  table changes had drawn short waits and ended the traffic early, with no
-  key lost. The test now keeps its traffic on until the minimum is met.
-* ``top_rpf_scrub`` seed 1 was stopped after 1,800 s, three times its test
-  limit. Its last message was the end of the first scrub pass, at cycle
-  277,423, with the expected 24 corrected and 8 uncorrectable words.
-
-The target therefore failed. The figures below come from the other 109 runs.
-Every unit reached 90% of its lines and of its branches, and every cover
-point was hit. The figures of commit ``e538bb1``, before the check, were
-98.3% of lines (709 of 721) and 99.0% of branches (1,026 of 1,036).
-
-.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``6a0a07f``
+.. list-table:: Coverage of ``make coverage COVERAGE_SEEDS=first`` on commit ``7fd340a``
    :header-rows: 1
    :widths: 40 30 30
 
@@ -876,10 +865,10 @@ point was hit. The figures of commit ``e538bb1``, before the check, were
      - Lines
      - Branches
    * - All units
-     - 739 of 751, 98.4%
-     - 1,049 of 1,058, 99.1%
+     - 754 of 765, 98.6%
+     - 1,053 of 1,062, 99.2%
    * - ``ar_top``
-     - 1 of 1, 100%
+     - 3 of 3, 100%
      - 2 of 2, 100%
    * - ``ar_csr``
      - 56 of 56, 100%
@@ -927,8 +916,8 @@ point was hit. The figures of commit ``e538bb1``, before the check, were
      - 11 of 11, 100%
      - 36 of 36, 100%
    * - ``ar_cuckoo_insert``
-     - 179 of 182, 98.4%
-     - 261 of 262, 99.6%
+     - 192 of 194, 99.0%
+     - 265 of 266, 99.6%
    * - ``ar_table_mem``
      - 144 of 152, 94.7%
      - 156 of 156, 100%
@@ -942,12 +931,12 @@ point was hit. The figures of commit ``e538bb1``, before the check, were
      - 17 of 17, 100%
      - 56 of 56, 100%
    * - Excluded
-     - 353 checker points (311 hit), 3 of ``ar_crc16`` (none hit), 4 of
+     - 354 checker points (312 hit), 3 of ``ar_crc16`` (none hit), 4 of
        ``ar_pkg`` (3 hit)
      -
 
 No point of the packages is left outside the ``ar_pkg`` exclusion, so they
-have no row. These are the 21 points that no run hit:
+have no row. These are the 20 points that no run hit:
 
 * Eight lines of the constant functions that build the Hsiao matrices in
   ``ar_secded_enc`` and ``ar_secded_dec``, and the line and four branches of
@@ -955,25 +944,10 @@ have no row. These are the 21 points that no run hit:
   where Verilator counts nothing.
 * The four ``if`` arms of ``beats_m1_max`` and ``write_stage`` in
   ``ar_upd_header_check``, whose bodies are a ``return``. Verilator does not
-  count such an arm, although the runs take it. In ``top_acl`` the function
-  block of ``beats_m1_max`` counts 91,055 calls and its first ``else`` arm
-  87,579, so 3,476 calls returned on the first ``if`` arm (the ACL roots).
-* Two ``default`` arms of ``ar_cuckoo_plan`` for a limit message at a walk
-  decision, which cannot happen because a limit message never starts a
-  walk, and the ``default`` arm of the insert engine's state machine, which
-  only an encoding outside its 17 states reaches.
-* The insert engine holding its home read while its previous operation has
-  not been taken (``ar_cuckoo_insert.sv``, the ``else`` of
-  ``S_HOME_READ``). No run made the home read wait.
-
-The saturation of the error counters in ``ar_csr_errors``, which the run on
-``e538bb1`` missed, is now reached by the ``csr_errors`` unit test.
-
-The 22 builds took 20 s to 19 min each, the insert engine's the longest, and
-the two top-level builds 5 and 7 min. The 60 top-level runs that passed took
-52 to 573 s each and 9,427 s in all, and the 49 unit runs 1,058 s in all.
-Builds went on until 77 min into the run, the two ``table_mem`` builds
-among the last, and ``top_rpf_scrub`` alone held it open for its last 6 min.
+  count such an arm, although the runs take it.
+* Two ``default`` arms of the message kind in ``ar_cuckoo_plan``, which only
+  a kind other than insert, delete and repair reaches, and the last ``else``
+  of an insert's outcome at a confirm (line 335), which was not looked into.
 
 Cover points
 ------------
