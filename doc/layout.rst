@@ -551,23 +551,13 @@ Each part meets its own port budgets, and the whole path is timed by
 Results
 -------
 
-The first 31 rows below come from ``make -k -j4 PNR_CORES=2 pnr`` on this
-tree, run in one build folder on a machine of 8 cores shared with simulation
-and synthesis runs. make redoes a row when its RTL, the config, the SDC or a
-layout script changes. The last call redid the insert engine and the update
-engine on the tree of commit f23ce21, whose RTL and layout files are those of
-this tree, and found every other row up to date. Those rows were laid out and
-proved on the tree of commit e762e23 (every flow again, in 29 minutes), from
-netlists synthesized on commit 13299fc, and their RTL has not changed since.
-
-The RPF sets, the RPF map, the reverse-path check and the glue proof were run
-afterwards in a build folder of their own, with ``make -k -j2 PNR_CORES=2
-pnr-ar_tmem_rpf_set pnr-ar_tmem_rpf_map pnr-ar_rpf_check pnr-ar_tmem_glue`` on
-the tree of commit 6c42597, whose RTL is that of commit f23ce21. The four took
-88 s together. ``make pnr-table PNR_TABLE_RST=doc/layout.rst`` then wrote
-their rows into the table and kept every row whose unit had no folder in that
-build. All 35 rows pass, with setup and hold slack of 0 or more at both
-corners.
+Every row below comes from ``make -k -j3 PNR_CORES=2 pnr`` in an empty build
+folder on the tree of commit ee9a436, whose RTL and layout files are those of
+this tree. It took 18 min 28 s on a machine of 8 cores shared with a
+coverage run, and ``make pnr-table PNR_TABLE_RST=doc/layout.rst`` wrote the
+table from its files. All 35 rows pass, with setup and hold slack of 0 or
+more at both corners. The earlier runs of the same RTL gave the same figures
+but for the proof and flow times.
 
 Slack is in ps at 2,352 ps. The total negative slack of every unit is 0 at
 both corners. Cells count every instance of the routed netlist but fill and
@@ -601,8 +591,8 @@ violation left by the router.
      - 17.0
      - 0
      - 133,255
-     - proved, from reset rst_n (37 s)
-     - 425
+     - proved, from reset rst_n (20 s)
+     - 272
    * - ``ar_update_engine``
      - ``OP_QUEUE_DEPTH=128``
      - 192,760 (30)
@@ -612,8 +602,8 @@ violation left by the router.
      - 15.5
      - 0
      - 214,716
-     - proved, from reset rst_n (97 s)
-     - 332
+     - proved, from reset rst_n (78 s)
+     - 268
    * - ``ar_tmem_em``
      - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=199`` ``SHARED_FREE=1`` ``COPY_LSB=14``
      - 73,459 (0)
@@ -623,8 +613,8 @@ violation left by the router.
      - 10.7
      - 0
      - 74,296
-     - proved, from reset rst_n (28 s)
-     - 219
+     - proved, from reset rst_n (15 s)
+     - 102
    * - ``ar_live_map``
      - ``TABLE_SHIFT=2``
      - 42,764 (0)
@@ -634,8 +624,8 @@ violation left by the router.
      - 21.2
      - 0
      - 43,121
-     - proved, from reset rst_n (25 s)
-     - 230
+     - proved, from reset rst_n (12 s)
+     - 106
    * - ``ar_acl_pipe``
      - full
      - 75,790 (0)
@@ -645,8 +635,8 @@ violation left by the router.
      - 16.3
      - 0
      - 87,332
-     - proved, from reset rst_n (40 s)
-     - 204
+     - proved, from reset rst_n (18 s)
+     - 117
    * - ``ar_cuckoo_insert``
      - full
      - 166,635 (0)
@@ -656,8 +646,8 @@ violation left by the router.
      - 15.5
      - 0
      - 187,169
-     - proved, from reset rst_n (72 s)
-     - 261
+     - proved, from reset rst_n (63 s)
+     - 222
    * - ``ar_tmem_scrub``
      - ``TABLE_SHIFT=10``
      - 67,156 (0)
@@ -667,8 +657,8 @@ violation left by the router.
      - 35.3
      - 0
      - 97,810
-     - proved, from reset rst_n (82 s)
-     - 175
+     - proved, from reset rst_n (45 s)
+     - 156
    * - ``ar_em_stash``
      - full
      - 88,081 (0)
@@ -678,8 +668,8 @@ violation left by the router.
      - 18.4
      - 0
      - 88,423
-     - proved, from reset rst_n (22 s)
-     - 136
+     - proved, from reset rst_n (8 s)
+     - 130
    * - ``ar_key_builder``
      - full
      - 63,453 (0)
@@ -689,8 +679,8 @@ violation left by the router.
      - 11.0
      - 0
      - 83,551
-     - proved, from reset rst_n (24 s)
-     - 139
+     - proved, from reset rst_n (15 s)
+     - 118
    * - ``ar_tmem_cfg_root``
      - ``ADDR_BITS=4`` ``ENTRIES=16`` ``ENTRY_WORDS=1`` ``DATA_W=512``
      - 44,038 (0)
@@ -700,8 +690,8 @@ violation left by the router.
      - 17.6
      - 0
      - 45,107
-     - proved, from reset rst_n (13 s)
-     - 88
+     - proved, from reset rst_n (7 s)
+     - 71
    * - ``ar_em_engine``
      - full
      - 60,676 (0)
@@ -711,8 +701,8 @@ violation left by the router.
      - 11.2
      - 0
      - 82,187
-     - proved, from reset rst_n (11 s)
-     - 108
+     - proved, from reset rst_n (5 s)
+     - 94
    * - ``ar_tmem_quad``
      - ``DEPTH_LOG2=4``
      - 8,351 (0)
@@ -722,8 +712,8 @@ violation left by the router.
      - 22.9
      - 0
      - 9,295
-     - proved, from reset rst_n (3 s)
-     - 39
+     - proved, from reset rst_n (2 s)
+     - 33
    * - ``ar_tmem_wave``
      - full
      - 43,535 (0)
@@ -733,8 +723,8 @@ violation left by the router.
      - 29.9
      - 0
      - 44,208
-     - proved, from reset rst_n (14 s)
-     - 77
+     - proved, from reset rst_n (8 s)
+     - 71
    * - ``ar_tmem_read``
      - full
      - 70,585 (0)
@@ -744,8 +734,8 @@ violation left by the router.
      - 19.8
      - 0
      - 101,770
-     - proved, from reset rst_n (28 s)
-     - 178
+     - proved, from reset rst_n (15 s)
+     - 151
    * - ``ar_tmem_report``
      - ``NUM_SOURCES=51``
      - 2,684 (0)
@@ -755,8 +745,8 @@ violation left by the router.
      - 31.1
      - 0
      - 4,153
-     - proved, from reset rst_n (3 s)
-     - 40
+     - proved, from reset rst_n (2 s)
+     - 28
    * - ``ar_tmem_rule``
      - ``COPIES=4`` ``DEPTH_LOG2=4`` ``DATA_W=371``
      - 29,380 (40)
@@ -766,8 +756,8 @@ violation left by the router.
      - 9.9
      - 0
      - 32,417
-     - proved, from reset rst_n (13 s)
-     - 81
+     - proved, from reset rst_n (6 s)
+     - 69
    * - ``ar_tmem_fib``
      - ``TABLE_SHIFT=10``
      - 51,287 (0)
@@ -777,8 +767,8 @@ violation left by the router.
      - 11.4
      - 0
      - 52,033
-     - proved, from reset rst_n (24 s)
-     - 105
+     - proved, from reset rst_n (11 s)
+     - 81
    * - ``ar_tmem_cfg_small``
      - full
      - 1,646 (0)
@@ -788,8 +778,8 @@ violation left by the router.
      - 25.7
      - 0
      - 1,789
-     - proved, from reset rst_n (3 s)
-     - 31
+     - proved, from reset rst_n (1 s)
+     - 32
    * - ``ar_tmem_dispatch``
      - ``TABLE_SHIFT=10``
      - 7,196 (0)
@@ -799,8 +789,8 @@ violation left by the router.
      - 17.6
      - 0
      - 7,836
-     - proved, from reset rst_n (6 s)
-     - 48
+     - proved, from reset rst_n (3 s)
+     - 39
    * - ``ar_tmem_column``
      - ``ROWS=4``
      - 35,746 (52)
@@ -810,8 +800,8 @@ violation left by the router.
      - 15.6
      - 0
      - 39,867
-     - proved, from reset rst_n (20 s)
-     - 106
+     - proved, from reset rst_n (7 s)
+     - 83
    * - ``ar_lane_ctrl``
      - full
      - 20,499 (11)
@@ -821,8 +811,8 @@ violation left by the router.
      - 17.4
      - 0
      - 21,575
-     - proved, from reset rst_n (12 s)
-     - 84
+     - proved, from reset rst_n (4 s)
+     - 65
    * - ``ar_tmem_root``
      - ``DEPTH_LOG2=12`` ``DATA_W=512``
      - 15,480 (30)
@@ -832,8 +822,8 @@ violation left by the router.
      - 11.0
      - 0
      - 18,442
-     - proved, from reset rst_n (6 s)
-     - 96
+     - proved, from reset rst_n (3 s)
+     - 72
    * - ``ar_emq_merge``
      - full
      - 16,851 (0)
@@ -843,8 +833,8 @@ violation left by the router.
      - 31.5
      - 0
      - 18,456
-     - proved, from reset rst_n (8 s)
-     - 65
+     - proved, from reset rst_n (5 s)
+     - 46
    * - ``ar_tmem_cfg_bind``
      - ``ADDR_BITS=8`` ``ENTRIES=256`` ``ENTRY_WORDS=1`` ``DATA_W=5``
      - 6,926 (0)
@@ -854,8 +844,8 @@ violation left by the router.
      - 21.4
      - 0
      - 6,988
-     - proved, from reset rst_n (4 s)
-     - 43
+     - proved, from reset rst_n (2 s)
+     - 32
    * - ``ar_tmem_bind``
      - ``DEPTH_LOG2=12`` ``DATA_W=5``
      - 1,296 (16)
@@ -865,8 +855,8 @@ violation left by the router.
      - 16.9
      - 0
      - 1,502
-     - proved, from reset rst_n (2 s)
-     - 62
+     - proved, from reset rst_n (1 s)
+     - 45
    * - ``ar_frr_selector``
      - full
      - 2,136 (0)
@@ -876,8 +866,8 @@ violation left by the router.
      - 16.6
      - 0
      - 2,576
-     - proved, no reset input (3 s)
-     - 39
+     - proved, no reset input (1 s)
+     - 28
    * - ``ar_lpm_pipe``
      - full
      - 29,827 (0)
@@ -887,8 +877,8 @@ violation left by the router.
      - 10.7
      - 0
      - 34,689
-     - proved, from reset rst_n (11 s)
-     - 82
+     - proved, from reset rst_n (5 s)
+     - 53
    * - ``ar_csr``
      - full
      - 21,173 (0)
@@ -898,8 +888,8 @@ violation left by the router.
      - 13.1
      - 0
      - 22,680
-     - proved, from reset rst_n (10 s)
-     - 73
+     - proved, from reset rst_n (5 s)
+     - 43
    * - ``ar_acl_count``
      - ``TABLE_SHIFT=3``
      - 3,653 (8)
@@ -909,8 +899,8 @@ violation left by the router.
      - 16.7
      - 0
      - 4,129
-     - proved, from reset rst_n (3 s)
-     - 62
+     - proved, from reset rst_n (1 s)
+     - 37
    * - ``ar_result_builder``
      - full
      - 2,679 (0)
@@ -920,8 +910,8 @@ violation left by the router.
      - 16.1
      - 0
      - 2,811
-     - proved, from reset rst_n (7 s)
-     - 46
+     - proved, from reset rst_n (2 s)
+     - 27
    * - ``ar_fib_resolver``
      - full
      - 5,289 (0)
@@ -931,8 +921,8 @@ violation left by the router.
      - 10.2
      - 0
      - 5,912
-     - proved, from reset rst_n (9 s)
-     - 54
+     - proved, from reset rst_n (3 s)
+     - 29
    * - ``ar_tmem_rpf_set``
      - ``DEPTH_LOG2=4`` ``DATA_W=256``
      - 5,299 (7)
@@ -942,8 +932,8 @@ violation left by the router.
      - 14.9
      - 0
      - 6,508
-     - proved, from reset rst_n (2 s)
-     - 43
+     - proved, from reset rst_n (1 s)
+     - 32
    * - ``ar_tmem_rpf_map``
      - ``DEPTH_LOG2=6`` ``DATA_W=14``
      - 6,142 (0)
@@ -953,8 +943,8 @@ violation left by the router.
      - 11.5
      - 0
      - 6,278
-     - proved, from reset rst_n (3 s)
-     - 40
+     - proved, from reset rst_n (2 s)
+     - 30
    * - ``ar_rpf_check``
      - full
      - 1,947 (0)
@@ -965,7 +955,7 @@ violation left by the router.
      - 0
      - 2,259
      - proved, from reset rst_n (1 s)
-     - 35
+     - 26
    * - ``ar_tmem_glue``
      - ``TABLE_SHIFT=10``
      - not laid out
@@ -975,7 +965,7 @@ violation left by the router.
      - -
      - -
      - -
-     - proved, from reset rst_n (12 s)
+     - proved, from reset rst_n (6 s)
      - -
 
 The lowest figures are setup at WC in the ACL pipeline (76.8 ps), hold at WC
