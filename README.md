@@ -44,22 +44,16 @@ between two keys.
 
 ## Features
 
-This tree is release 1.0 plus the unicast reverse-path check, which is the
-first feature of release 1.1 and is not signed off yet. Every feature is
-built and checked against the reference model by the top-level tests
-(`top_*`), at the reduced table sizes of the test command unless a full-size
-run is named, and no data loss or hang is known. On the RTL of this tree
-`make synth` meets the clock, `make pnr` passes on every unit and part that
-it lays out, with setup and hold slack of 0 or more at both corners, and
-`make gate-sim` passes. What is still open before the tree can be called
-release 1.1: the check's own unit `ar_rpf_check` and the RPF tables have no
-layout, `make coverage` fails on this tree's check because two of its
-Verilator runs fail (its figures are met by the other 109) and was not run
-again since, two mutants survive their tests, and 128K IPv4 prefixes that
-touch nowhere do not fit beside their RPF view and 8K ACL rules (Known
-issues). Release 1.0 (commit b059add) passed `make pnr` on every unit and
-part, met the target of `make coverage`, and ran `make synth` and
-`make gate-sim` on its RTL.
+This tree is release 1.1: release 1.0 plus the unicast reverse-path check.
+Every feature is built and checked against the reference model by the
+top-level tests (`top_*`), at the reduced table sizes of the test command
+unless a full-size run is named, and no data loss or hang is known. On this
+tree `make synth` meets the clock, `make pnr` passes on every unit and part
+with setup and hold slack of 0 or more at both corners, `make gate-sim`
+passes and `make coverage` meets its target. The release carries the known
+issues below, among them two mutants that survive their tests and 128K IPv4
+prefixes that touch nowhere, which do not fit beside their RPF view and 8K
+ACL rules. Release 1.0 is commit b059add.
 
 - Two lanes that each take one key per cycle, with results in order exactly
   72 cycles after the key and backpressure through 128 credits per lane.
@@ -197,10 +191,10 @@ nothing of the check.
 
 | Figure | Target | Value |
 | --- | --- | --- |
-| The test command on a clean clone with an empty HOME, all eight cores, commit 82c7f27 (this tree's RTL, proofs and mutants) | `.ci/run` | 11 of 11 proofs, 57 of 57 Verilator runs, 92 mutant rows (84 killed, 2 proved equivalent, 2 waived, m072 and m082 open), lint and elaboration pass, in about 30 minutes beside layout and synthesis runs. Of the simulator runs `top_rpf_mix` and `top_acl` failed, because a process added to the top testbench changed the harness seed that the simulator draws (Known issues). Commit af8d383 restores the seed, and on it `make TOP_SEEDS=first test` passes 194 of 194 runs and `top_smoke` passes in Verilator; `.ci/run` was not run again on it |
 | The test command on a clean clone with an empty HOME, all eight cores, commit 2de75a4 (this tree but for documents) | `.ci/run` | passes in 28 min 33 s (1,713 s) with 12,289 s of user and system CPU time: 11 of 11 proofs, 179 simulator runs, 51 Verilator runs, 91 mutant rows (86 killed, 2 proved equivalent, 2 waived, m072 open), lint and elaboration. An earlier run on commit 9e0dca0 failed only on m072 |
 | The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (release 1.0 but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
 | The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (release 1.0 but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
+| The test command on a clean clone with an empty HOME, pinned to cores 6 and 7 of a machine loaded by other runs, commit 20277a2 (this tree before the port hold checks, `top_reset_wait` and the harness changes) | `taskset -c 6,7 .ci/run` | passes in 49 min 58 s (2,998 s), with 5,591 s of user and 235 s of system CPU time: 11 of 11 proofs, 194 simulator runs, 57 Verilator runs, 92 mutant rows (84 killed, 2 proved equivalent, 2 waived, m072 and m082 open) |
 | CPU time of the simulator tests, top-level tests at their first seed, before the exact-match merges | `make JOBS=2 TOP_SEEDS=first test` | 1,801 s (1,439 s for 44 top-level runs, 362 s for 93 unit runs); the first eight top-level tests took 1,014 s before the C++ was built once and 196 s after |
 | Key-to-result latency, every result of every top-level test | `make test` (`top_*`) | 72 cycles, checked on each result, this tree (first seeds) |
 | Keys stalled at 0.7 keys per cycle per lane in bursts of up to 256, commit 998eca5 | `make test` (`top_rate`) | none |
@@ -227,19 +221,21 @@ nothing of the check.
 | 8K ACL rules over 16 sets beside 131,072 IPv4 prefixes, commit 998eca5 | `make capacity` (`acl_capacity`) | pass, 899,696 results and 160 counters per lane checked |
 | Reverse-path check against the model: modes, leaf kinds, actions against every kind of result, default routes, two VRFs, repointed path lists and sets, a shrinking group, banks moved between owners, reset, RPF table errors and scrubbing, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_*`) | all pass; `top_rpf_mix` checks about 31,000 results under 40 batches of table changes with no key stall, and `top_rpf_repoint` found no key of either epoch on the wrong side of its commit |
 | RPF node writes under 0.7 keys per cycle per lane in bursts of up to 256, both lanes, seeds 1 and 2, commit 96edac1 (this tree's RTL) | `make test` (`top_rpf_rate`) | no key stall; fills on four RPF banks at once 0.754 writes per bank per cycle (target 0.25), one-beat bursts 0.408; IPv4 and IPv6 node bursts fed by the stream 0.234 and 0.121 |
+| Every top-level test at each of its seeds, commit ee9a436 (this tree but for documents) | `make test` (`top_*`) | 118 of 118 runs pass |
+| Harness seed 928145094, which another process order of the testbench once drew, commit 3ca3585 (this tree but for documents) | `make test` with `+seed=928145094` added to the test's plusargs | `top_acl` passes (57,366 results checked over 62,359 cycles) and `top_rpf_mix` passes (30,720 results) |
 | Check-on capacity at full size, commit a8da7d6 (this tree's RTL but for the lane controller's CPU counter fix) | `make capacity` (`rpf_capacity4`, `rpf_capacity6`) | 131,072 random IPv4 prefixes (224,509 intervals per tree) with an unmerged RPF view beside 8K rules in 16 sets: pass, 898,714 results checked in 909 s. 32,768 IPv6 prefixes the same way: pass, 228,942 results checked in 283 s. Carvings in `doc/design.rst` (Reverse-path check) |
-| Full-size synthesis at 425 MHz, slow corner, commit f23ce21 (this tree's RTL and constraints, `rst_n` timed with the port delays), not alone on the machine | `make synth` | met with +118 ps by the layout estimate, 1,884,629 cells, 358,817 registers, in 3 min 53 s on 4 threads, 6.4 GiB at peak (`doc/timing.rst`) |
-| Full-size synthesis with every unit kept as a module, commit 6d50504 (the reverse-path check, before the reset registers and the insert engine's list room check), not alone on the machine | `make synth-units` | met with +79 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +58.3 ps (lane 1's lane controller, into its context FIFO), with no negative slack. The RPF walk's column read +186.5 ps, the reverse-path check +915.0 ps (`doc/timing.rst`) |
+| Full-size synthesis at 425 MHz, slow corner, commit ee9a436 (this tree's RTL and constraints), beside a coverage run | `make synth` | met with +118 ps by the layout estimate, 1,884,629 cells, 358,817 registers, in 8 min 19 s on 2 threads, 5.3 GiB at peak, the same netlist as on commit f23ce21 (`doc/timing.rst`) |
+| Full-size synthesis with every unit kept as a module, commit 3ca3585 (this tree's RTL and constraints), beside a coverage run | `make synth-units` | met with +17 ps by the layout estimate, 1,912,340 cells. By ideal clocks every unit meets the clock, the worst at +147.0 ps (lane 0's LPM walk, into its next address) and the insert engine at +159.3 ps, with no negative slack; the reverse-path check +902.1 ps; 7 min 14 s on 2 threads (`doc/timing.rst`) |
 | Full-size synthesis at 425 MHz, slow corner, commit 16e144e (release 1.0) | `make synth` | met with +112 ps by the layout estimate, 1,709,054 cells (4,500 of them macros), 333,711 registers, in 17 min 47 s on 4 threads of a loaded machine, 6.2 GB at peak |
 | The same with every unit kept as a module, commit 16e144e (release 1.0) | `make synth-units` | met with +131 ps by the layout estimate. By ideal clocks every unit meets the clock, the worst at +93.7 ps (`u_live`, from its `live_index` input), with no negative slack. The insert engine has +226.6 ps, the answer merge +818.6 ps and the fast-reroute selectors +255.2 and +318.9 ps (`doc/timing.rst`) |
-| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, this tree's RTL and layout files (last rows on commit f23ce21) | `make pnr` | 32 of 32 rows pass (every net routed, no DRC violation, setup and hold slack of 0 or more at both WC and BC, routed netlist proved equal from a reset): 15 units, the insert engine, 16 parts of the table memory at `TABLE_SHIFT` 10 and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. Lowest slack: setup WC +76.8 ps (`ar_acl_pipe`), hold WC +6.0 ps (`ar_em_engine`), setup BC +809.3 ps (`ar_tmem_cfg_profile`), hold BC +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
-| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit f23ce21 (this tree's RTL) | `make gate-sim` | `top_smoke` passes on the 1,814,739-cell netlist (2,933 results checked over 18,837 cycles), and started from X every control output is known after reset (`doc/gate.rst`) |
+| Layout unit by unit and part by part, slow and fast corners, port delays from a register of the unit at each corner, commit ee9a436 (this tree's RTL and layout files), every row in one run | `make pnr` | 35 of 35 rows pass (every net routed, no DRC violation, setup and hold slack of 0 or more at both WC and BC, routed netlist proved equal from a reset) in 18 min 28 s beside a coverage run: 15 units with the reverse-path check, the insert engine, 18 parts of the table memory at `TABLE_SHIFT` 10 with the RPF map and set tables, and the proof of its glue. Reduced depths: the ACL counters at `TABLE_SHIFT` 3 (eight `fakeregfile_128x64`) and the liveness map at `TABLE_SHIFT` 2. The update engine is laid out at full depth with its 30 register-file macros. Lowest slack: setup WC +76.8 ps (`ar_acl_pipe`), hold WC +6.0 ps (`ar_em_engine`), setup BC +809.3 ps (`ar_tmem_cfg_profile`), hold BC +9.9 ps (`ar_tmem_rule`) (`doc/layout.rst`) |
+| Netlist simulation of the whole block at `TABLE_SHIFT` 4, synthesized at the effort of `make synth`, commit ee9a436 (this tree's RTL and testbench) | `make gate-sim` | `top_smoke` passes on the 1,814,739-cell netlist (2,933 results checked over 18,837 cycles), and started from X every control output is known after reset; 12 min 42 s (`doc/gate.rst`) |
 | Mutants, commit ceff736 (release 1.0) | `make mutants` (in `.ci/run`) | 77 rows, one seed each: 73 killed, 2 proved equivalent (m057, m080), 2 waived as equivalent (m001, m020). Rows m009, m010, m036, m049, m052 and m074 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Formal proofs, CI set | `make formal-ci` | 11 of 11 passed in `.ci/run` on commit 153f616 (this tree's RTL and proofs), eight at a time beside layout and synthesis runs, the longest the wave proof in 394 s and `ar_lane_ctrl-release` in 385 s: nine k-inductions, and the insert engine's single-width move proof bounded at depth 22 with its covers, the completed move in step 21 (`doc/formal.rst`) |
 | Insert engine half moves, commit 82c7f27 (this tree's RTL) | `make formal` (`ar_cuckoo_move-moves`, `-moves_cover`) | pass, bounded at 30, in 637 s; the covers reached in 259 s, the completed half move in step 29 |
 | Insert engine walk of two moves, commit 82c7f27 (this tree's RTL) | `make formal-cuckoo-replace` (`ar_cuckoo_move-replace`, `-replace_cover`) | pass from a filled table at kick-out bound 2, bounded at 30, in 675 s; the covers reached in 312 s, the move that replaces the entry the previous move copied in step 29 |
 | Insert engine walk of two moves against two deliberate test bugs in the moves, each in a copy of the tree, commit dda030b | `make formal-cuckoo-replace-fault` | both caught with a counterexample: f01 in step 27 by `f_move_one_owner` in 1,370 s, f02 (only the second move's copy sent empty) in step 28 by `f_move_before_break` in 1,482 s. Without a fault the proof passed in 1,736 s on the same commit (`doc/formal.rst`) |
-| Line and branch coverage, every test at its first seed in Verilator, commit 6a0a07f (this tree's RTL and tests but for the insert engine's home-read case), on a shared machine | `make coverage COVERAGE_SEEDS=first` | the target fails: 109 of 111 runs pass and 2 fail (Known issues). Over the 109: 98.4% of line points (739 of 751) and 99.1% of branch points (1,049 of 1,058), every unit at 90% or more of both (the lowest `ar_table_mem` at 94.7% of lines and `ar_update_engine` at 95.2% of branches, `ar_rpf_check` at 100%), all 37 test-plan cover points hit, 25 of them new for the check; 1 h 24 min (`doc/verification.rst`) |
+| Line and branch coverage, every test at its first seed in Verilator, commit 7fd340a (this tree but for documents and a harness branch that no test takes), beside synthesis runs | `make coverage COVERAGE_SEEDS=first` | passes: 121 of 121 runs, 98.6% of line points (754 of 765) and 99.2% of branch points (1,053 of 1,062), every unit at 90% or more of both (the lowest `ar_table_mem` at 94.7% of lines and `ar_update_engine` at 95.2% of branches, `ar_rpf_check` at 100%), all 31 test-plan cover points hit; 44 min at 6 jobs (`doc/verification.rst`) |
 | Line and branch coverage, every test at its first seed in Verilator, commit e538bb1 (the RTL and tests of release 1.0) | `make coverage COVERAGE_SEEDS=first` | 98.3% of line points (709 of 721) and 99.0% of branch points (1,026 of 1,036); every unit at 90% or more of both, the lowest `ar_table_mem` at 94.3% of lines and `ar_update_engine` at 95.2% of branches; 12 of 12 test-plan cover points hit; 100 runs in 1 h 28 min (`doc/verification.rst`) |
 | Murphi models | `make model` | double-width moves with checked and keeping repairs 404,902 states in 60 s on release 1.0; commit cycle 1,371,908 states, commit messages 5,330,780 and cuckoo moves 1,253,807 on commit 998eca5; each "No error found" |
 
@@ -250,15 +246,14 @@ Details are in `doc/timing.rst`, `doc/layout.rst`, `doc/gate.rst`,
 
 | Item | Reason |
 | --- | --- |
-| Reverse-path check not signed off | The check is built and tested, and `make pnr`, `make synth` and `make gate-sim` ran on this tree, but the check's own unit `ar_rpf_check` and the four RPF tables of `ar_tmem_rpf` have no layout (the logic of `ar_tmem_rpf` is proved as part of the table memory's glue), so their paths are timed only by `make synth`. `make coverage` has not been run to its end on the check (see the Verilator runs below), and `make synth-units` was last run before the reset registers and the insert engine's list room check. |
 | Stream-fed route updates with the check on | A route change now writes a leaf of the destination tree and one of the RPF tree, so the node bursts that the 64-bit stream can feed (see below) carry half as many route changes per cycle when the RPF view is kept unmerged. |
 | Mutant m072 survives | The release 1.0 row m072 in the scrubber (`corrected_q` loaded only outside the checked step) no longer fails its catching test `table_mem` at seed 1 on this tree, and `table_mem_scrub_pass` and `top_scrub_retry` did not fail on it either. No stronger test or equivalence proof was made in time, so it is in `MUTANT_KNOWN_OPEN`. |
 | Mutant m082 survives | `cuckoo_stash_overflow` no longer kills m082 (`ar_cuckoo_stash` takes every stash hit instead of the lowest), because a doomed batch lists nothing. The mutant shows only when a key hits two stash entries. The one input found that did this was a fault of the list room check of a stash rewrite, which is fixed (row E19 of `doc/design_review.rst`), and `cuckoo_stash_race` covers it. No other legal input is known to give two hits, but no equivalence proof has been made, so m082 stays in `MUTANT_KNOWN_OPEN` (see `dv/mutants/README.rst`). |
-| Verilator run of `top_rpf_scrub` | In the first-seed coverage run (Verilator, where the harness draws another seed than in the simulator), `top_rpf_scrub` ran past its time limit of 1,800 s after its first scrub pass, so `make coverage` fails and the run gave no coverage data. It passes in the simulator at seeds 1 and 2. `top_rpf_mix` failed in that run as well, by the cause given in the next row, and now passes in Verilator at its first seed. |
-| Harness seeds of `top_rpf_mix` and `top_acl` | The simulator draws the harness seed of every top-level test from the testbench's process order, and a test run of this tree with another order drew seed 928145094. With it `top_rpf_mix` checked 29,118 results against its own minimum of 30,000, and `top_acl` loaded its 512 rules and then ran past its watchdog of 2,000,000 cycles with no further message. The tree of release 1.0 plus the reverse-path check before this work (commit 9f4bf46) does the same at that seed. The `top_rpf_mix` shortfall came from the test's own draw. Every key offered was taken and answered exactly once (14,559 a lane), but the 40 rounds' random waits gave only 20,718 cycles of traffic at 0.7 keys a cycle. The test now keeps its traffic on after the rounds until 30,000 results are checked, and passes at that seed (`+seed=928145094`). The `top_acl` run was not looked into and may hide a hang. |
-| Layout of the table memory | The table memory is laid out in 16 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (700 cells, 17 registers, the logic of `ar_tmem_rpf` included) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
+| Cover needs of `top_rpf_mix` at other harness seeds | A probe of 35 harness seeds, run on the tree before the test kept its traffic on until its minimum, found 2 at which the test missed one of its own cover needs (such as 100 mark actions on a failed check). Those seeds were not run again on this tree, and no seed that the project runs is among them. |
+| No hold check on the key and liveness inputs | The rule that a source holds its valid and payload until ready is asserted on the update stream and the AXI4-Lite AW, W and AR channels (`rtl/check/ar_port_chk.sv`), but not on `key_valid` and the key fields or on the liveness port, whose checkers only count what the units accept. |
+| Layout of the table memory | The table memory is laid out in 18 parts at `TABLE_SHIFT` 10, because it does not fit the flow in one piece. Its glue (700 cells, 17 registers, the logic of `ar_tmem_rpf` included) is proved with every part as a black box but not laid out, because placing it would need an abstract view of every part, which the flow does not build here. A path from one part to another through the glue is timed only by `make synth`. |
 | Layout depths | The ACL counters are laid out at 1,024 counters in eight `fakeregfile_128x64` (`TABLE_SHIFT` 3), not at the chip's 8,192 in 64 macros, which were not tried with the macro rows and pin keepout that made the smaller one route. The liveness map is laid out at 1,024 bits so that its proof finishes in minutes. Paths between units are timed only by `make synth`. The router lists a few M5 shorts between supply stripes and the pin keepouts of the macro units (2 in the counters, 5 in the update engine) outside its violation count; 3 of the 5 are explained by stripes that cross a keepout, and the sign-off check finds no violation in either unit (`doc/layout.rst`, Register-file macros). |
-| Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but the worst path (`u_live`, from the selectors' liveness indices, +93.7 ps) and the insert engine (+226.6 ps) are below the 150 ps once asked for, which the routed results have replaced. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
+| Timing margin | By ideal clocks in `make synth-units` every unit meets the clock, but lane 0's LPM walk (+147.0 ps, into its next address) is below the 150 ps once asked for, which the routed results have replaced, and the whole build's layout estimate in that run has +17 ps. The selector's score additions are written with prefix carries, yet synthesis maps them to full-adder chains (`doc/timing.rst`). |
 | Equivalence and netlist simulation | The netlist of the whole block (`make equiv-gate`) has not been proved, because at 1.6 million cells it is far past what the checker takes in one piece, and `make equiv-units` has not been run again on release 1.0 or this tree (its figures in `doc/gate.rst` are from older RTL). Every routed unit and part is proved by `make pnr`. `make gate-sim` runs `top_smoke` at its first seed only, and register bits that synthesis turns into constants do not start from X there. |
 | Completion waits for both lanes | A quad read that one lane answered is still performed by the other lane in a free cycle, and that lane's next commit wave waits behind it. Under bursts on both lanes a batch of walking inserts is therefore bounded by each lane's own idle cycles, for one insert walking ten steps at kick-out bound 10 by cycle a + 12,068 (28.4 us), and for two such inserts by a + 50,692 (119 us), counted from the first beat of the batch's first exact-match message (`doc/interface.rst`, Waits of an insert). `top_em_burst_both` checks every record against the bound, and its worst batches took about a third of theirs. |
 | Insert engine formal proof | The proofs run at small sizes (16 slots per table, 4 key bits, single-width messages) with idle lanes and are bounded. At kick-out bound 1, `ar_cuckoo_move-single` (depth 22, `make formal-ci`) reaches a completed single-width move in step 21, and `ar_cuckoo_move-moves` (depth 30, `make formal` only) a completed half move in step 29. At bound 2 from a filled table, `ar_cuckoo_move-replace` (depth 30, `make formal-cuckoo-replace`) reaches the move that replaces the entry the previous move copied in step 29, and `f_move_before_break` holds on it. The deliberate test bugs of `make formal-cuckoo-replace-fault` were last run at depth 29 on commit dda030b. Walks of three moves or more, and walks of two moves by a later message of the batch, are checked only by the simulation twins such as `a_move_before_break`. |
