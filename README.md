@@ -191,6 +191,7 @@ nothing of the check.
 
 | Figure | Target | Value |
 | --- | --- | --- |
+| The test command on a clean clone with an empty HOME, all eight cores, commit 836ca36 (this tree but for this row), nothing else running | `.ci/run` | passes in 12 min 2 s (722 s) with 5,278 s of user and 276 s of system CPU time: 11 of 11 proofs, 195 simulator runs, 58 Verilator runs (`top_reset_wait` among them), 92 mutant rows (84 killed, 2 proved equivalent, 2 waived, m072 and m082 open), lint and elaboration |
 | The test command on a clean clone with an empty HOME, all eight cores, commit 2de75a4 (this tree but for documents) | `.ci/run` | passes in 28 min 33 s (1,713 s) with 12,289 s of user and system CPU time: 11 of 11 proofs, 179 simulator runs, 51 Verilator runs, 91 mutant rows (86 killed, 2 proved equivalent, 2 waived, m072 open), lint and elaboration. An earlier run on commit 9e0dca0 failed only on m072 |
 | The test command on a clean clone with an empty HOME, all eight cores, commit ceff736 (release 1.0 but for documents) | `.ci/run` | passes in 26 min 24 s (1,584 s) with a coverage run beside it: 163 simulator runs, 11 of 11 proofs, 48 Verilator runs, 77 mutant rows (73 killed, 2 proved equivalent, 2 waived) |
 | The test command on a clean clone with an empty HOME, pinned to two otherwise idle cores, commit 6fd8fd5 (release 1.0 but for this row) | `taskset -c 0,1 .ci/run` | passes in 78 min 36 s (4,716 s), with 8,995 s of user and 354 s of system CPU time |
